@@ -1,0 +1,15 @@
+`ifndef GW_CFG_SVH
+`define GW_CFG_SVH
+
+`define GW_NUM_THREADS 4
+`define GW_ARCH_REGS 32
+`define GW_INT_PREGS 256
+`define GW_FP_PREGS 192
+`define GW_ROB_ENTRIES 192
+`define GW_SCHED_ENTRIES 64
+`define GW_NUM_CHECKPOINTS 16
+`define GW_LQ_ENTRIES 64
+`define GW_SQ_ENTRIES 48
+`define GW_SEQ_WIDTH 9
+
+`endif

@@ -1,0 +1,14 @@
++incdir+${GW_ROOT}/rtl/cfg/small
+${GW_ROOT}/rtl/gw_pkg.sv
+${GW_ROOT}/rtl/gw_tsel.sv
+${GW_ROOT}/rtl/gw_acct.sv
+${GW_ROOT}/rtl/gw_freelist.sv
+${GW_ROOT}/rtl/gw_rat.sv
+${GW_ROOT}/rtl/gw_rob.sv
+${GW_ROOT}/rtl/gw_flush.sv
+${GW_ROOT}/rtl/gw_busy.sv
+${GW_ROOT}/rtl/gw_sched.sv
+${GW_ROOT}/rtl/gw_replay.sv
+${GW_ROOT}/rtl/gw_capctl.sv
+${GW_ROOT}/rtl/gw_csr.sv
+${GW_ROOT}/rtl/gw_top.sv
