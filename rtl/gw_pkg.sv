@@ -1,5 +1,7 @@
 `include "gw_cfg.svh"
 
+// not every unit or build uses every shared constant
+/* verilator lint_off UNUSEDPARAM */
 package gw_pkg;
 
   // build sizes
@@ -361,6 +363,27 @@ package gw_pkg;
     logic [NUM_THREADS-1:0][LEVEL_W-1:0] fixed_level;
   } csr_cfg_t;
 
+
+  // register block reset values
+  localparam csr_cfg_t CFG_RESET = '{
+    mode: CAP_MODE_THREAD,
+    gate_miss_en: 1'b1,
+    miss_hold_en: 1'b1,
+    low: level_t'(8),
+    high: level_t'(128),
+    step: level_t'(8),
+    init_level: level_t'(40),
+    epoch: COUNTER_W'(65536),
+    threshold: COUNTER_W'(655),
+    grace: GRACE_W'(5),
+    ratio: {RATIO_W'(1), RATIO_W'(3), RATIO_W'(4), RATIO_W'(4), RATIO_W'(12), RATIO_W'(4), RATIO_W'(8)},
+    miss_level: level_t'(8),
+    miss_hold: HOLD_W'(64),
+    miss_delay: HOLD_W'(48),
+    starve_limit: STARVE_W'(16),
+    fixed_level: {NUM_THREADS{level_t'(40)}}
+  };
+
   // ---------------------------------------------------------------------------
   // helpers
 
@@ -393,3 +416,4 @@ package gw_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,661 @@
+Interface specification
+=======================
+
+This document specifies what is seen at the ports and registers of ``gw_top``.
+Widths are given for the full build (four threads). The small build has the
+same ports with the sizes of ``rtl/cfg/small/gw_cfg.svh``.
+
+The engine has one clock, ``i_clk``, and one synchronous active-low reset,
+``i_rst_n``. Every input is sampled at the rising edge. Every output except
+``o_prdata`` and ``o_pslverr`` is driven from flops or from flops through
+logic that does not depend on any input of the same cycle.
+
+Reset
+-----
+
+While ``i_rst_n`` is low every valid and ready output (``o_dec_ready``,
+``o_iss_valid``, ``o_cmt_valid``, ``o_flush_valid``, ``o_trap_valid``,
+``o_pready``) is low, ``o_parked``, ``o_fetch_gate``, ``o_spec_cancel`` and
+``o_spec_clear`` are zero, and every input is ignored. Reset takes one cycle.
+The first cycle after reset accepts decode transfers and APB accesses.
+
+After reset thread t maps integer registers x1 to x31 to physical registers
+``1+31t`` to ``31+31t`` and FP registers f0 to f31 to physical registers
+``32t`` to ``32t+31``. Integer physical register 0 is x0 of every thread.
+Every register holds the value of its architectural register (zero for a
+testbench that starts from a clean state), and every register is ready. Every
+register of the register block takes its reset value, every counter is zero
+and every cap level is ``LEVEL_INIT``.
+
+The whole engine is one reset domain. A reset in mid-traffic drops every
+micro-op in the engine and in the rename queues. Neighbors must be reset with
+the engine, because no flush is reported for the dropped micro-ops.
+
+Packed types
+------------
+
+Every structured port is a packed struct of ``gw_pkg``. The first field listed
+is the most significant. Arrays ``[N-1:0]`` of structs place element 0 at the
+least significant end, and ``i_dec_uop[t][s]`` is element ``t * 4 + s`` of
+the flattened vector.
+
+.. list-table:: Field widths (full build)
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Meaning
+   * - thread
+     - 2
+     - hardware thread
+   * - ftag
+     - 16
+     - fetch tag, opaque to the engine
+   * - class
+     - 3
+     - ``uop_class_e``: ALU 0, BRANCH 1, MUL 2, DIV 3, LOAD 4, STORE 5,
+       FPU 6, FDIV 7
+   * - areg
+     - 5
+     - architectural register
+   * - tag
+     - 9
+     - physical register tag: FP file bit (bit 8) above an 8-bit register
+       number
+   * - rob
+     - 8
+     - reorder buffer entry, bank in bits 1:0 and row (0 to 47) in bits 7:2
+   * - seq
+     - 9
+     - per-thread sequence number, compared modulo 512
+   * - ckpt
+     - 4
+     - checkpoint index
+   * - poison
+     - 10
+     - shadow slot bits
+   * - cause
+     - 6
+     - exception cause
+   * - payload
+     - 32
+     - opaque, carried from decode to issue
+   * - target
+     - 64
+     - resolved branch target
+
+.. list-table:: ``dec_uop_t`` (87 bits)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``ftag``
+     - 86:71
+     - fetch tag
+   * - ``uop_class``
+     - 70:68
+     - class
+   * - ``src[2]``, ``src[1]``, ``src[0]``
+     - 67:61, 60:54, 53:47
+     - each ``{valid, fp, areg[4:0]}``
+   * - ``dst``
+     - 46:40
+     - ``{valid, fp, areg[4:0]}``, an integer destination x0 is no destination
+   * - ``ckpt``
+     - 39
+     - checkpoint request (a branch that can mispredict)
+   * - ``exc``
+     - 38
+     - decode exception
+   * - ``cause``
+     - 37:32
+     - cause of the decode exception
+   * - ``payload``
+     - 31:0
+     - opaque
+
+.. list-table:: Other port structs
+   :header-rows: 1
+
+   * - Type
+     - Fields, most significant first
+     - Width
+   * - ``issue_t``
+     - thread, rob, seq, uop_class, src_valid[2:0], src_tag[2:0], dst_valid,
+       dst_tag, ckpt, poison, payload
+     - 108
+   * - ``complete_t``
+     - thread, rob, seq, exc, cause
+     - 26
+   * - ``resolve_t``
+     - thread, rob, seq, ckpt, mispredict, target
+     - 88
+   * - ``late_t``
+     - thread, rob, seq, exc, cause, tag_valid, tag
+     - 36
+   * - ``commit_port_t``
+     - thread, rob, seq, ftag, dst_valid, dst_fp, dst_areg, dst_preg[7:0],
+       is_load, is_store
+     - 52
+   * - ``flush_port_t``
+     - kind[1:0], seq, ftag, redirect, target
+     - 92
+   * - ``trap_port_t``
+     - ftag, cause
+     - 22
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_dec_valid[t][s]``
+     - in
+     - 4 x 4
+     - slot s of thread t's decode lane holds a micro-op
+   * - ``i_dec_uop[t][s]``
+     - in
+     - 4 x 4 x 87
+     - the micro-op
+   * - ``o_dec_ready[t][s]``
+     - out
+     - 4 x 4
+     - slot s of thread t can transfer
+   * - ``o_fetch_gate[t]``
+     - out
+     - 4
+     - fetch-gating hint
+   * - ``o_flush_valid[t]``, ``o_flush[t]``
+     - out
+     - 4, 4 x 92
+     - recovery of thread t
+   * - ``o_trap_valid[t]``, ``o_trap[t]``
+     - out
+     - 4, 4 x 22
+     - precise trap of thread t
+   * - ``i_park[t]``
+     - in
+     - 4
+     - park request (level)
+   * - ``o_parked[t]``
+     - out
+     - 4
+     - thread t is parked
+   * - ``o_iss_valid[p]``, ``o_iss[p]``
+     - out
+     - 6, 6 x 108
+     - issue port p
+   * - ``i_div_busy``, ``i_fdiv_busy``
+     - in
+     - 1, 1
+     - the DIV unit (P2) or FDIV unit (P5) cannot take a micro-op
+   * - ``o_spec_cancel``, ``o_spec_clear``
+     - out
+     - 10, 10
+     - shadow slots cancelled or cleared
+   * - ``i_cmp_valid[p]``, ``i_cmp[p]``
+     - in
+     - 6, 6 x 26
+     - completion from port p's execution unit
+   * - ``i_resolve_valid[b]``, ``i_resolve[b]``
+     - in
+     - 2, 2 x 88
+     - branch resolution
+   * - ``i_lsu_valid[l]``, ``i_lsu_status[l]``
+     - in
+     - 2, 2 x 2
+     - load status for P3 (l = 0) and P4 (l = 1): hit 0, miss 1, conflict 2
+   * - ``i_late_valid[k]``, ``i_late[k]``
+     - in
+     - 2, 2 x 36
+     - late completion with wakeup: k = 0 fills, k = 1 DIV and FDIV
+   * - ``o_cmt_valid[c]``, ``o_cmt[c]``
+     - out
+     - 4, 4 x 52
+     - committed micro-ops
+   * - ``i_st_release_valid``, ``i_st_release_thread``, ``i_st_release_count``
+     - in
+     - 1, 2, 3
+     - committed stores released by the LSU
+   * - ``i_psel`` ... ``o_pslverr``
+     - APB4
+     - 12-bit address, 32-bit data
+     - register block
+
+Decode lanes and rename queues
+------------------------------
+
+Each thread has its own lane of four slots and its own rename queue of eight
+entries. Valid slots must form a prefix (slot s valid only if slot s-1 is
+valid). The engine's ready slots form a prefix. A slot transfers at the rising
+edge when both its valid and ready are high. ``o_dec_ready`` is a register that
+depends on the queue's free count and on ``i_park`` of the previous cycle, so
+it never depends on ``i_dec_valid`` of the same cycle. ``o_dec_ready[t][s]``
+is high when the queue will have more than s free entries, the thread's park
+input was low in the previous cycle, and reset is not asserted.
+
+Decode must present each thread's micro-ops in program order. A transferred
+micro-op can enter rename in the next cycle at the earliest. A flush of thread
+t empties t's rename queue, including the slots that transfer in the flush
+cycle. From the cycle after a flush decode presents only micro-ops of the new
+path of that thread.
+
+Every micro-op with ``ckpt`` set and no decode exception takes a checkpoint
+and must later be resolved exactly once on a branch resolution port. A
+micro-op with ``exc`` set is never executed. It is reported as a precise trap
+when it becomes the oldest micro-op of its thread.
+
+Issue and execution
+-------------------
+
+A micro-op appears on an issue port for one cycle, the issue cycle I, with
+``o_iss_valid[p]`` high. The ports take these classes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Classes
+     - Result latency L
+   * - P0, P1
+     - ALU, BRANCH
+     - 1
+   * - P2
+     - ALU, MUL, DIV
+     - 1 for ALU, 3 for MUL, DIV by late bus 1
+   * - P3
+     - LOAD
+     - 4
+   * - P4
+     - LOAD, STORE
+     - 4 for a load, no result for a store
+   * - P5
+     - FPU, FDIV
+     - 4 for FPU, FDIV by late bus 1
+
+The execution units must make a micro-op's result readable through its
+destination tag by any micro-op that appears on an issue port in cycle I+L or
+later, and by any micro-op that appears on an issue port two or more cycles
+after a late-bus report that carries its tag. A micro-op reads its sources
+through ``src_tag`` when it appears on the port. Source tags with
+``src_valid`` low are not used. Integer tag 0 reads zero.
+
+``i_div_busy`` and ``i_fdiv_busy`` are high while the unit cannot take a new
+micro-op. The engine issues no DIV on P2 in the cycle after ``i_div_busy`` was
+high, nor in the two cycles after a DIV issue on P2, and likewise FDIV on P5.
+
+Speculative issue and cancel
+----------------------------
+
+A load that appears on P3 or P4 in cycle I holds shadow slot
+``5 l + ((I - 1) mod 5)`` (l = 0 for P3, 1 for P4) until I+3, where the phase
+is counted by the engine from reset. Its dependents can appear on an issue
+port from I+4 with the slot's bit in their ``poison`` field, because the engine
+wakes them before the load's status is known.
+
+The LSU reports exactly one status for every load that appears on P3 or P4:
+``i_lsu_valid[l]`` is high in cycle I+3 with ``i_lsu_status[l]``. This holds
+for a load that the engine has cancelled or that belongs to a flushed thread.
+
+In cycle I+4 the engine announces the outcome of every status of cycle I+3:
+the slot bit is set in ``o_spec_clear`` for a hit, or in ``o_spec_cancel`` for a
+miss or a conflict, unless the load itself had been cancelled or killed, in
+which case neither is set. ``o_spec_cancel`` and ``o_spec_clear`` in cycle C
+apply to every micro-op that appeared on an issue port in cycle C or earlier
+and is still in the execution units or the LSU:
+
+* every micro-op whose ``poison`` has a bit in ``o_spec_cancel`` must be
+  dropped. It will be issued again. It must report no completion, resolution,
+  late report or LSU side effect, except the one status of a load, which is
+  still reported.
+* every bit of ``o_spec_clear`` must be removed from the poison of every
+  micro-op that holds it. Because a slot is reused five cycles after its last
+  load, a micro-op that keeps a cleared bit could be dropped by a later cancel
+  of another load.
+
+A load that conflicts is issued again. A load that misses is not issued again:
+the LSU must complete it on late bus 0 with its destination tag when the data
+returns (``tag_valid`` set if it has a destination), and never on a
+completion port. A load that hits completes on the completion port of its
+issue port, no earlier than its status cycle.
+
+Loads are issued only after every older store of the same thread has been
+issued and can no longer be cancelled, so the LSU can forward store data to
+every load from its store queue.
+
+Completion and resolution
+-------------------------
+
+``i_cmp_valid[p]`` and ``i_cmp[p]`` report the completion of a micro-op issued on
+port p (ALU, BRANCH, MUL, FPU, STORE and loads that hit), at most one per port
+per cycle, in or after its issue cycle. ``exc`` marks an exception with its
+``cause``. DIV and FDIV complete on late bus 1, missed loads on late bus 0. At
+most one report per late bus per cycle. A late report completes the micro-op
+and, with ``tag_valid``, wakes the micro-ops that wait for ``tag``.
+
+A branch resolution is reported in the cycle in which the branch completes,
+for every micro-op issued with a checkpoint, with the ``ckpt`` field of its
+issue bundle. ``mispredict`` set starts recovery. The engine ignores a report
+whose micro-op no longer holds its reorder buffer entry.
+
+Commit
+------
+
+``o_cmt_valid[c]`` and ``o_cmt[c]`` report up to four committed micro-ops per
+cycle from at most two threads. Within a cycle the micro-ops of one thread are
+in program order in increasing slot numbers, and the micro-ops of a thread are
+reported in program order over time. ``dst_preg`` is the physical register now
+mapped to ``dst_areg``. A micro-op is committed only after its completion and
+is never committed if it completed with an exception.
+
+Every committed store stays counted in the store queue until the LSU releases
+it with ``i_st_release_valid``, ``i_st_release_thread`` and
+``i_st_release_count`` (1 to 4 stores, in commit order). The LSU must never
+release more stores than the thread has committed and not released.
+
+Recovery
+--------
+
+A resolution with ``mispredict`` in cycle c gives a flush of kind MISPREDICT in
+cycle c+1, the flush cycle, unless an older event on the thread wins. A trap
+is raised when the oldest uncommitted micro-op of a thread has completed with
+an exception (or carries a decode exception). A park is requested by raising
+``i_park[t]``.
+
+.. list-table:: ``o_flush[t]`` fields
+   :header-rows: 1
+
+   * - Kind
+     - ``seq`` and ``ftag``
+     - Killed micro-ops
+     - ``redirect`` and ``target``
+   * - MISPREDICT (0)
+     - the branch
+     - younger than the branch
+     - 1, the resolved target
+   * - TRAP (1)
+     - the trapping micro-op
+     - every uncommitted micro-op, the trapping one included
+     - 1, 0 (the front end takes its handler address from the trap)
+   * - PARK (2)
+     - the oldest uncommitted micro-op
+     - every uncommitted micro-op
+     - 1 and target 0 to refetch from ``ftag``, or 0 when the thread held no
+       uncommitted micro-op and its rename queue was empty, so the front end
+       keeps its own fetch point
+
+``o_trap_valid[t]`` and ``o_trap[t]`` (fetch tag and cause) are driven in the
+cycle of the TRAP flush. A micro-op committed before the flush cycle or
+reported on the commit port in the flush cycle is never killed.
+
+After a flush of thread t in cycle F:
+
+* decode presents only new-path micro-ops of t from F+1.
+* the execution units, the branch units and the LSU must not report
+  completion, resolution, late wakeup or fill for a killed micro-op of t from
+  F+1 on. Reports for killed micro-ops that arrive in cycle F are dropped by
+  the engine. LSU statuses are still reported for every load issue.
+* micro-ops of t that are on an issue port in cycle F, or in an execution unit,
+  and are killed must be dropped by the units.
+
+Rename of the flushed thread is blocked in the event's registration cycle
+and in the flush cycle only. Other threads keep renaming, issuing and
+committing.
+
+While ``i_park[t]`` is high thread t is never selected for rename, and its
+decode ready is low from the next cycle. The park flush is in the cycle after
+``i_park[t]`` is first seen high. ``o_parked[t]`` rises once every occupancy of
+the thread is zero, committed stores included, and falls in the cycle after
+``i_park[t]`` falls. An unparked thread keeps its architectural state and
+resumes from decode.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two resolutions of one thread in one cycle, both mispredicted
+     - The older one is applied. The younger one is dropped, because it is
+       killed.
+   * - A mispredict and a correct resolution of one thread in one cycle
+     - The correct one frees its checkpoint. The mispredict is applied in the
+       next cycle unless the correct one's branch was younger, in which case
+       that branch is killed by it anyway.
+   * - A mispredict with commits of older micro-ops of the same thread in the
+       flush cycle, and a trap on another thread
+     - All three take effect. The commits are reported, the restore keeps
+       them, and the other thread is flushed in full in the same cycle.
+   * - A trap and a park of one thread
+     - The trap flush is applied first. The park flush follows in the next
+       cycle and finds the thread empty, so it goes out with ``redirect``
+       clear and the front end keeps the handler as its fetch point.
+   * - A park with commits of the same thread in the flush cycle
+     - The commits are reported and kept. The flush kills the rest, and its
+       ``ftag`` names the oldest micro-op not committed.
+   * - A park while micro-ops of the thread sit only in its rename queue
+     - The flush carries ``redirect`` set and the ``ftag`` of the oldest
+       queued micro-op. Slots that transfer in the cycle in which ``i_park``
+       rises are in the queue by then, and no slot transfers in the flush
+       cycle.
+   * - A completion, late report or resolution for a micro-op killed in the
+       same cycle
+     - Dropped.
+   * - A trap and a mispredict of one thread
+     - The trap is applied. The mispredict is dropped.
+   * - Mispredicts or full flushes on several threads in one cycle
+     - All are applied in that cycle, up to two mispredicts (one per
+       resolution port).
+   * - A cap lowered while a share is being checked
+     - Every share in a cycle is checked against the caps held at the start of
+       that cycle. The thread is stopped until it drains below the new cap.
+       Nothing it holds is reclaimed.
+   * - An APB write in the cycle an epoch ends
+     - The evaluation uses the register values from before the write. The new
+       value is used from the next cycle.
+   * - An APB write to a counter in a cycle in which the counter counts
+     - The write wins and the counter reads zero afterwards.
+   * - A load status for a load whose thread is flushed in the same cycle
+     - The status is ignored. No cancel or clear is announced for its slot.
+
+Neighbor contracts
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Contract
+     - What the engine does if it is broken
+   * - Exactly one status per load issue, in I+3
+     - A missing status leaves the load's scheduler entry held and its thread
+       hangs. A status without a load issue is ignored. Simulation assertions
+       flag both.
+   * - No report for a killed micro-op after the flush cycle
+     - A report that names a free entry or a different sequence number is
+       dropped. A report that matches a new micro-op with the same entry and
+       sequence number corrupts it. The testbench models check this contract.
+   * - One fill per missed load, and only for a live one
+     - A fill for a killed load is dropped as above. A missing fill hangs the
+       thread.
+   * - Cancelled micro-ops dropped, cleared bits removed
+     - A completion of a cancelled micro-op can complete a micro-op early with
+       wrong data.
+   * - A resolution for every checkpointed branch, in its completion cycle
+     - A missing resolution keeps the checkpoint taken until the thread is
+       flushed in full.
+   * - At most one report per completion port and late bus per cycle
+     - Not detectable. The engine takes every report it sees.
+   * - Store releases never exceed committed stores
+     - Store queue occupancy of the thread wraps. A simulation assertion flags
+       it.
+
+Register block
+--------------
+
+The register block is an APB4 slave with zero wait states. ``o_pready`` is
+high in every access phase outside reset. A write takes effect at the end of
+its access phase. ``i_pstrb`` selects the bytes written. ``i_pprot`` is
+ignored. An access to an unmapped address completes with ``o_pslverr`` high,
+reads zero and writes nothing. A write to a read-only register is ignored
+without an error. Bits not listed read as zero and ignore writes.
+
+.. list-table:: Configuration registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+     - Reset
+   * - 0x000
+     - CTRL
+     - MODE[1:0] (0 fixed, 1 global, 2 and 3 per-thread), GATE_MISS_EN[4],
+       MISS_HOLD_EN[5]
+     - 0x32
+   * - 0x004
+     - LEVEL_LOW
+     - LOW[8:0]
+     - 8
+   * - 0x008
+     - LEVEL_HIGH
+     - HIGH[8:0]
+     - 128
+   * - 0x00C
+     - LEVEL_STEP
+     - STEP[8:0]
+     - 8
+   * - 0x010
+     - LEVEL_INIT
+     - INIT[8:0]
+     - 40
+   * - 0x014
+     - EPOCH
+     - EPOCH[31:0], cycles
+     - 65536
+   * - 0x018
+     - THRESHOLD
+     - THRESHOLD[31:0], committed micro-ops
+     - 655
+   * - 0x01C
+     - GRACE
+     - GRACE[7:0], epochs or turns
+     - 5
+   * - 0x020
+     - MISS_LEVEL
+     - MISS_LEVEL[8:0]
+     - 8
+   * - 0x024
+     - MISS_HOLD
+     - MISS_HOLD[15:0], cycles
+     - 64
+   * - 0x028
+     - MISS_DELAY
+     - MISS_DELAY[15:0], cycles
+     - 48
+   * - 0x02C
+     - STARVE_LIMIT
+     - STARVE_LIMIT[7:0], cycles
+     - 16
+   * - 0x030
+     - RATIO0
+     - INT[7:0], FP[15:8], ROB[23:16], SCHED[31:24], in eighths
+     - 0x040C0408
+   * - 0x034
+     - RATIO1
+     - LQ[7:0], SQ[15:8], CKPT[23:16], in eighths
+     - 0x00010304
+   * - 0x040 + 4t
+     - FIXED_LEVEL[t]
+     - LEVEL[8:0]
+     - 40
+   * - 0x0FC
+     - ID
+     - read-only identifier
+     - 0x47570100
+
+.. list-table:: Per-thread status and counters (base 0x100 + 0x40 t)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - 0x00
+     - LEVEL
+     - RO
+     - current cap level of the thread
+   * - 0x04 to 0x1C
+     - OCC_INT, OCC_FP, OCC_ROB, OCC_SCHED, OCC_LQ, OCC_SQ, OCC_CKPT
+     - RO
+     - current occupancy
+   * - 0x20
+     - COMMITTED
+     - RW, a write clears
+     - committed micro-ops
+   * - 0x24
+     - STALL_CAP
+     - RW, a write clears
+     - cycles in which the thread's share stopped at a cap
+   * - 0x28
+     - STALL_POOL
+     - RW, a write clears
+     - cycles in which it stopped at a free pool
+   * - 0x2C
+     - STALL_CKPT
+     - RW, a write clears
+     - cycles in which it stopped at a branch with no checkpoint available
+   * - 0x30
+     - STALL_SLOT
+     - RW, a write clears
+     - cycles in which it could have taken more slots than it got
+
+Counters are 32 bits and wrap. A stall cycle is a cycle in which the thread
+has a micro-op at the head of its rename queue and is not blocked by recovery
+or park, and at most one cause is counted per cycle in the order checkpoint,
+cap, free pool, slot.
+
+Cap levels
+----------
+
+Each thread has a cap level in integer-register units. The cap of structure r
+is ``min(level * RATIO_r / 8, size_r)``, with the sizes of :doc:`design`
+(131 integer registers, 64 FP registers, 192 reorder buffer entries, 64
+scheduler entries, 64 load queue and 48 store queue entries, 16 checkpoints).
+Caps apply only while two or more threads have ``i_park`` low.
+
+.. list-table:: Invalid settings
+   :header-rows: 1
+
+   * - Setting
+     - Effect
+   * - LOW above HIGH
+     - The two are swapped.
+   * - STEP 0
+     - Levels hold.
+   * - EPOCH 0
+     - Adaptation stops and levels hold.
+   * - LEVEL_INIT or FIXED_LEVEL outside LOW to HIGH
+     - Used as written. The derived caps are limited to the structure sizes.
+   * - MODE 3
+     - Per-thread mode.
+
+A write to MODE takes effect at the end of the current epoch, and the new mode
+starts from ``LEVEL_INIT`` with a first epoch. The level algorithms are
+specified in :doc:`units/gw_capctl`.
+
+A thread whose reorder buffer head has been a load that missed for more than
+MISS_DELAY cycles is held at the caps of MISS_LEVEL while that lasts and for
+MISS_HOLD cycles after, if MISS_HOLD_EN is set. When every unparked thread
+but one is held, that thread runs uncapped.
+
+The fetch-gating hint of a thread is high while it is parking, parked or has
+a recovery event pending, in the cycle after its share failed a cap check,
+and, when GATE_MISS_EN is set, while its reorder buffer head is a load that
+has missed.
