@@ -319,7 +319,10 @@ are in ``gw_pkg``: ``r1_slot_t``, ``ds_slot_t``, ``commit_t``,
 
 .. toctree::
    :maxdepth: 1
+   :glob:
 
    interface
    replay_protocol
    design_review
+   units/*
+   verification*

@@ -7,8 +7,9 @@ same ports with the sizes of ``rtl/cfg/small/gw_cfg.svh``.
 
 The engine has one clock, ``i_clk``, and one synchronous active-low reset,
 ``i_rst_n``. Every input is sampled at the rising edge. Every output except
-``o_prdata`` and ``o_pslverr`` is driven from flops or from flops through
-logic that does not depend on any input of the same cycle.
+``o_prdata``, ``o_pslverr`` and ``o_pready`` is driven from flops or from flops
+through logic that depends on no input of the same cycle other than
+``i_rst_n``, which forces the valid and ready outputs low.
 
 Reset
 -----
@@ -617,9 +618,10 @@ without an error. Bits not listed read as zero and ignore writes.
      - cycles in which it could have taken more slots than it got
 
 Counters are 32 bits and wrap. A stall cycle is a cycle in which the thread
-has a micro-op at the head of its rename queue and is not blocked by recovery
-or park, and at most one cause is counted per cycle in the order checkpoint,
-cap, free pool, slot.
+has a micro-op at the head of its rename queue, is not blocked by recovery or
+park, and takes fewer than its valid head entries (at most four). The cause is
+judged at the micro-op where the thread's share ended, and at most one cause
+is counted per cycle, in the order checkpoint, cap, free pool, slot.
 
 Cap levels
 ----------
@@ -628,7 +630,8 @@ Each thread has a cap level in integer-register units. The cap of structure r
 is ``min(level * RATIO_r / 8, size_r)``, with the sizes of :doc:`design`
 (131 integer registers, 64 FP registers, 192 reorder buffer entries, 64
 scheduler entries, 64 load queue and 48 store queue entries, 16 checkpoints).
-Caps apply only while two or more threads have ``i_park`` low.
+Caps apply only while two or more threads are unparked, that is had
+``i_park`` low in the previous cycle.
 
 .. list-table:: Invalid settings
    :header-rows: 1
