@@ -80,8 +80,11 @@ module gw_top
   logic       [ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0][ROB_ROW_W-1:0] rob_pre_row;
   logic       [INT_PREGS-1:0]                              int_mapped;
   logic       [FP_PREGS-1:0]                               fp_mapped;
+  // free vectors are observed by the testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       [INT_PREGS-1:0]                              int_free;
   logic       [FP_PREGS-1:0]                               fp_free;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // accounting and caps
   cap_t       [NUM_THREADS-1:0][NUM_RES-1:0]               cap;

@@ -1,0 +1,177 @@
+gw_freelist
+===========
+
+``gw_freelist`` keeps the free physical registers of both register files as
+bit vectors, together with the registers each thread has allocated and not
+yet committed (its in-flight mask) and the registers allocated after each
+live checkpoint (its allocation mask). It offers up to four pre-selected free
+registers per file to R1, takes the registers that R1 allocates, releases old
+registers on commit and returns every register of a killed path in one cycle.
+
+``gw_freelist.sv`` instantiates ``gw_freelist_file.sv`` once per file. The two
+instances are identical except for their size and the destination flag they
+follow (``int_dst`` or ``fp_dst`` in R1, ``dst_fp`` on commit).
+
+State
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Per
+     - Content
+   * - ``free_r``
+     - file
+     - free registers, driven on ``o_int_free`` and ``o_fp_free``
+   * - ``inflight_r``
+     - file and thread
+     - registers allocated by the thread and not yet committed
+   * - ``mask_r``
+     - file and checkpoint
+     - registers allocated by the owner after the checkpoint's branch
+   * - ``pre_valid_r``, ``pre_r``
+     - file and slot
+     - pre-selected registers, driven on ``o_*_pre_valid`` and ``o_*_pre``
+
+After reset the integer registers from 1 + ``NUM_THREADS`` (``ARCH_REGS`` - 1)
+up and the FP registers from ``NUM_THREADS`` ``ARCH_REGS`` up are free. The
+in-flight and allocation masks are empty. Integer register 0 is never free,
+allocated or released.
+
+Pre-selection
+-------------
+
+The registers of a file are divided into four banks by register number
+modulo four. Each bank offers its lowest free register, and the offers are
+packed in bank order into a prefix of ``o_*_pre``. ``o_*_pre_valid`` is
+therefore a prefix whose length is the number of valid registers, which
+``gw_acct`` compares with the demand of the group. Fewer than four registers
+can be offered while more are free, when some banks are empty. At least one
+is offered whenever any register of the file is free.
+
+The selection is computed from the next-state free vector and registered, so a
+register that is taken, committed or recovered at a clock edge is handled
+correctly in the next cycle. Pre-selected registers stay in ``free_r`` until
+R1 takes them. The pre-selection registers are not reset but load the choice
+made from the reset free vector while reset is asserted, so registers are
+offered from the first cycle after reset.
+
+Each bank search is split into groups of eight registers. The first group with
+a free register is chosen, then the first free register within it, to keep the
+priority chains short.
+
+Allocation and commit
+---------------------
+
+Every valid ``i_r1`` slot with ``int_dst`` (or ``fp_dst``) takes its ``preg``
+at the end of R1. The register leaves the free vector and enters the in-flight
+mask of the slot's thread and the allocation mask of every live checkpoint
+owned by that thread.
+
+Every valid ``i_commit`` slot with ``dst_valid`` frees its ``old_preg`` and
+removes its ``dst_preg`` from the in-flight mask of its thread at the end of
+the apply cycle. The committed register is also removed from every allocation
+mask, so a late restore can never free a register that is already mapped.
+
+Checkpoint masks
+----------------
+
+Checkpoint k is live when ``i_ckpt_valid[k]`` is set, and its owner is
+``i_ckpt_owner[k]``. When slot j of a group takes checkpoint k, mask k is
+loaded with the registers allocated by the later slots of the same thread in
+the same group. From the next cycle, while the checkpoint is live, every
+allocation of its owner is added. A mask whose checkpoint is not live and not
+being taken is cleared.
+
+Recovery
+--------
+
+Recovery of thread t is applied at the end of the cycle in which
+``i_flush[t].valid`` is set. Up to one event per thread can be applied in the
+same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Free vector
+     - In-flight mask of t
+     - Allocation masks
+   * - mispredict of checkpoint k
+     - mask k is freed
+     - mask k is removed
+     - mask k is removed from every mask, including k
+   * - full flush
+     - the in-flight mask of t is freed, except the registers committed in
+       the same cycle
+     - cleared
+     - the freed registers are removed from every mask
+
+The restored registers must leave every other allocation mask, because they
+can be allocated to another thread in the next cycle and an older restore
+must not free them a second time. The union of all restored masks is removed
+from every in-flight mask. The in-flight masks are disjoint, so only the owner
+of each checkpoint is changed.
+
+An R1 slot of a thread flushed in the same cycle allocates nothing. It cannot
+occur, because ``gw_tsel`` blocks rename of a flushing thread, and an
+assertion flags it.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Property
+   * - ``a_owner_unique``
+     - every register is exactly one of free, committed-mapped
+       (``i_int_mapped`` or ``i_fp_mapped``) or in the in-flight mask of one
+       thread
+   * - ``a_inflight_disjoint``
+     - the in-flight masks of different threads are disjoint
+   * - ``a_take_free``
+     - every allocated register is free, valid among the pre-selected ones,
+       within the file and taken by one slot only
+   * - ``a_release_once``
+     - no released register is free, and no register is released twice in
+       one cycle by commit, restore or full flush
+   * - ``a_pre_prefix``
+     - the valid pre-selected registers form a prefix and are free
+   * - ``a_r1_not_flushed``
+     - no valid R1 slot belongs to a thread flushed in the same cycle
+   * - ``a_start_free_ckpt``
+     - a checkpoint taken in R1 is not live
+   * - ``a_zero_fixed``
+     - integer register 0 is never allocated or released
+
+Formal check
+------------
+
+``formal/gw_owner.sby`` checks every assertion of ``gw_rat`` and
+``gw_freelist`` on the small build (2 threads, 24 registers per file, 4
+checkpoints). The wrapper ``formal/gw_owner.sv`` drives both units with free
+inputs that are made legal by construction. Rename shares of up to two threads
+take registers from the pre-selected lists and free checkpoints. A window of
+up to eight dispatched micro-ops per thread is filled from ``o_ds`` and
+committed in order, up to four per cycle from two threads. Branches in the
+window that hold their checkpoint can resolve correctly or mispredict, and a
+full flush can happen at any time, also in a cycle with commits of the same
+thread. A branch with a live checkpoint does not commit.
+
+The check is a bounded model check from reset (task ``bmc``, depth 6, so
+steps 0 to 5 with reset in step 0). Because the concurrent assertions sample
+at the clock edge, this depth covers allocation, pre-selection, the R2 and DS
+stages and checkpoint mask starts, but not yet the effect of a commit or a
+restore, which first shows in step 6. Depth 7 did not finish within ten
+minutes with ABC ``bmc3``, nor step 6 with ``smtbmc`` on yices or bitwuzla. A
+restore that leaves its mask in the in-flight mask is found at step 6 within
+20 seconds, so the wrapper can reach these failures. No unbounded proof is
+claimed: PDR did not converge within six minutes, and k-induction would need
+invariants that tie the wrapper's window to the maps.
+
+The ``cover`` task reaches a mispredict with a commit of the same thread, a
+full flush with a commit of the same thread, two mispredicts in one cycle, all
+checkpoints held, and partly and fully empty pre-selection lists.

@@ -1,0 +1,26 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 6
+cover: mode cover
+cover: depth 8
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -U SYNTHESIS -D FORMAL gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_owner.sv --top gw_owner
+prep -top gw_owner
+
+[files]
+../rtl/cfg/small/gw_cfg.svh
+../rtl/gw_pkg.sv
+../rtl/gw_freelist_file.sv
+../rtl/gw_freelist.sv
+../rtl/gw_rat_ckpt.sv
+../rtl/gw_rat.sv
+gw_owner.sv

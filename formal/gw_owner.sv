@@ -1,0 +1,356 @@
+module gw_owner
+  import gw_pkg::*;
+#(
+    parameter  int WINDOW   = 8,
+    localparam int WINDOW_W = $clog2(WINDOW)
+) (
+    input logic i_clk,
+
+    // rename group
+    input r1_slot_t [RENAME_WIDTH-1:0] i_r1_any,
+    input logic     [  SLOT_CNT_W-1:0] i_share_first,
+    input logic     [  SLOT_CNT_W-1:0] i_share_second,
+    input thread_t                     i_thread_first,
+    input logic     [RENAME_WIDTH-1:0] i_want_int,
+    input logic     [RENAME_WIDTH-1:0] i_want_fp,
+    input logic     [RENAME_WIDTH-1:0] i_want_ckpt,
+
+    // commit
+    input logic    [MAX_SHARE_THREADS-1:0][SLOT_CNT_W-1:0] i_commit_count,
+    input thread_t                                         i_commit_first,
+
+    // recovery
+    input logic [NUM_THREADS-1:0]               i_full,
+    input logic [NUM_THREADS-1:0]               i_mispredict,
+    input logic [NUM_THREADS-1:0][WINDOW_W-1:0] i_mispredict_pos,
+    input logic [NUM_THREADS-1:0]               i_resolve,
+    input logic [NUM_THREADS-1:0][WINDOW_W-1:0] i_resolve_pos
+);
+
+  localparam int COUNT_W = $clog2(WINDOW + 1);
+  localparam int OCC_SUM_W = COUNT_W + 2;
+
+  typedef logic [WINDOW_W-1:0] window_idx_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  typedef struct packed {
+    logic      dst_valid;
+    logic      fp;
+    areg_t     areg;
+    preg_t     preg;
+    preg_t     old_preg;
+    logic      branch;
+    ckpt_idx_t ckpt;
+  } entry_t;
+
+  // reset held in the first cycle
+  logic started = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge i_clk) begin
+    started <= 1'b1;
+  end
+
+  assign rst_n = started;
+
+  r1_slot_t    [      RENAME_WIDTH-1:0]                 r1;
+  ds_slot_t    [      RENAME_WIDTH-1:0]                 ds;
+  commit_t     [      COMMIT_WIDTH-1:0]                 commit;
+  flush_ctl_t  [       NUM_THREADS-1:0]                 flush;
+  restore_t    [MAX_CKPT_PER_CYCLE-1:0]                 restore;
+  logic        [       NUM_THREADS-1:0][  SLOT_CNT_W:0] ds_kill;
+  logic        [         INT_PREGS-1:0]                 int_mapped;
+  logic        [          FP_PREGS-1:0]                 fp_mapped;
+  logic        [         INT_PREGS-1:0]                 int_free;
+  logic        [          FP_PREGS-1:0]                 fp_free;
+  logic        [      RENAME_WIDTH-1:0]                 int_pre_valid;
+  preg_t       [      RENAME_WIDTH-1:0]                 int_pre;
+  logic        [      RENAME_WIDTH-1:0]                 fp_pre_valid;
+  preg_t       [      RENAME_WIDTH-1:0]                 fp_pre;
+
+  // per-thread window of dispatched micro-ops in place of the reorder buffer
+  entry_t      [       NUM_THREADS-1:0][    WINDOW-1:0] window_r;
+  window_idx_t [       NUM_THREADS-1:0]                 head_r;
+  logic        [       NUM_THREADS-1:0][ OCC_SUM_W-1:0] occupancy;
+  logic        [       NUM_THREADS-1:0][   COUNT_W-1:0] count_r;
+  logic        [       NUM_THREADS-1:0][SLOT_CNT_W-1:0] in_r2_r;
+  logic        [       NUM_THREADS-1:0][SLOT_CNT_W-1:0] in_ds_r;
+  logic        [   NUM_CHECKPOINTS-1:0]                 ckpt_valid_r;
+  thread_t     [   NUM_CHECKPOINTS-1:0]                 ckpt_owner_r;
+
+  logic        [       NUM_THREADS-1:0]                 mispredict;
+  ckpt_idx_t   [       NUM_THREADS-1:0]                 mispredict_ckpt;
+  logic        [       NUM_THREADS-1:0]                 resolve;
+  logic        [       NUM_THREADS-1:0][   COUNT_W-1:0] pops;
+  logic        [       NUM_THREADS-1:0][SLOT_CNT_W-1:0] r1_count;
+
+  gw_rat u_rat (
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_r1        (r1),
+      .o_ds        (ds),
+      .i_commit    (commit),
+      .i_flush     (flush),
+      .i_restore   (restore),
+      .o_ds_kill   (ds_kill),
+      .o_int_mapped(int_mapped),
+      .o_fp_mapped (fp_mapped)
+  );
+
+  gw_freelist u_freelist (
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .o_int_pre_valid(int_pre_valid),
+      .o_int_pre      (int_pre),
+      .o_fp_pre_valid (fp_pre_valid),
+      .o_fp_pre       (fp_pre),
+      .i_r1           (r1),
+      .i_commit       (commit),
+      .i_flush        (flush),
+      .i_ckpt_valid   (ckpt_valid_r),
+      .i_ckpt_owner   (ckpt_owner_r),
+      .i_int_mapped   (int_mapped),
+      .i_fp_mapped    (fp_mapped),
+      .o_int_free     (int_free),
+      .o_fp_free      (fp_free)
+  );
+
+  // recovery events, legal by construction
+  always_comb begin
+    flush      = '0;
+    restore    = '0;
+    mispredict = '0;
+    resolve    = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      window_idx_t mispredict_idx;
+      window_idx_t resolve_idx;
+      mispredict_idx = head_r[t] + i_mispredict_pos[t];
+      resolve_idx = head_r[t] + i_resolve_pos[t];
+      mispredict_ckpt[t] = window_r[t][mispredict_idx].ckpt;
+      mispredict[t] = rst_n && !i_full[t] && i_mispredict[t] &&
+          count_t'(i_mispredict_pos[t]) < count_r[t] && window_r[t][mispredict_idx].branch;
+      resolve[t] = rst_n && !i_full[t] && !mispredict[t] && i_resolve[t] &&
+          count_t'(i_resolve_pos[t]) < count_r[t] && window_r[t][resolve_idx].branch;
+      flush[t].valid = rst_n && (i_full[t] || mispredict[t]);
+      flush[t].full = i_full[t];
+      flush[t].ckpt = mispredict_ckpt[t];
+      restore[t].valid = mispredict[t];
+      restore[t].thread = thread_t'(t);
+      restore[t].ckpt = mispredict_ckpt[t];
+    end
+  end
+
+  // commit prefixes of two threads, stopped by a branch holding its checkpoint
+  always_comb begin
+    logic [SLOT_CNT_W-1:0] slot;
+    commit = '0;
+    pops   = '0;
+    slot   = '0;
+    for (int n = 0; n < MAX_SHARE_THREADS; n++) begin
+      thread_t t;
+      logic    blocked;
+      t       = i_commit_first + thread_t'(n);
+      blocked = !rst_n;
+      for (int i = 0; i < WINDOW; i++) begin
+        window_idx_t idx;
+        idx = head_r[t] + window_idx_t'(i);
+        if (!blocked && count_t'(i) < count_r[t] && SLOT_CNT_W'(i) < i_commit_count[n] &&
+            !window_r[t][idx].branch && slot < SLOT_CNT_W'(COMMIT_WIDTH)) begin
+          commit[slot[SLOT_IDX_W-1:0]].valid     = 1'b1;
+          commit[slot[SLOT_IDX_W-1:0]].thread    = t;
+          commit[slot[SLOT_IDX_W-1:0]].dst_valid = window_r[t][idx].dst_valid;
+          commit[slot[SLOT_IDX_W-1:0]].dst_fp    = window_r[t][idx].fp;
+          commit[slot[SLOT_IDX_W-1:0]].dst_areg  = window_r[t][idx].areg;
+          commit[slot[SLOT_IDX_W-1:0]].dst_preg  = window_r[t][idx].preg;
+          commit[slot[SLOT_IDX_W-1:0]].old_preg  = window_r[t][idx].old_preg;
+          pops[t]                                = pops[t] + 1'b1;
+          slot                                   = slot + 1'b1;
+        end else begin
+          blocked = 1'b1;
+        end
+      end
+    end
+  end
+
+  // rename group of two shares, registers from the pre-selected lists
+  always_comb begin
+    logic    [     SLOT_CNT_W-1:0] first_n;
+    logic    [     SLOT_CNT_W-1:0] second_n;
+    logic    [     SLOT_CNT_W-1:0] int_used;
+    logic    [     SLOT_CNT_W-1:0] fp_used;
+    logic    [     SLOT_CNT_W-1:0] ckpt_used;
+    logic    [NUM_CHECKPOINTS-1:0] ckpt_taken;
+    thread_t                       second_thread;
+
+    second_thread = i_thread_first + 1'b1;
+    first_n       = i_share_first;
+    second_n      = i_share_second;
+    if (!rst_n || flush[i_thread_first].valid || first_n > SLOT_CNT_W'(RENAME_WIDTH) ||
+        occupancy[i_thread_first] + OCC_SUM_W'(first_n) > OCC_SUM_W'(WINDOW)) begin
+      first_n = '0;
+    end
+    if (!rst_n || flush[second_thread].valid || NUM_THREADS < 2 ||
+        second_n > SLOT_CNT_W'(RENAME_WIDTH) - first_n ||
+        occupancy[second_thread] + OCC_SUM_W'(second_n) > OCC_SUM_W'(WINDOW)) begin
+      second_n = '0;
+    end
+
+    int_used   = '0;
+    fp_used    = '0;
+    ckpt_used  = '0;
+    ckpt_taken = '0;
+    r1_count   = '0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      r1[s]            = i_r1_any[s];
+      r1[s].valid      = SLOT_CNT_W'(s) < first_n + second_n;
+      r1[s].thread     = (SLOT_CNT_W'(s) < first_n) ? i_thread_first : second_thread;
+      r1[s].second     = SLOT_CNT_W'(s) >= first_n;
+      r1[s].int_dst    = 1'b0;
+      r1[s].fp_dst     = 1'b0;
+      r1[s].takes_ckpt = 1'b0;
+      if (r1[s].valid) begin
+        r1_count[r1[s].thread] = r1_count[r1[s].thread] + 1'b1;
+        if (i_want_int[s] && int_used < SLOT_CNT_W'(RENAME_WIDTH) &&
+            int_pre_valid[int_used[SLOT_IDX_W-1:0]] && i_r1_any[s].uop.dst.areg != '0) begin
+          r1[s].int_dst    = 1'b1;
+          r1[s].uop.dst.fp = 1'b0;
+          r1[s].preg       = int_pre[int_used[SLOT_IDX_W-1:0]];
+          int_used         = int_used + 1'b1;
+        end else if (i_want_fp[s] && fp_used < SLOT_CNT_W'(RENAME_WIDTH) &&
+                     fp_pre_valid[fp_used[SLOT_IDX_W-1:0]]) begin
+          r1[s].fp_dst     = 1'b1;
+          r1[s].uop.dst.fp = 1'b1;
+          r1[s].preg       = fp_pre[fp_used[SLOT_IDX_W-1:0]];
+          fp_used          = fp_used + 1'b1;
+        end
+        if (i_want_ckpt[s] && ckpt_used < SLOT_CNT_W'(MAX_CKPT_PER_CYCLE) &&
+            !ckpt_valid_r[i_r1_any[s].ckpt] && !ckpt_taken[i_r1_any[s].ckpt]) begin
+          r1[s].takes_ckpt = 1'b1;
+          ckpt_taken[i_r1_any[s].ckpt] = 1'b1;
+          ckpt_used = ckpt_used + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      occupancy[t] = OCC_SUM_W'(count_r[t]) + OCC_SUM_W'(in_r2_r[t]) + OCC_SUM_W'(in_ds_r[t]);
+    end
+  end
+
+  // window and checkpoint table
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      head_r       <= '0;
+      count_r      <= '0;
+      in_r2_r      <= '0;
+      in_ds_r      <= '0;
+      ckpt_valid_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        window_idx_t head;
+        count_t      count;
+        logic        keep;
+
+        // commit from the head
+        head  = head_r[t] + window_idx_t'(pops[t]);
+        count = count_r[t] - pops[t];
+
+        // a mispredict keeps the branch and everything older
+        if (flush[t].valid && flush[t].full) begin
+          count = '0;
+        end else if (mispredict[t]) begin
+          count = count_t'(i_mispredict_pos[t]) + 1'b1 - pops[t];
+          window_r[t][head_r[t]+i_mispredict_pos[t]].branch <= 1'b0;
+        end
+        if (resolve[t]) begin
+          window_r[t][head_r[t]+i_resolve_pos[t]].branch <= 1'b0;
+        end
+
+        // dispatch appends
+        for (int s = 0; s < RENAME_WIDTH; s++) begin
+          if (ds[s].valid && ds[s].thread == thread_t'(t)) begin
+            window_idx_t tail;
+            tail = head + window_idx_t'(count);
+            window_r[t][tail].dst_valid <= ds[s].dst_valid;
+            window_r[t][tail].fp        <= ds[s].dst_tag.fp;
+            window_r[t][tail].areg      <= ds[s].dst_areg;
+            window_r[t][tail].preg      <= ds[s].dst_tag.preg;
+            window_r[t][tail].old_preg  <= ds[s].old_preg;
+            window_r[t][tail].branch    <= ds[s].takes_ckpt;
+            window_r[t][tail].ckpt      <= ds[s].ckpt;
+            count = count + 1'b1;
+          end
+        end
+
+        head_r[t]  <= head;
+        count_r[t] <= count;
+        in_r2_r[t] <= flush[t].valid ? '0 : r1_count[t];
+        in_ds_r[t] <= flush[t].valid ? '0 : in_r2_r[t];
+
+        // checkpoints freed by recovery and resolution
+        for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
+          if (ckpt_valid_r[k] && ckpt_owner_r[k] == thread_t'(t)) begin
+            if (flush[t].valid && flush[t].full) begin
+              ckpt_valid_r[k] <= 1'b0;
+            end else if (mispredict[t]) begin
+              keep = 1'b0;
+              for (int i = 0; i < WINDOW; i++) begin
+                window_idx_t idx;
+                idx = head_r[t] + window_idx_t'(i);
+                if (window_idx_t'(i) < i_mispredict_pos[t] && window_r[t][idx].branch &&
+                    window_r[t][idx].ckpt == ckpt_idx_t'(k)) begin
+                  keep = 1'b1;
+                end
+              end
+              if (!keep) begin
+                ckpt_valid_r[k] <= 1'b0;
+              end
+            end else if (resolve[t] && window_r[t][head_r[t]+i_resolve_pos[t]].ckpt == ckpt_idx_t'(k)) begin
+              ckpt_valid_r[k] <= 1'b0;
+            end
+          end
+        end
+      end
+
+      // new checkpoints
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        if (r1[s].valid && r1[s].takes_ckpt) begin
+          ckpt_valid_r[r1[s].ckpt] <= 1'b1;
+          ckpt_owner_r[r1[s].ckpt] <= r1[s].thread;
+        end
+      end
+    end
+  end
+
+  // the window never overflows and dispatch follows rename
+  always_comb begin
+    if (rst_n) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        logic [SLOT_CNT_W-1:0] dispatched;
+        dispatched = '0;
+        for (int s = 0; s < RENAME_WIDTH; s++) begin
+          if (ds[s].valid && ds[s].thread == thread_t'(t)) begin
+            dispatched = dispatched + 1'b1;
+          end
+        end
+        assert (occupancy[t] <= OCC_SUM_W'(WINDOW));
+        assert (flush[t].valid || dispatched == in_ds_r[t]);
+      end
+    end
+  end
+
+  // reachability of the interesting cases
+  always_comb begin
+    if (rst_n) begin
+      cover (mispredict[0] && commit[0].valid && commit[0].thread == thread_t'(0));
+      cover (flush[1].valid && flush[1].full && commit[0].valid && commit[0].thread == thread_t'(1));
+      cover (mispredict[0] && mispredict[1]);
+      cover (&ckpt_valid_r);
+      cover (int_pre_valid == '0);
+      cover (int_pre_valid != '0 && !int_pre_valid[RENAME_WIDTH-1]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,55 @@
+module gw_rat_ckpt
+  import gw_pkg::*;
+#(
+    parameter int WIDTH = 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic      [MAX_CKPT_PER_CYCLE-1:0]            i_wr_en,
+    input ckpt_idx_t [MAX_CKPT_PER_CYCLE-1:0]            i_wr_idx,
+    input logic      [MAX_CKPT_PER_CYCLE-1:0][WIDTH-1:0] i_wr_data,
+
+    input  ckpt_idx_t [MAX_CKPT_PER_CYCLE-1:0]            i_rd_idx,
+    output logic      [MAX_CKPT_PER_CYCLE-1:0][WIDTH-1:0] o_rd_data
+);
+
+  // snapshots are only read after their branch has written them, so the
+  // array needs no reset
+  logic [NUM_CHECKPOINTS-1:0][WIDTH-1:0] snap_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
+      for (int p = 0; p < MAX_CKPT_PER_CYCLE; p++) begin
+        if (i_wr_en[p] && i_wr_idx[p] == ckpt_idx_t'(k)) begin
+          snap_r[k] <= i_wr_data[p];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < MAX_CKPT_PER_CYCLE; p++) begin
+      o_rd_data[p] = snap_r[i_rd_idx[p]];
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic write_clash;
+
+  always_comb begin
+    write_clash = 1'b0;
+    for (int p = 0; p < MAX_CKPT_PER_CYCLE; p++) begin
+      for (int q = p + 1; q < MAX_CKPT_PER_CYCLE; q++) begin
+        if (i_wr_en[p] && i_wr_en[q] && i_wr_idx[p] == i_wr_idx[q]) begin
+          write_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_no_write_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !write_clash);
+`endif
+
+endmodule
