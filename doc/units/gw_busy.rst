@@ -1,0 +1,121 @@
+gw_busy
+=======
+
+``gw_busy`` is the ready table of the physical registers. Each integer and FP
+register has a ready bit and a poison vector of ``NUM_SLOTS`` bits, which names
+the shadow slots of the loads whose hit the value still depends on. The table
+is written by allocation in R1, by the eight tag buses and by the load status
+outcome of ``gw_replay``. It is read in DS for every source of the group, with
+a bypass from the buses of the same cycle.
+
+State
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Per
+     - Content
+   * - ``int_ready_r``, ``fp_ready_r``
+     - register
+     - the value can be read by a micro-op selected from the next cycle on
+       (reset to 1)
+   * - ``int_poison_r``, ``fp_poison_r``
+     - register
+     - shadow slot bits the value was woken with (reset to 0)
+
+Every register is ready with no poison after reset. The architecturally mapped
+registers must be, and a free register is cleared when it is allocated, so
+nothing is gained by clearing the free ones. Integer register 0 is forced
+ready with no poison in every cycle.
+
+Table update
+------------
+
+The table is written at the end of every cycle in the order below. A later
+step overrides an earlier one on the same register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Condition
+     - Effect
+   * - cancel
+     - the register's poison has a bit in ``i_cancel_mask``
+     - not ready, no poison
+   * - clear
+     - every register
+     - the bits of ``i_clear_mask`` are removed from its poison
+   * - scheduled bus
+     - ``i_wake_valid[b]`` and ``i_wake_poison[b]`` has no bit in
+       ``i_cancel_mask``
+     - ready, poison ``i_wake_poison[b]`` without the bits of ``i_clear_mask``
+   * - late bus
+     - ``i_late_valid[k]`` and ``i_late[k].tag_valid``
+     - ready, no poison
+   * - allocation
+     - ``i_r1[s].valid`` with ``int_dst`` or ``fp_dst``
+     - not ready, no poison, for ``i_r1[s].preg`` of that file
+   * - zero register
+     - integer register 0
+     - ready, no poison
+
+A scheduled broadcast whose poison meets the cycle's cancel mask sets nothing,
+so a register never becomes ready on a value that was cancelled at the same
+edge. Allocation is applied last, so a stray broadcast for a killed micro-op in
+the cycle its register is handed out again cannot leave the new destination
+ready. Such a broadcast breaks the flush contract and is flagged by
+``a_wake_not_allocated`` and ``a_late_not_allocated``. A tag whose register
+number is not below the size of its file is ignored.
+
+Dispatch lookup
+---------------
+
+Source k of ``i_ds[s]`` reads, in the same cycle, the state that the register
+would have after this cycle's cancel, clear and broadcasts, without the
+allocation step:
+
+* A live scheduled bus with the same tag gives ready with the bus poison minus
+  ``i_clear_mask``.
+* A late bus with ``tag_valid`` and the same tag gives ready with no poison.
+* Otherwise the table entry is read. It is ready only if its poison has no bit
+  in ``i_cancel_mask``, and its poison is given minus ``i_clear_mask``.
+
+A slot with ``valid`` low, a source with ``src_valid`` low and integer register
+0 read ready with no poison. A source that is not ready always reads no
+poison. A source produced by an earlier slot of the same group is not ready,
+because its register was allocated in R1 two cycles before and no broadcast
+can have reached it, which is the correct answer.
+
+``o_src_ready`` and ``o_src_poison`` depend on the tag buses and on the clear
+and cancel masks of the same cycle. The masks come from the LSU status inputs
+through ``gw_replay``, so that input path runs through the lookup into the
+scheduler's entry write.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``a_zero_ready``
+     - integer register 0 is ready with no poison
+   * - ``a_not_ready_no_poison``
+     - a register that is not ready holds no poison
+   * - ``a_masks_disjoint``
+     - no slot is both cleared and cancelled in one cycle
+   * - ``a_alloc_not_zero``, ``a_alloc_one_file``, ``a_alloc_in_file``
+     - an allocation names one file and a register other than integer 0 that
+       exists in that file
+   * - ``a_alloc_distinct``
+     - two slots of a group never allocate the same register
+   * - ``a_wake_not_allocated``, ``a_late_not_allocated``
+     - no bus carries the tag of a register allocated in the same cycle
+   * - ``a_wake_in_file``, ``a_source_in_file``
+     - bus and source tags name existing registers
+   * - ``a_wake_distinct``
+     - two live scheduled buses never carry the same tag in one cycle
