@@ -405,9 +405,11 @@ After a flush of thread t in cycle F:
 * micro-ops of t that are on an issue port in cycle F, or in an execution unit,
   and are killed must be dropped by the units.
 
-Rename of the flushed thread is blocked in the event's registration cycle
-and in the flush cycle only. Other threads keep renaming, issuing and
-committing.
+Rename of the flushed thread is blocked in the flush cycle only. Other threads
+keep renaming, issuing and committing. A completion in cycle c can appear on
+the commit port in c+2. A micro-op that completes with an exception in cycle c
+gives its TRAP flush in c+2 at the earliest. Flush and trap port fields are
+zero while their valid is low.
 
 While ``i_park[t]`` is high thread t is never selected for rename, and its
 decode ready is low from the next cycle. The park flush is in the cycle after
