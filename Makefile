@@ -16,6 +16,7 @@ all: lint elab test
 ci: lint elab test
 
 include dv/iss/rules.mk
+include dv/model/rules.mk
 
 TEST_TARGETS := iss-check
 

@@ -320,6 +320,10 @@ and is still in the execution units or the LSU:
   load, a micro-op that keeps a cleared bit could be dropped by a later cancel
   of another load.
 
+The ``poison`` of an issue bundle holds only the bits of its sources, never the
+load's own slot bit, so a cancel announced for a load that missed never drops
+that load in the LSU.
+
 A load that conflicts is issued again. A load that misses is not issued again:
 the LSU must complete it on late bus 0 with its destination tag when the data
 returns (``tag_valid`` set if it has a destination), and never on a
