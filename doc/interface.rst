@@ -287,9 +287,12 @@ after a late-bus report that carries its tag. A micro-op reads its sources
 through ``src_tag`` when it appears on the port. Source tags with
 ``src_valid`` low are not used. Integer tag 0 reads zero.
 
-``i_div_busy`` and ``i_fdiv_busy`` are high while the unit cannot take a new
-micro-op. The engine issues no DIV on P2 in the cycle after ``i_div_busy`` was
-high, nor in the two cycles after a DIV issue on P2, and likewise FDIV on P5.
+``i_div_busy`` and ``i_fdiv_busy`` are registered inside the engine, away
+from the one-cycle wakeup loop. When ``i_div_busy`` is high in cycle c, no DIV
+appears on P2 in c+2, and no DIV appears on P2 in the two cycles after a DIV
+issue there. The unit must therefore raise busy one cycle before the cycle in
+which it can no longer take a micro-op. FDIV on P5 follows the same rules with
+``i_fdiv_busy``.
 
 Speculative issue and cancel
 ----------------------------

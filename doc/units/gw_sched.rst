@@ -1,0 +1,290 @@
+gw_sched
+========
+
+``gw_sched`` is the unified scheduler. It holds ``SCHED_ENTRIES`` micro-ops
+between dispatch and release, binds each one to an issue port when it is
+written, and selects on every port the oldest micro-op that is ready. A
+selected micro-op appears on its issue port in the next cycle. The scheduler
+drives one wakeup bus per port and compares every waiting source against those
+six buses and the two late buses.
+
+The unit is split into four files. ``gw_sched.sv`` holds the entries, dispatch,
+port binding, requests, issue, release and accounting. ``gw_sched_age.sv``
+holds the age matrix, the six pickers and the store-to-load check.
+``gw_sched_wakeup.sv`` holds the ready and poison state of every source and the
+tag compare. ``gw_sched_delay.sv`` holds the fixed-latency delay lines, whose
+valid bits are also the result-bus reservation.
+
+State
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Per
+     - Content
+   * - ``valid_r``
+     - entry
+     - the entry holds a micro-op (reset to 0)
+   * - ``issued_r``
+     - entry
+     - the micro-op was selected and is waiting for release (reset to 0)
+   * - ``entry_r``
+     - entry
+     - thread, ROB entry, sequence number, class, source tags and valid bits,
+       destination tag and valid, checkpoint, payload
+   * - ``port_r``
+     - entry
+     - bound port, one-hot
+   * - ``ready_r``, ``poison_r``
+     - source
+     - the source is ready, and the shadow slot bits it was woken with
+       (``ready_r`` reset to 0)
+   * - ``j_older_r``
+     - pair of entries
+     - set when the higher-numbered entry is older, ``SCHED_ENTRIES *
+       (SCHED_ENTRIES - 1) / 2`` flops
+   * - ``stage_r``
+     - port and delay
+     - valid, tag, poison, thread and sequence number of a delayed broadcast
+       (reset to 0)
+   * - ``unit_busy_r``, ``unit_recent_r``
+     - port
+     - ``i_div_busy`` (P2) or ``i_fdiv_busy`` (P5) of the previous cycle, and
+       a DIV or FDIV selected on the port in each of the previous two cycles
+       (reset to 0)
+   * - ``o_iss_valid``, ``o_iss``
+     - port
+     - issue register (valid reset to 0)
+
+A waiting entry is valid and not issued. Entry contents, poison bits and age
+bits are not reset because they are written at dispatch before they are used.
+
+Dispatch
+--------
+
+Every ``i_ds`` slot with ``valid`` and ``needs_sched`` set is written into a
+free entry at the end of DS, unless its thread has ``i_flush[t].valid`` in
+the same cycle. Up to four slots are written per cycle. Free entries are taken
+from ``~valid_r`` alternately from the bottom and the top. The first written
+slot of the group takes the lowest free entry, the second the highest, the
+third the second lowest and the fourth the second highest. An entry released
+in a cycle is free from the next cycle. The scheduler credits of ``gw_acct``
+guarantee that enough entries are free, which an assertion checks.
+
+Each source is written with ``i_src_ready`` and ``i_src_poison`` as given,
+because ``gw_busy`` has already applied the broadcasts, clears and cancels of
+the cycle to them. A source with ``src_valid`` low is written ready with no
+poison.
+
+Port binding
+------------
+
+A slot is bound to the legal port of its class (``class_ports``) that has the
+fewest waiting entries, with ties going to the lower port number. The count
+of port p is the number of waiting entries bound to p at the start of the
+cycle plus the earlier slots of the same group that were bound to p. Entries
+selected, released, cancelled or killed in the same cycle still count.
+
+Select
+------
+
+An entry requests its port when every condition below holds. Every term comes
+from a register.
+
+* It is waiting and bound to the port.
+* Its three sources are ready.
+* Its broadcast cycle is free on the port. This is checked only for a micro-op
+  that broadcasts (a destination and a class other than DIV, FDIV and STORE).
+* For DIV or FDIV, the registered unit busy is low and no DIV or FDIV was
+  selected on the port in the previous two cycles.
+* For a load, no older store of the same thread holds a valid entry.
+
+Each port's picker grants the request whose entry is older than every other
+request of that port. The order is dispatch order, and within a group the
+lower slot is older.
+
+Broadcast timing
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Port
+     - Broadcast on the port's bus
+     - Dependent selectable
+   * - ALU, BRANCH
+     - P0, P1, P2
+     - S
+     - S+1
+   * - MUL
+     - P2
+     - S+2
+     - S+3
+   * - LOAD
+     - P3, P4
+     - S+3, speculative
+     - S+4
+   * - FPU
+     - P5
+     - S+3
+     - S+4
+   * - DIV, FDIV
+     - P2, P5
+     - never (late bus 1)
+     - one cycle after the late report
+   * - STORE
+     - P4
+     - never
+     -
+
+S is the select cycle. A micro-op without a destination never broadcasts.
+ALU and branch destinations are driven onto the bus straight from the picker.
+The other broadcasts come from a delay line per port with stages for one, two
+and three cycles ahead. A micro-op with delay d is written into stage d-1 at
+the end of S and reaches stage 0 in S+d. The valid bit of stage d is the
+reservation of the bus d cycles ahead, so a MUL selected on P2 in cycle n
+blocks P2's ALU and branch requests in n+2.
+
+The broadcast poison is the union of the micro-op's source poison bits as
+held at the start of S. A load also sets the bit of its own shadow slot,
+``5 l + i_phase`` of cycle S, where l is 0 for P3 and 1 for P4. The late buses
+wake with no poison when ``i_late_valid[k]`` and ``i_late[k].tag_valid`` are
+set. A source woken by several buses in one cycle takes the union of their
+poison.
+
+Clears and cancels
+------------------
+
+``i_clear_mask`` and ``i_cancel_mask`` take effect in the cycle they are
+driven. The buses ``o_wake_valid``, ``o_wake_tag`` and ``o_wake_poison`` are
+driven raw, before that cycle's clears and cancels. Every receiver, which is
+``gw_busy`` and the scheduler's own compare, must treat a broadcast whose
+poison has a bit in ``i_cancel_mask`` as no broadcast, and must remove the
+bits of ``i_clear_mask`` from the poison it stores. In the same cycle the
+scheduler applies the masks as follows.
+
+* A ready source whose poison has a cancelled bit becomes not ready with no
+  poison. It can be woken again in the same cycle by a broadcast that carries
+  no cancelled bit.
+* Every other ready source loses its cleared bits.
+* An issued entry, or an entry selected in this cycle, with a cancelled bit in
+  any source returns to waiting. It is not released.
+* A delay-line stage, including the stage written in this cycle, is dropped if
+  its poison has a cancelled bit, and otherwise loses its cleared bits.
+
+So no source or stage ends a cycle holding a cleared bit, and no source ends a
+cycle ready with a cancelled bit.
+
+Issue
+-----
+
+``o_iss_valid[p]`` and ``o_iss[p]`` are a register loaded with the micro-op
+selected on p in S, so it is on the port in S+1. Its ``poison`` is the union
+of its source poison bits with the clears of S removed. A micro-op cancelled
+in S is still issued, carrying the cancelled bit, and the execution units drop
+it when they see ``o_spec_cancel`` in S+1. A micro-op whose entry is killed by
+a flush in S is not issued.
+
+A DIV on P2 (or FDIV on P5) appears on its port only if ``i_div_busy`` (or
+``i_fdiv_busy``) was low two cycles earlier, and at least three cycles after
+the previous DIV (or FDIV) on that port. The busy input of the cycle just
+before the issue is not looked at, because the select must run from
+registers.
+
+``o_load_sel_valid[l]``, ``o_load_sel_entry[l]`` and ``o_load_sel[l]`` report
+in S the load selected on P3 (l = 0) or P4 (l = 1), with the bundle that will
+be on the port in S+1. They are set exactly when a load will be issued, so a
+load killed in S is not reported. A load cancelled in S is reported with the
+cancelled bit in its poison, and ``gw_replay`` must treat its slot as dead.
+
+Release
+-------
+
+An entry other than a load is released in the first cycle, from its select
+cycle on, in which it is issued, no source bit is cancelled and no poison bit
+remains after that cycle's clears. Without poison it is released in its select
+cycle.
+
+A load's entry is held after selection until its own status. In that cycle
+``i_load_release_valid`` releases it (hit or miss) and ``i_load_retry_valid``
+returns it to waiting with its sources unchanged. A missed load is not issued
+again. Its destination is woken by the fill on late bus 0.
+
+Stores leave the scheduler like other micro-ops, so a younger load of the same
+thread can be selected in the cycle after its last older store is released.
+
+Flush
+-----
+
+When ``i_flush[t].valid`` is set, every valid entry of thread t is killed if
+``full`` is set or if its sequence number is younger than ``i_flush[t].seq``,
+whether it is waiting or issued. Delay-line stages of t are killed by the same
+rule, including a stage written in that cycle. Killed entries are free in the
+next cycle. A micro-op of t selected in the flush cycle and killed is neither
+issued, reported as a load selection, nor counted as released. Its select-cycle
+broadcast (ALU or branch) and the stage-0 broadcast of the flush cycle are not
+suppressed. The registers they name are freed by the flush, and their ready
+bits are cleared again when they are next allocated.
+
+Accounting
+----------
+
+``o_release[t]`` is the number of entries of thread t released in the cycle
+and ``o_kill[t]`` the number killed by a flush. An entry that is killed is
+counted only in ``o_kill``, even when its load release or its select falls in
+the same cycle. Both counts are combinational.
+
+Timing
+------
+
+The select, broadcast and wakeup loop closes in one cycle. It starts at the
+``ready_r``, ``valid_r``, ``issued_r``, ``port_r``, ``stage_r`` and
+``unit_*_r`` registers, goes through the request AND, the age picker of P0,
+P1 or P2, the one-hot mux of the destination tag and poison, the eight-bus
+compare with the cancel test of each bus, and ends at ``ready_r``. The store
+check of loads is applied only on P3 and P4, whose picks never broadcast in
+the select cycle, so its 64-wide OR tree stays off the loop. The reservation,
+the unit busy and the DIV and FDIV spacing are registers.
+
+Other paths that start at the pickers end at the issue register, the delay
+lines, ``o_load_sel`` and the release counts. Port binding runs on the DS
+inputs and a population count of the waiting entries of each port.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Property
+   * - gw_sched
+     - Dispatch never writes more slots than there are free entries, and never
+       over a valid entry.
+   * - gw_sched
+     - Each port grants at most one entry, which is waiting, ready, bound to
+       the port and, for DIV and FDIV, not held.
+   * - gw_sched
+     - Every valid entry is bound to exactly one port that its class can use.
+   * - gw_sched
+     - The age order of valid entries is antisymmetric and agrees with the
+       sequence order within each thread.
+   * - gw_sched
+     - Releases plus kills of a thread never exceed its valid entries.
+   * - gw_sched
+     - At most one broadcast per port bus per cycle.
+   * - gw_sched
+     - Load release and retry name a valid, issued load entry.
+   * - gw_sched
+     - ``i_clear_mask`` and ``i_cancel_mask`` never share a bit.
+   * - gw_sched_age
+     - At most one grant per port, and exactly one when the port has a
+       request.
+   * - gw_sched_wakeup
+     - No source ends a cycle ready with a cancelled bit or holding a cleared
+       bit (this also checks the dispatch inputs from ``gw_busy``).
+   * - gw_sched_delay
+     - A delay line is written only into a free stage with a delay of 1 to 3.

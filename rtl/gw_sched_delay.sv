@@ -1,0 +1,109 @@
+module gw_sched_delay
+  import gw_pkg::*;
+#(
+    parameter  int DEPTH   = 3,
+    localparam int DELAY_W = $clog2(DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // micro-ops selected this cycle with a delayed broadcast
+    input logic    [NUM_PORTS-1:0]              i_write,
+    input logic    [NUM_PORTS-1:0][DELAY_W-1:0] i_write_delay,
+    input tag_t    [NUM_PORTS-1:0]              i_write_tag,
+    input poison_t [NUM_PORTS-1:0]              i_write_poison,
+    input thread_t [NUM_PORTS-1:0]              i_write_thread,
+    input seq_t    [NUM_PORTS-1:0]              i_write_seq,
+
+    input poison_t                      i_clear_mask,
+    input poison_t                      i_cancel_mask,
+    input flush_ctl_t [NUM_THREADS-1:0] i_flush,
+
+    // broadcast of this cycle, zero when not valid
+    output logic    [NUM_PORTS-1:0] o_bus_valid,
+    output tag_t    [NUM_PORTS-1:0] o_bus_tag,
+    output poison_t [NUM_PORTS-1:0] o_bus_poison,
+
+    // bus of port p taken d cycles from now
+    output logic [NUM_PORTS-1:0][DEPTH-1:0] o_reserved
+);
+
+  typedef struct packed {
+    logic    valid;
+    tag_t    tag;
+    poison_t poison;
+    thread_t thread;
+    seq_t    seq;
+  } stage_t;
+
+  // stage d broadcasts d cycles from now
+  stage_t [NUM_PORTS-1:0][DEPTH-1:0] stage_r;
+  stage_t [NUM_PORTS-1:0][DEPTH-1:0] stage_nxt;
+
+  function automatic logic killed(thread_t thread, seq_t seq);
+    return i_flush[thread].valid && (i_flush[thread].full || seq_younger(seq, i_flush[thread].seq));
+  endfunction
+
+  // shift, insert, then clear and cancel every stage including the new one
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int d = 0; d < DEPTH; d++) begin
+        stage_t st;
+
+        if (d + 1 < DEPTH) begin
+          st = stage_r[p][d+1];
+        end else begin
+          st = '0;
+        end
+
+        if (i_write[p] && int'(i_write_delay[p]) == d + 1) begin
+          st.valid  = 1'b1;
+          st.tag    = i_write_tag[p];
+          st.poison = i_write_poison[p];
+          st.thread = i_write_thread[p];
+          st.seq    = i_write_seq[p];
+        end
+
+        if (killed(st.thread, st.seq) || |(st.poison & i_cancel_mask)) begin
+          st.valid = 1'b0;
+        end
+        st.poison = st.poison & ~i_clear_mask;
+
+        stage_nxt[p][d] = st;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_r <= '0;
+    end else begin
+      stage_r <= stage_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_bus_valid[p]  = stage_r[p][0].valid;
+      o_bus_tag[p]    = stage_r[p][0].valid ? stage_r[p][0].tag : '0;
+      o_bus_poison[p] = stage_r[p][0].valid ? stage_r[p][0].poison : '0;
+      for (int d = 0; d < DEPTH; d++) begin
+        o_reserved[p][d] = stage_r[p][d].valid;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write[p] |-> i_write_delay[p] != '0 && int'(i_write_delay[p]) <= DEPTH)
+    else $error("port %0d delay line written with delay %0d", p, i_write_delay[p]);
+
+    // the reservation must have kept the target cycle free
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write[p] && int'(i_write_delay[p]) < DEPTH |-> !stage_r[p][i_write_delay[p]].valid)
+    else $error("port %0d delay line written over a reserved cycle", p);
+  end
+`endif
+
+endmodule
