@@ -280,6 +280,13 @@ A micro-op appears on an issue port for one cycle, the issue cycle I, with
      - FPU, FDIV
      - 4 for FPU, FDIV by late bus 1
 
+The engine never issues two micro-ops on one port whose results fall due in the
+same cycle I+L, counting a micro-op without a destination like one with and a
+store like a load, so each execution unit can complete every fixed-latency
+micro-op in a fixed cycle after its issue without a conflict on the port's
+completion bus. DIV and FDIV are not counted, because they complete on late
+bus 1.
+
 The execution units must make a micro-op's result readable through its
 destination tag by any micro-op that appears on an issue port in cycle I+L or
 later, and by any micro-op that appears on an issue port two or more cycles

@@ -310,7 +310,9 @@ module gw_sched
       delay_t delay;
       logic   wakes;
       delay = class_delay(entry_r[e].uop_class);
-      wakes = entry_r[e].dst_valid && class_wakes(entry_r[e].uop_class);
+      // the bus slot is held with or without a destination, because the completion
+      // of a fixed-latency micro-op uses it too
+      wakes = class_wakes(entry_r[e].uop_class);
       for (int p = 0; p < NUM_PORTS; p++) begin
         logic bus_taken;
         logic unit_held;
@@ -376,6 +378,7 @@ module gw_sched
 
   // delayed broadcasts
   logic    [NUM_PORTS-1:0] delay_write;
+  logic    [NUM_PORTS-1:0] delay_write_wake;
   delay_t  [NUM_PORTS-1:0] delay_of_write;
   poison_t [NUM_PORTS-1:0] delay_write_poison;
   logic    [NUM_PORTS-1:0] delay_valid;
@@ -394,6 +397,7 @@ module gw_sched
       .i_rst_n       (i_rst_n),
       .i_write       (delay_write),
       .i_write_delay (delay_of_write),
+      .i_write_wake  (delay_write_wake),
       .i_write_tag   (delay_write_tag),
       .i_write_poison(delay_write_poison),
       .i_write_thread(delay_write_thread),
@@ -495,8 +499,9 @@ module gw_sched
       delay_write_tag[p] = sel_entry[p].dst_tag;
       delay_write_thread[p] = sel_entry[p].thread;
       delay_write_seq[p] = sel_entry[p].seq;
-      delay_write[p] = iss_valid_nxt[p] && sel_entry[p].dst_valid &&
-          class_wakes(sel_entry[p].uop_class) && delay_of_write[p] != '0;
+      delay_write[p] = iss_valid_nxt[p] && class_wakes(sel_entry[p].uop_class) &&
+          delay_of_write[p] != '0;
+      delay_write_wake[p] = sel_entry[p].dst_valid;
 
       // a load's broadcast also carries its own shadow slot
       delay_write_poison[p] = poison;

@@ -10,6 +10,7 @@ module gw_sched_delay
     // micro-ops selected this cycle with a delayed broadcast
     input logic    [NUM_PORTS-1:0]              i_write,
     input logic    [NUM_PORTS-1:0][DELAY_W-1:0] i_write_delay,
+    input logic    [NUM_PORTS-1:0]              i_write_wake,
     input tag_t    [NUM_PORTS-1:0]              i_write_tag,
     input poison_t [NUM_PORTS-1:0]              i_write_poison,
     input thread_t [NUM_PORTS-1:0]              i_write_thread,
@@ -30,6 +31,7 @@ module gw_sched_delay
 
   typedef struct packed {
     logic    valid;
+    logic    wake;
     tag_t    tag;
     poison_t poison;
     thread_t thread;
@@ -58,6 +60,7 @@ module gw_sched_delay
 
         if (i_write[p] && int'(i_write_delay[p]) == d + 1) begin
           st.valid  = 1'b1;
+          st.wake   = i_write_wake[p];
           st.tag    = i_write_tag[p];
           st.poison = i_write_poison[p];
           st.thread = i_write_thread[p];
@@ -84,9 +87,9 @@ module gw_sched_delay
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      o_bus_valid[p]  = stage_r[p][0].valid;
-      o_bus_tag[p]    = stage_r[p][0].valid ? stage_r[p][0].tag : '0;
-      o_bus_poison[p] = stage_r[p][0].valid ? stage_r[p][0].poison : '0;
+      o_bus_valid[p]  = stage_r[p][0].valid && stage_r[p][0].wake;
+      o_bus_tag[p]    = o_bus_valid[p] ? stage_r[p][0].tag : '0;
+      o_bus_poison[p] = o_bus_valid[p] ? stage_r[p][0].poison : '0;
       for (int d = 0; d < DEPTH; d++) begin
         o_reserved[p][d] = stage_r[p][d].valid;
       end
