@@ -212,8 +212,8 @@ module gw_replay
     shadow_r <= shadow_nxt;
   end
 
-  assign o_spec_cancel = spec_cancel_r;
-  assign o_spec_clear  = spec_clear_r;
+  assign o_spec_cancel = spec_cancel_r & {NUM_SLOTS{i_rst_n}};
+  assign o_spec_clear  = spec_clear_r & {NUM_SLOTS{i_rst_n}};
 
 `ifndef SYNTHESIS
 

@@ -567,17 +567,21 @@ module gw_sched
   end
 
   // registers
+  // the port valid is low in every reset cycle, the first one included
+  logic [NUM_PORTS-1:0] iss_valid_r;
+  assign o_iss_valid = iss_valid_r & {NUM_PORTS{i_rst_n}};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r       <= '0;
       issued_r      <= '0;
       unit_busy_r   <= '0;
       unit_recent_r <= '0;
-      o_iss_valid   <= '0;
+      iss_valid_r   <= '0;
     end else begin
       valid_r     <= valid_nxt;
       issued_r    <= issued_nxt;
-      o_iss_valid <= iss_valid_nxt;
+      iss_valid_r <= iss_valid_nxt;
       for (int p = 0; p < NUM_PORTS; p++) begin
         unit_busy_r[p]   <= (p == PORT_MUL && i_div_busy) || (p == PORT_FP && i_fdiv_busy);
         unit_recent_r[p] <= {unit_recent_r[p][UNIT_HOLD-2:0], long_sel[p]};
