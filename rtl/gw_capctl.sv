@@ -38,34 +38,27 @@ module gw_capctl
     end
   end
 
-  // one step of the climber, reversing at a bound
+  // one step of the climber, clamped to the bounds and turned at them
   function automatic logic [LEVEL_W:0] step_level(level_t level, dir_e dir, level_t step,
                                                   level_t low, level_t high);
-    logic [LEVEL_W:0] sum;
-    level_t next;
-    dir_e   dir_next;
-    dir_next = dir;
-    if (dir == DIR_UP) begin
-      sum = {1'b0, level} + {1'b0, step};
-      if (sum >= {1'b0, high}) begin
-        next     = high;
-        dir_next = DIR_DOWN;
-      end else begin
-        next = sum[LEVEL_W-1:0];
-      end
-    end else begin
-      if ({1'b0, level} <= {1'b0, low} + {1'b0, step}) begin
-        next     = low;
-        dir_next = DIR_UP;
-      end else begin
-        next = level - step;
-      end
-    end
+    logic [LEVEL_W:0] target;
     if (step == '0) begin
-      next     = level;
-      dir_next = dir;
+      return {dir, level};
     end
-    return {dir_next, next};
+    if (dir == DIR_UP) begin
+      target = {1'b0, level} + {1'b0, step};
+    end else if (level > step) begin
+      target = {1'b0, level} - {1'b0, step};
+    end else begin
+      target = '0;
+    end
+    if (target >= {1'b0, high}) begin
+      return {DIR_DOWN, high};
+    end
+    if (target <= {1'b0, low}) begin
+      return {DIR_UP, low};
+    end
+    return {dir, target[LEVEL_W-1:0]};
   endfunction
 
   // committed micro-ops this cycle
@@ -334,9 +327,13 @@ module gw_capctl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_level    <= '0;
-      o_cap      <= '0;
-      o_miss_cap <= '0;
+      o_level <= {NUM_THREADS{CFG_RESET.init_level}};
+      for (int r = 0; r < NUM_RES; r++) begin
+        o_miss_cap[r] <= scale(CFG_RESET.miss_level, CFG_RESET.ratio[r], cap_t'(RES_SIZE[r]));
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          o_cap[t][r] <= scale(CFG_RESET.init_level, CFG_RESET.ratio[r], cap_t'(RES_SIZE[r]));
+        end
+      end
     end else begin
       o_level <= level_now;
       for (int r = 0; r < NUM_RES; r++) begin

@@ -67,7 +67,8 @@ package gw_pkg;
   localparam int SLOT_IDX_W = $clog2(RENAME_WIDTH);
   localparam int PORT_IDX_W = $clog2(NUM_PORTS);
   localparam int PHASE_W = $clog2(SHADOW_DEPTH);
-  localparam int LEVEL_W = $clog2(INT_PREGS + 1);
+  // level fields stay 9 bits wide in the small build, so the register map is the same
+  localparam int LEVEL_W = ($clog2(INT_PREGS + 1) > 9) ? $clog2(INT_PREGS + 1) : 9;
   localparam int CAP_W = LEVEL_W;
   localparam int OCC_W = LEVEL_W;
   localparam int SCHED_CNT_W = $clog2(SCHED_ENTRIES + 1);

@@ -1,0 +1,65 @@
+CAPS_OUT := build/caps
+CAPS_VERILATOR ?= verilator
+CAPS_CXX ?= g++
+CAPS_SEEDS ?= 1 2 3
+CAPS_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique -CFLAGS -O1
+# assertion failures are counted from the log, so the run goes on past the first
+CAPS_RUN := +verilator+rand+reset+2 +verilator+error+limit+1000000
+
+CAPS_CAPCTL_SRC := rtl/gw_pkg.sv rtl/gw_capctl.sv dv/caps/gw_caps_ref_pkg.sv dv/caps/gw_capctl_tb.sv
+CAPS_CSR_SRC := rtl/gw_pkg.sv rtl/gw_csr.sv dv/caps/gw_caps_ref_pkg.sv dv/caps/gw_csr_tb.sv
+
+# runs one testbench, prints its results and fails on a failed check or assertion
+define caps_run
+	$(1) $(CAPS_RUN) $(2) >$(3) 2>&1; status=$$?; \
+	grep -E "\] result |tests passed|check failed|random: " $(3); \
+	asserts=$$(grep -c "Assertion failed" $(3)); \
+	echo "$(3): exit $$status, $$asserts assertion failures"; \
+	test $$status -eq 0 -a $$asserts -eq 0
+endef
+
+.PHONY: test-capctl test-csr test-csr-wrap test-caps
+
+test-caps: test-capctl test-csr
+
+$(CAPS_OUT)/capctl_%/Vgw_capctl_tb: $(CAPS_CAPCTL_SRC) rtl/cfg/%/gw_cfg.svh
+	@mkdir -p $(@D)
+	$(CAPS_VERILATOR) $(CAPS_VFLAGS) +incdir+rtl/cfg/$* --top-module gw_capctl_tb --Mdir $(@D) $(CAPS_CAPCTL_SRC) \
+	  >$(@D)/build.out 2>&1 || (cat $(@D)/build.out; exit 1)
+
+$(CAPS_OUT)/csr_full/Vgw_csr_tb: $(CAPS_CSR_SRC) rtl/cfg/full/gw_cfg.svh
+	@mkdir -p $(@D)
+	$(CAPS_VERILATOR) $(CAPS_VFLAGS) +incdir+rtl/cfg/full --top-module gw_csr_tb --Mdir $(@D) $(CAPS_CSR_SRC) \
+	  >$(@D)/build.out 2>&1 || (cat $(@D)/build.out; exit 1)
+
+$(CAPS_OUT)/gw_regs_test: dv/caps/gw_regs_test.cc sw/include/gw_regs.h
+	@mkdir -p $(@D)
+	$(CAPS_CXX) -std=c++17 -O2 -Wall -Wextra -Werror -Isw/include -o $@ $<
+
+# the small build runs the reset and random tests only, its levels are 5 bits
+test-capctl: $(CAPS_OUT)/capctl_full/Vgw_capctl_tb $(CAPS_OUT)/capctl_small/Vgw_capctl_tb
+	@failed=0; \
+	for seed in $(CAPS_SEEDS); do \
+	  ( $(call caps_run,$(CAPS_OUT)/capctl_full/Vgw_capctl_tb,+seed=$$seed,$(CAPS_OUT)/capctl_full_$$seed.log) ) || failed=1; \
+	done; \
+	( $(call caps_run,$(CAPS_OUT)/capctl_small/Vgw_capctl_tb,+seed=7,$(CAPS_OUT)/capctl_small_7.log) ) || failed=1; \
+	exit $$failed
+
+test-csr: $(CAPS_OUT)/csr_full/Vgw_csr_tb $(CAPS_OUT)/gw_regs_test
+	$(CAPS_OUT)/gw_regs_test
+	@failed=0; \
+	for seed in $(CAPS_SEEDS); do \
+	  ( $(call caps_run,$(CAPS_OUT)/csr_full/Vgw_csr_tb,+seed=$$seed,$(CAPS_OUT)/csr_full_$$seed.log) ) || failed=1; \
+	done; \
+	exit $$failed
+
+# a 32-bit wrap takes 2^30 cycles, about six minutes, so it stays out of test-csr
+$(CAPS_OUT)/csr_wrap/Vgw_csr: dv/caps/gw_csr_wrap.cc rtl/gw_pkg.sv rtl/gw_csr.sv rtl/cfg/full/gw_cfg.svh
+	@mkdir -p $(@D)
+	$(CAPS_VERILATOR) --cc --exe --build --assert -j 2 -O3 -CFLAGS -O2 +incdir+rtl/cfg/full --top-module gw_csr \
+	  --Mdir $(@D) rtl/gw_pkg.sv rtl/gw_csr.sv $(CURDIR)/dv/caps/gw_csr_wrap.cc >$(@D)/build.out 2>&1 \
+	  || (cat $(@D)/build.out; exit 1)
+
+test-csr-wrap: $(CAPS_OUT)/csr_wrap/Vgw_csr
+	$(CAPS_OUT)/csr_wrap/Vgw_csr
