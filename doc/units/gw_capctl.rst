@@ -16,7 +16,8 @@ for the thread on trial, its trial level. Each cycle the caps
 ``min(level * ratio / 8, size)`` and the miss caps
 ``min(MISS_LEVEL * ratio / 8, size)`` are registered, so a level or register
 change reaches ``gw_acct`` one cycle later. ``o_level`` is registered in the
-same way and is what the LEVEL status register reads.
+same way and is what the LEVEL status register reads. Both registers take the
+values of the reset configuration (LEVEL_INIT and its caps) in reset.
 
 Epochs
 ------
@@ -27,11 +28,13 @@ epoch at once. The epoch's count includes the commits of its last cycle. With
 EPOCH 0 the counter stays at zero and no level moves.
 
 The bounds are LOW and HIGH, swapped when LOW is above HIGH. A step moves a
-level by STEP in its direction. A step up that reaches or passes HIGH lands on
-HIGH and turns the direction down. A step down that reaches or passes LOW
-lands on LOW and turns the direction up. STEP 0 leaves the level and the
-direction unchanged. A level outside the bounds (set by LEVEL_INIT) returns
-inside at its first step.
+level by STEP in its direction, and the result is then compared with the
+bounds. A result at or above HIGH becomes HIGH with the direction down. A
+result at or below LOW becomes LOW with the direction up. STEP 0 leaves the
+level and the direction unchanged. The same rule brings a level that lies
+outside the bounds (set by LEVEL_INIT, or left there by a write of LOW or
+HIGH) onto a bound at its first step, and a step up from HIGH leaves the
+level at HIGH with the direction down.
 
 An improvement is a count that exceeds the stored count by more than
 THRESHOLD.
