@@ -305,8 +305,8 @@ Speculative issue and cancel
 ----------------------------
 
 A load that appears on P3 or P4 in cycle I holds shadow slot
-``5 l + ((I - 1) mod 5)`` (l = 0 for P3, 1 for P4) until I+3, where the phase
-is counted by the engine from reset. Its dependents can appear on an issue
+``5 l + ((I - 1) mod 5)`` (l = 0 for P3, 1 for P4) until I+3, where cycle 0
+is the first cycle with ``i_rst_n`` high. Its dependents can appear on an issue
 port from I+4 with the slot's bit in their ``poison`` field, because the engine
 wakes them before the load's status is known.
 
@@ -332,7 +332,9 @@ and is still in the execution units or the LSU:
 
 The ``poison`` of an issue bundle holds only the bits of its sources, never the
 load's own slot bit, so a cancel announced for a load that missed never drops
-that load in the LSU.
+that load in the LSU. A bit whose load hit in the cycle the micro-op was
+selected may already be removed from the bundle. A bit whose load missed or
+conflicted in that cycle is always present, so the cancel drops the micro-op.
 
 A load that conflicts is issued again. A load that misses is not issued again:
 the LSU must complete it on late bus 0 with its destination tag when the data

@@ -1,0 +1,35 @@
+SCHED_OUT := build/vsched
+SCHED_VERILATOR ?= verilator
+SCHED_SEEDS ?= 1 2 3 4
+SCHED_SMALL_SEEDS ?= 5 6
+SCHED_SCALE ?= 1
+SCHED_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique -CFLAGS -O1
+SCHED_RUN := +verilator+rand+reset+2
+
+# the three units and their submodules, in the order of the shipped file lists
+sched_rtl = $(shell sed -n 's|^$${GW_ROOT}/||p' rtl/gw_$(1).f | grep -E '/gw_(pkg|busy|sched|replay)[a-z_]*\.sv$$')
+SCHED_TB_SRC := dv/sched/gw_sched_ref_pkg.sv dv/sched/gw_sched_tb.sv
+
+.PHONY: test-sched test-sched-build
+
+test-sched-build: $(SCHED_OUT)/full/Vgw_sched_tb $(SCHED_OUT)/small/Vgw_sched_tb
+
+$(SCHED_OUT)/%/Vgw_sched_tb: $(SCHED_TB_SRC) rtl/gw_%.f rtl/cfg/%/gw_cfg.svh rtl/gw_pkg.sv \
+    $(wildcard rtl/gw_busy.sv rtl/gw_sched*.sv rtl/gw_replay.sv)
+	@mkdir -p $(@D)
+	$(SCHED_VERILATOR) $(SCHED_VFLAGS) +incdir+rtl/cfg/$* --top-module gw_sched_tb --Mdir $(@D) \
+	  $(call sched_rtl,$*) $(SCHED_TB_SRC) >$(@D)/build.out 2>&1 || (tail -n 40 $(@D)/build.out; exit 1)
+
+# every seed runs, and the target fails if any seed failed
+test-sched: test-sched-build
+	@fail=0; \
+	for run in $(addprefix full:,$(SCHED_SEEDS)) $(addprefix small:,$(SCHED_SMALL_SEEDS)); do \
+	  build=$${run%%:*}; seed=$${run##*:}; log=$(SCHED_OUT)/$$build/seed$$seed.out; \
+	  $(SCHED_OUT)/$$build/Vgw_sched_tb $(SCHED_RUN) +verilator+seed+$$seed +seed=$$seed \
+	    +scale=$(SCHED_SCALE) >$$log 2>&1 || fail=1; \
+	  echo "gw_sched_tb $$build seed $$seed:"; grep -E '^(PASS|FAIL)' $$log | sed 's/^/  /'; \
+	  grep -m 10 -E '^ERROR|%Error|Assertion' $$log | sed 's/^/  /'; \
+	  grep -h 'passed,' $$log || echo "  no summary, see $$log"; \
+	done; \
+	exit $$fail
