@@ -19,7 +19,11 @@ define caps_run
 	test $$status -eq 0 -a $$asserts -eq 0
 endef
 
-.PHONY: test-capctl test-csr test-csr-wrap test-caps
+.PHONY: test-capctl test-csr test-csr-wrap test-caps test-capctl-build test-csr-build
+
+test-capctl-build: $(CAPS_OUT)/capctl_full/Vgw_capctl_tb $(CAPS_OUT)/capctl_small/Vgw_capctl_tb
+
+test-csr-build: $(CAPS_OUT)/csr_full/Vgw_csr_tb $(CAPS_OUT)/gw_regs_test
 
 test-caps: test-capctl test-csr
 
