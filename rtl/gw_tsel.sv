@@ -54,6 +54,8 @@ module gw_tsel
   logic     [NUM_THREADS-1:0][    STARVE_W-1:0] age_r;
   logic     [NUM_THREADS-1:0][    STARVE_W-1:0] age_nxt;
   logic     [NUM_THREADS-1:0]                   starved_r;
+  logic     [NUM_THREADS-1:0]                   recover_r;
+  logic     [NUM_THREADS-1:0]                   recover_nxt;
   logic     [NUM_THREADS-1:0][ NUM_THREADS-1:0] occ_less_r;
   thread_t                                      rr_ptr_r;
   thread_t                                      rr_ptr_nxt;
@@ -147,6 +149,20 @@ module gw_tsel
     end
   end
 
+  // a thread goes ahead of the occupancy order from its flush until it renames
+  // again, so that recovery is not held up by busy neighbors
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (i_flush[t].valid) begin
+        recover_nxt[t] = 1'b1;
+      end else if (i_take[t] != '0) begin
+        recover_nxt[t] = 1'b0;
+      end else begin
+        recover_nxt[t] = recover_r[t];
+      end
+    end
+  end
+
   // round-robin pointer moves past the first thread served
   always_comb begin
     logic served;
@@ -167,12 +183,14 @@ module gw_tsel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       age_r      <= '0;
+      recover_r  <= '0;
       starved_r  <= '0;
       occ_less_r <= '0;
       rr_ptr_r   <= '0;
       cap_fail_r <= '0;
     end else begin
       age_r      <= age_nxt;
+      recover_r  <= recover_nxt;
       rr_ptr_r   <= rr_ptr_nxt;
       cap_fail_r <= i_cap_fail;
       for (int a = 0; a < NUM_THREADS; a++) begin
@@ -205,6 +223,8 @@ module gw_tsel
           ahead[a][b] = starved_r[a];
         end else if (starved_r[a]) begin
           ahead[a][b] = rr_before[a][b];
+        end else if (recover_r[a] != recover_r[b]) begin
+          ahead[a][b] = recover_r[a];
         end else begin
           ahead[a][b] = occ_less_r[a][b] || (!occ_less_r[b][a] && rr_before[a][b]);
         end

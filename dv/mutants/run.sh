@@ -26,11 +26,15 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do
   mkdir -p "$work"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$work" -xf -
 
-  # the drawn line must still hold its text
+  # the drawn text is followed when later edits move it, and the row is gone once the text is
   current=$(sed -n "${line}p" "$work/rtl/$file" | sed 's/^ *//; s/ *$//')
   if [ "$current" != "$old" ]; then
-    printf '%s\tgone\n' "$id" | tee -a "$results"
-    continue
+    matches=$(sed 's/^ *//; s/ *$//' "$work/rtl/$file" | grep -nxF -- "$old" | cut -d: -f1)
+    if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
+      printf '%s\tgone\n' "$id" | tee -a "$results"
+      continue
+    fi
+    line=$matches
   fi
   indent=$(sed -n "${line}p" "$work/rtl/$file" | sed 's/[^ ].*//')
   printf '%s%s\n' "$indent" "$new" > "$work/line.txt"
