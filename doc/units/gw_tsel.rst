@@ -38,8 +38,11 @@ computed from flops only:
 
 1. Threads whose starvation age has reached ``starve_limit`` come first, in
    round-robin order among themselves.
-2. The other threads follow by scheduler occupancy, fewest first.
-3. Threads with equal occupancy are in round-robin order.
+2. Threads that have been flushed and have not renamed since come next, so a
+   recovering thread reaches R1 as soon as its new path is queued, whatever
+   its neighbors hold.
+3. The other threads follow by scheduler occupancy, fewest first.
+4. Threads with equal occupancy are in round-robin order.
 
 The occupancy comparison is registered, so the order in cycle c uses
 ``i_sched_occ`` of cycle c-1. Because ``i_sched_occ`` is itself a register in
