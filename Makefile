@@ -17,8 +17,13 @@ ci: lint elab test
 
 include dv/iss/rules.mk
 include dv/model/rules.mk
+include dv/caps/rules.mk
+include dv/rename/rules.mk
+include dv/sched/rules.mk
+include dv/harness/rules.mk
+include syn/rules.mk
 
-TEST_TARGETS := iss-check
+TEST_TARGETS := iss-check test-capctl test-csr test-rename test-sched test-top-smoke test-top-random test-top-measure test-top-iss
 
 test: $(TEST_TARGETS)
 
@@ -45,6 +50,17 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(call elab_build,small)
 	$(call elab_build,full)
+
+# bounded proof of register ownership on the small build, and its cover points
+formal:
+	@mkdir -p $(BUILD)/formal
+	cd formal && sby -f -d $(BUILD)/formal/gw_owner_bmc gw_owner.sby bmc
+	cd formal && sby -f -d $(BUILD)/formal/gw_owner_cover gw_owner.sby cover
+
+# deliberate one-line faults, each applied to a copy of the tree
+mutants:
+	bash dv/mutants/run.sh dv/mutants/mutants.tsv
+	@! grep -P '\tsurvived$$' $(BUILD)/mutants/results.tsv | grep -v -F -f dv/mutants/waived.txt
 
 clean:
 	rm -rf $(BUILD)
