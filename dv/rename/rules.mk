@@ -1,0 +1,36 @@
+RENAME_OUT := build/vrename
+RENAME_VERILATOR ?= verilator
+RENAME_SEEDS ?= 1 2 3 4
+RENAME_SMALL_SEEDS ?= 5 6
+RENAME_SCALE ?= 3
+RENAME_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique -CFLAGS -O1
+RENAME_RUN := +verilator+rand+reset+2
+
+# the two units and their own submodules, taken from the shipped file lists
+rename_rtl = $(shell sed -n 's|^$${GW_ROOT}/||p' rtl/gw_$(1).f | grep -E '/gw_(pkg|freelist|rat)[a-z_]*\.sv$$')
+RENAME_TB_SRC := dv/rename/gw_rename_ref_pkg.sv dv/rename/gw_rename_tb.sv
+
+.PHONY: test-rename test-rename-build
+
+test-rename-build: $(RENAME_OUT)/full/Vgw_rename_tb $(RENAME_OUT)/small/Vgw_rename_tb
+
+$(RENAME_OUT)/%/Vgw_rename_tb: $(RENAME_TB_SRC) rtl/gw_%.f rtl/cfg/%/gw_cfg.svh rtl/gw_pkg.sv \
+    $(wildcard rtl/gw_rat*.sv rtl/gw_freelist*.sv)
+	@mkdir -p $(@D)
+	$(RENAME_VERILATOR) $(RENAME_VFLAGS) +incdir+rtl/cfg/$* --top-module gw_rename_tb --Mdir $(@D) \
+	  $(call rename_rtl,$*) $(RENAME_TB_SRC) >$(@D)/build.out 2>&1 || (cat $(@D)/build.out; exit 1)
+
+test-rename: test-rename-build
+	@for seed in $(RENAME_SEEDS); do \
+	  echo "gw_rename_tb full seed $$seed"; \
+	  $(RENAME_OUT)/full/Vgw_rename_tb $(RENAME_RUN) +seed=$$seed +scale=$(RENAME_SCALE) \
+	    >$(RENAME_OUT)/full/seed$$seed.out 2>&1; status=$$?; \
+	  cat $(RENAME_OUT)/full/seed$$seed.out; [ $$status -eq 0 ] || exit 1; \
+	done
+	@for seed in $(RENAME_SMALL_SEEDS); do \
+	  echo "gw_rename_tb small seed $$seed"; \
+	  $(RENAME_OUT)/small/Vgw_rename_tb $(RENAME_RUN) +seed=$$seed +scale=$(RENAME_SCALE) \
+	    >$(RENAME_OUT)/small/seed$$seed.out 2>&1; status=$$?; \
+	  cat $(RENAME_OUT)/small/seed$$seed.out; [ $$status -eq 0 ] || exit 1; \
+	done
