@@ -1,0 +1,161 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below is a case that fails on the
+plan as it stood, the severity of that failure, the fix now in the design, and
+the test or run that exercises the case. A second reading of the plan found
+the cases R2-1 to R2-5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-01
+     - A branch of thread t resolves late while its older micro-ops commit and
+       free their entries, and thread u takes one. The restore repairs t's
+       tails but leaves its heads on freed entries, so t's next append links
+       into u's entry.
+     - cross-thread corruption, hang
+     - Chain emptiness per thread and bank is derived from the head and next
+       sequence numbers and recomputed after every commit and restore. An
+       append to an empty chain writes the head. A link written in a cycle is
+       bypassed to a commit in that cycle.
+     - ``make test-top-random`` (stress runs: mispredicts while older micro-ops of the thread commit and other threads allocate), with the chain assertions of gw_rob. No directed top-level case.
+   * - DR-02
+     - Checkpoints k1 and k2 of one thread resolve in either order. A pointer
+       difference counts one of the orders wrong, and the thread deadlocks on
+       its checkpoint cap.
+     - deadlock
+     - Checkpoint occupancy is the number of live checkpoints the thread owns.
+     - ``make test-rename`` (checkpoints restored and resolved in both orders), ``make test-top-random`` (occupancy returns to zero at the end of every run).
+   * - DR-03
+     - Groups accepted in the two cycles before a mispredict are killed in R2
+       and DS. Their scheduler credits were never returned, so park never
+       finishes.
+     - deadlock
+     - Owner and sequence fields are written at allocation. Micro-ops killed in
+       R2 and DS return their credits in the flush cycle.
+     - ``make test-rename`` (``o_ds_kill`` counted for R2 and DS), ``make test-top-random`` (parks complete and scheduler occupancy drains).
+   * - DR-04
+     - A load's status arrives in the cycle of a dispatch lookup or a
+       broadcast carrying its slot bit. On a miss the new entry is written
+       ready, and on a hit a stale bit survives and later waits for another
+       thread's miss.
+     - data corruption, deadlock
+     - Each cycle's clears and cancels are applied to the lookups and to every
+       broadcast of that cycle.
+     - ``make test-sched`` (dr04_lookup, dr04_broadcast), ``make model`` with the planted faults of :doc:`replay_protocol`.
+   * - DR-05
+     - A trap and a park meet, or an idle thread is parked. The park names a
+       stale fetch tag as restart point and the faulting micro-op runs again.
+     - data corruption
+     - The flush carries a redirect flag, clear when the thread held nothing.
+     - ``make test-top-random`` (traps and parks; the harness checks every PARK flush's redirect and fetch tag). No directed case of a trap and a park in one cycle.
+   * - DR-06
+     - Decode ready depended on decode valid through about 25 gate levels.
+     - timing
+     - Rename queues of 8 entries with a registered ready.
+     - The top-level harness checks that ready follows the registered rule. The path is left to ``make synth``.
+   * - DR-07
+     - Unit busy gated the picker inside the one-cycle wakeup loop.
+     - timing
+     - Busy is registered, DIV and FDIV are blocked for two cycles after an
+       issue, and every picker request comes from flops.
+     - ``make test-sched`` (dr07), and the busy check of every top-level run.
+   * - DR-08
+     - A MUL selected in cycle n and an ALU micro-op selected in n+2 broadcast
+       on P2 in the same cycle. One tag is lost.
+     - deadlock
+     - Per-port result-bus reservation.
+     - ``make test-sched`` (dr08, dr08_pair), and the result-bus check of every top-level run.
+   * - DR-09
+     - Shadow slots freed only by a status leak when the statuses of killed
+       loads are not sent. After ten leaks no load can issue.
+     - deadlock of every thread
+     - Slots are freed by the engine's own delay line, and the LSU reports a
+       status for every issue.
+     - ``make test-sched`` (dr09), ``make model``.
+   * - DR-10
+     - A thread in a chain of 300-cycle misses holds its whole share, and its
+       neighbors get about 76% of their throughput. The per-thread controller
+       reacts far too slowly.
+     - missed target
+     - Miss hold at MISS_LEVEL. Checkpoints capped by ratio. One trial per
+       epoch against the accepted configuration's count.
+     - ``make test-top-measure`` (measure-isolation).
+   * - DR-11
+     - A load released at issue gets a conflict status and has no entry to
+       reissue from.
+     - deadlock
+     - A load's entry is held until its own status.
+     - ``make test-sched`` (dr11), ``make model``.
+   * - DR-12
+     - Six registers free, four pre-selected. The next check sees six and
+       accepts four destinations while only two are pre-selected.
+     - double allocation
+     - The free-pool check uses the count of valid pre-selected registers.
+     - ``make test-rename`` (dr12_low_pool).
+   * - DR-13
+     - A park flushes a thread in the cycle its micro-ops commit, freeing the
+       registers that commit maps.
+     - data corruption
+     - A full flush is computed from the state after that cycle's commits, and
+       commit decisions of the thread are blocked in the flush cycle.
+     - ``make test-rename`` (full flushes with commits in the flush cycle), ``make test-top-random`` (parks under traffic).
+   * - DR-14
+     - A load selected in the cycle of its producer's status carries a stale
+       slot bit in its delay line.
+     - deadlock, data corruption
+     - Clears and cancels are applied to every delay-line stage, the one
+       written in that cycle included.
+     - ``make test-sched`` (dr14), ``make model``.
+   * - DR-15
+     - The reference climber steps above HIGH after a grace period, and never
+       restarts after grace.
+     - level outside bounds
+     - The direction is set at the bounds, and the first evaluation after grace
+       is a first epoch.
+     - ``make test-capctl`` (DR-15).
+   * - R2-1
+     - A load issues before an older store of its thread to the same address,
+       because the LSU learns of a store only when it issues.
+     - data corruption
+     - A load waits in the scheduler until every older store of its thread has
+       left it. The LSU forwards from its store queue.
+     - ``make test-sched`` (store_load), and the load ordering check of the top-level LSU model.
+   * - R2-2
+     - A thread is parked with an empty reorder buffer while handler
+       micro-ops sit in its rename queue. The flush clears the redirect flag
+       and empties the queue, so the handler loses them.
+     - data corruption
+     - Ready falls in the cycle after the park input rises, the flush follows a
+       cycle later, and the restart point is the reorder buffer head or else
+       the rename queue head.
+     - ``make test-top-random`` (parks under traffic; the harness fails a PARK flush with redirect clear while a micro-op of the thread is live or queued).
+   * - R2-3
+     - A long-latency micro-op carries the bit of a load that hit. The slot is
+       reused by a load that misses, and the cancel drops the micro-op, which
+       has no entry to reissue from.
+     - hang
+     - ``o_spec_clear`` announces hits, and the units remove those bits.
+     - ``make test-sched`` (spec_clear), ``make model`` (no-clear fault).
+   * - R2-4
+     - Neighbors' ALU work takes P2's completion bus in every cycle, so a
+       finished DIV never completes.
+     - starvation of a thread
+     - DIV and FDIV complete on late bus 1, which carries completion as well
+       as wakeup. Missed loads complete on late bus 0.
+     - Every top-level run completes DIV and FDIV on late bus 1 while P2 and P5 are busy. No directed starvation case.
+   * - R2-5
+     - A neighbor's loads that hit in L2 are reported as misses, so the
+       neighbor is held at MISS_LEVEL and isolation fails.
+     - missed target
+     - The hold starts only after the head has waited MISS_DELAY cycles, and
+       the one thread not held runs uncapped.
+     - ``make test-top-measure`` (measure-isolation, with loads that miss only on thread 0). Not run with neighbors whose loads hit in L2.
