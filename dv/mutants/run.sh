@@ -30,11 +30,13 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do
   current=$(sed -n "${line}p" "$work/rtl/$file" | sed 's/^ *//; s/ *$//')
   if [ "$current" != "$old" ]; then
     matches=$(sed 's/^ *//; s/ *$//' "$work/rtl/$file" | grep -nxF -- "$old" | cut -d: -f1)
-    if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
+    if [ -z "$matches" ]; then
       printf '%s\tgone\n' "$id" | tee -a "$results"
       continue
     fi
-    line=$matches
+    # of several copies of the text, the one nearest the drawn line
+    line=$(printf '%s\n' $matches | awk -v want="$line" \
+      '{d = $1 - want; if (d < 0) d = -d; if (best == "" || d < best) {best = d; pick = $1}} END {print pick}')
   fi
   indent=$(sed -n "${line}p" "$work/rtl/$file" | sed 's/[^ ].*//')
   printf '%s%s\n' "$indent" "$new" > "$work/line.txt"
