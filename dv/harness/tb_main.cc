@@ -1,0 +1,204 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <string>
+
+#include "Vgw_tb_top.h"
+#include "tb_env.h"
+#include "tb_iss.h"
+#include "tb_program.h"
+#include "verilated.h"
+
+using namespace gwtb;
+
+namespace {
+
+// integer mix for the rename targets: ALU and branch 65%, loads, stores, a few MUL and FPU
+void rate_mix(Config &cfg) {
+  const int weights[8] = {55, 10, 3, 0, 18, 8, 6, 0};
+  std::memcpy(cfg.weight, weights, sizeof weights);
+  cfg.p_mispredict = 0;
+  cfg.p_dec_exc = 0;
+  cfg.p_exec_exc = 0;
+  cfg.p_miss = 0;
+  cfg.p_conflict = 0;
+  cfg.p_pair_conflict = 0;
+  cfg.p_withhold = 0;
+  cfg.p_short_group = 0;
+  cfg.p_unit_busy = 0;
+  cfg.p_release = 1.0;
+  cfg.release_delay = 1;
+  cfg.apb_interval = 0;
+}
+
+bool configure(Config &cfg) {
+  const std::string &test = cfg.test;
+  if (test == "idle") {
+    cfg.active_mask = 0;
+    cfg.max_errors = 50;
+    cfg.max_cycles = 400;
+  } else if (test == "smoke") {
+    cfg.program_length = 1500;
+    cfg.max_cycles = 60000;
+  } else if (test == "single") {
+    cfg.active_mask = 0x1;
+    cfg.program_length = 4000;
+    cfg.max_cycles = 80000;
+    cfg.p_mispredict = 0.15;
+    cfg.p_dec_exc = 0.004;
+    cfg.p_exec_exc = 0.004;
+    cfg.park_interval = 600;
+  } else if (test == "stress") {
+    cfg.program_length = 3000;
+    cfg.max_cycles = 200000;
+    cfg.p_mispredict = 0.15;
+    cfg.p_miss = 0.1;
+    cfg.p_conflict = 0.1;
+    cfg.p_pair_conflict = 0.5;
+    cfg.park_interval = 1500;
+    cfg.reg_window = 12;
+    cfg.watchdog = 4000;
+  } else if (test == "reset") {
+    cfg.program_length = 2000;
+    cfg.max_cycles = 80000;
+    cfg.reset_at = 1500 + cfg.seed % 997;
+    cfg.reset_cycles = 3;
+  } else if (test == "caps") {
+    cfg.program_length = 2500;
+    cfg.max_cycles = 60000;
+    cfg.check_caps = true;
+    cfg.p_miss = 0.1;
+    cfg.miss_min = 100;
+    cfg.miss_max = 300;
+    cfg.watchdog = 4000;
+  } else if (test == "measure-1t") {
+    rate_mix(cfg);
+    cfg.active_mask = 0x1;
+    cfg.park_from_start = 0xE;
+    cfg.program_length = 12000;
+    cfg.max_cycles = 40000;
+    cfg.measure_rename = true;
+    cfg.measure_name = "rename_1t";
+    cfg.rename_target = 4.0;
+    cfg.measure_from = 500;
+    cfg.measure_to = 2500;
+  } else if (test == "measure-4t") {
+    rate_mix(cfg);
+    cfg.program_length = 4000;
+    cfg.max_cycles = 40000;
+    cfg.measure_rename = true;
+    cfg.measure_name = "rename_4t";
+    cfg.rename_target = 3.6;
+    cfg.measure_from = 500;
+    cfg.measure_to = 2500;
+  } else if (test == "measure-mispredict") {
+    rate_mix(cfg);
+    cfg.program_length = 3000;
+    cfg.max_cycles = 60000;
+    cfg.p_mispredict = 0.2;
+    cfg.measure_mispredict = true;
+  } else if (test == "measure-isolation") {
+    rate_mix(cfg);
+    cfg.chain_mask = 0x1;
+    cfg.park_from_start = 0x1;
+    cfg.isolation_window = 4000;
+    cfg.park_release = 5000;
+    cfg.program_length = 40000;
+    cfg.max_cycles = 12000;
+    cfg.stop_at = 10100;
+    cfg.miss_min = 300;
+    cfg.miss_max = 300;
+    cfg.watchdog = 4000;
+    cfg.measure_isolation = true;
+  } else if (test == "iss") {
+    cfg.iss = true;
+    cfg.max_cycles = 400000;
+    cfg.p_mispredict = 0.15;
+    cfg.p_miss = 0.05;
+    cfg.p_conflict = 0.05;
+    cfg.watchdog = 4000;
+  } else {
+    return false;
+  }
+  return true;
+}
+
+// each seed runs a different set of programs, one per thread
+void choose_programs(Config &cfg, const std::string &dir) {
+  static const char *programs[] = {"int_mix", "fp_mix", "branchy", "load_heavy", "trap", "alu_mix", "fp_check"};
+  const int count = sizeof programs / sizeof programs[0];
+  for (int t = 0; t < NUM_THREADS; t++) {
+    cfg.iss_logs[t] = dir + "/" + programs[(cfg.seed * 3 + t) % count] + ".log";
+  }
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Config cfg;
+  std::string iss_dir = "build/iss";
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    auto value = [&](const char *name) -> const char * {
+      size_t len = std::strlen(name);
+      return arg.compare(0, len, name) == 0 ? argv[i] + len : nullptr;
+    };
+    if (const char *v = value("--test=")) cfg.test = v;
+  }
+  if (!configure(cfg)) {
+    std::fprintf(stderr, "unknown test %s\n", cfg.test.c_str());
+    return 2;
+  }
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    auto value = [&](const char *name) -> const char * {
+      size_t len = std::strlen(name);
+      return arg.compare(0, len, name) == 0 ? argv[i] + len : nullptr;
+    };
+    if (const char *v = value("--seed=")) cfg.seed = std::strtoull(v, nullptr, 0);
+    if (const char *v = value("--cycles=")) cfg.max_cycles = std::strtoull(v, nullptr, 0);
+    if (const char *v = value("--length=")) cfg.program_length = std::strtoull(v, nullptr, 0);
+    if (const char *v = value("--max-errors=")) cfg.max_errors = std::atoi(v);
+    if (const char *v = value("--iss-dir=")) iss_dir = v;
+    if (const char *v = value("--max-group=")) cfg.max_group = std::atoi(v);
+    if (const char *v = value("--unit-busy=")) cfg.p_unit_busy = std::atof(v);
+    if (const char *v = value("--weights=")) {
+      char *next = const_cast<char *>(v);
+      for (int k = 0; k < 8 && *next; k++) {
+        cfg.weight[k] = int(std::strtol(next, &next, 10));
+        if (*next == ',') next++;
+      }
+    }
+    if (const char *v = value("--withhold=")) cfg.p_withhold = std::atof(v);
+    if (const char *v = value("--threads=")) cfg.active_mask = uint8_t(std::strtoul(v, nullptr, 0));
+    if (arg == "--verbose") cfg.verbose = true;
+  }
+  if (cfg.iss) choose_programs(cfg, iss_dir);
+  if (cfg.test == "reset") cfg.reset_at = 1500 + cfg.seed % 997;
+
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  auto top = std::make_unique<Vgw_tb_top>(context.get());
+  std::unique_ptr<ProgramSource> program;
+  try {
+    if (cfg.iss) {
+      program = std::make_unique<IssProgram>(cfg);
+      for (int t = 0; t < NUM_THREADS; t++) std::printf("t%d runs %s\n", t, cfg.iss_logs[t].c_str());
+    } else {
+      program = std::make_unique<RandomProgram>(cfg);
+    }
+  } catch (const std::exception &error) {
+    std::printf("ERROR setup: %s\nFAIL test=%s seed=%llu\n", error.what(), cfg.test.c_str(),
+                static_cast<unsigned long long>(cfg.seed));
+    return 1;
+  }
+  Env env(cfg, context.get(), top.get(), program.get());
+  int status = env.run();
+  top->final();
+  if (status == 0 && env.target_missed()) status = 3;
+  std::printf("%s test=%s seed=%llu\n", status == 0 ? "PASS" : (status == 3 ? "MISSED" : "FAIL"), cfg.test.c_str(),
+              static_cast<unsigned long long>(cfg.seed));
+  return status;
+}
