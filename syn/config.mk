@@ -1,7 +1,8 @@
 GW_BUILD ?= small
+GW_UNIT  ?= gw_top
 
 export PLATFORM         = asap7
-export DESIGN_NAME      = gw_top
+export DESIGN_NAME      = $(GW_UNIT)
 export DESIGN_NICKNAME  = gw_$(GW_BUILD)
 
 export VERILOG_FILES    = $(shell sed -n 's#^\$${GW_ROOT}#$(GW_ROOT)#p' $(GW_ROOT)/rtl/gw_$(GW_BUILD).f)
@@ -9,16 +10,32 @@ export VERILOG_INCLUDE_DIRS = $(GW_ROOT)/rtl/cfg/$(GW_BUILD)
 export VERILOG_DEFINES  = -DSYNTHESIS
 export SDC_FILE         = $(GW_ROOT)/syn/constraint.sdc
 
+# synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS       = -noabc
 export ADDER_MAP_FILE   :=
 
+# Every array stays in flops. Each needs more read or write ports than a
+# fakeram macro has, so the size check of the RAM wrapper is lifted.
+export SYNTH_MEMORY_MAX_BITS = 1000000
+
+# corners
 export CORNER           = WC
 export CORNERS          = WC BC
 export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# macros, none in this design
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# floorplan and placement
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.55
+
+# Repair with some margin, so that extraction after detailed route does not
+# leave paths at a few picoseconds of negative slack.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 10

@@ -1,0 +1,106 @@
+FLOW_HOME  ?= /opt/orfs/flow
+SYN_OUT    ?= $(GW_ROOT)/build/syn
+SYN_CORES  ?= 2
+SYN_MEM_KB ?= 16000000
+STA        ?= sta
+YOSYS      ?= yosys
+OPENROAD   ?= openroad
+IVERILOG   ?= iverilog
+VVP        ?= vvp
+
+# The small build is past the size that routes in an hour, so layout runs
+# unit by unit, smallest first, from the same config and SDC.
+PNR_UNITS ?= gw_flush gw_replay gw_csr gw_capctl gw_freelist gw_acct gw_tsel \
+             gw_rat gw_busy gw_rob gw_sched
+
+ORFS = ulimit -v $(SYN_MEM_KB) && nice -n 10 $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+       DESIGN_CONFIG=$(GW_ROOT)/syn/config.mk GW_ROOT=$(GW_ROOT) NUM_CORES=$(SYN_CORES)
+TIME = /usr/bin/time -f "$@: %e s, %M KB peak"
+
+orfs_var = $(shell $(MAKE) -s --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(GW_ROOT)/syn/config.mk \
+           GW_ROOT=$(GW_ROOT) print-$(1) 2>/dev/null | sed -n 's/^$(1): //p')
+CORNER_LIBS = WC_LIB_FILES="$(call orfs_var,WC_LIB_FILES)" BC_LIB_FILES="$(call orfs_var,BC_LIB_FILES)"
+
+FULL_DIR ?= $(SYN_OUT)/full
+FULL_RES  = $(FULL_DIR)/results/asap7/gw_full/base
+SMALL_DIR = $(SYN_OUT)/small
+SMALL_TOP = $(SMALL_DIR)/gw_top/results/asap7/gw_small/base
+unit_res  = $(SMALL_DIR)/$(1)/results/asap7/gw_small/base
+
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: synth synth-netlist synth-sta pnr pnr-units pnr-check unit-sizes gate-netlist gate-reset gate-top
+
+# full build, synthesis and timing
+define full_sta
+	@mkdir -p $(FULL_DIR)/sta
+	$(CORNER_LIBS) NETLIST=$(FULL_RES)/1_2_yosys.v TOP=gw_top SDC=$(GW_ROOT)/syn/constraint.sdc \
+	  REPORT_DIR=$(FULL_DIR)/sta \
+	  $(TIME) -a -o $(FULL_DIR)/runtime.txt nice -n 10 $(STA) -no_splash -exit $(GW_ROOT)/syn/sta.tcl \
+	  > $(FULL_DIR)/sta/sta.log 2>&1 || (tail -20 $(FULL_DIR)/sta/sta.log; exit 1)
+	sh $(GW_ROOT)/syn/summary.sh $(FULL_DIR)/reports/asap7/gw_full/base/synth_stat.txt $(FULL_DIR)/sta
+endef
+
+synth: synth-netlist
+	$(full_sta)
+
+synth-netlist:
+	@mkdir -p $(FULL_DIR)
+	$(TIME) -a -o $(FULL_DIR)/runtime.txt sh -c '$(ORFS) GW_BUILD=full WORK_HOME=$(FULL_DIR) synth'
+
+# timing of an existing netlist
+synth-sta:
+	$(full_sta)
+
+# small build, layout per unit
+pnr: pnr-units pnr-check gate-reset gate-top
+
+pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
+
+# generic gate count per unit, to choose the layout split
+unit-sizes:
+	@mkdir -p $(SMALL_DIR)
+	nice -n 10 $(YOSYS) -q -p "read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions \
+	  -I $(GW_ROOT)/rtl/cfg/small $$(sed -n 's#^$${GW_ROOT}#$(GW_ROOT)#p' $(GW_ROOT)/rtl/gw_small.f | tr '\n' ' ') \
+	  --top gw_top; synth -top gw_top; tee -q -o $(SMALL_DIR)/unit_sizes.txt stat"
+	@awk '/^=== / { name = $$2 } / cells$$/ && name { print name, $$1; name = "" }' $(SMALL_DIR)/unit_sizes.txt
+
+pnr-unit-%:
+	@mkdir -p $(SMALL_DIR)/$*
+	$(TIME) -a -o $(SMALL_DIR)/$*/runtime.txt sh -c '$(ORFS) GW_BUILD=small GW_UNIT=$* WORK_HOME=$(SMALL_DIR)/$* route'
+
+pnr-check: pnr-units
+	@status=0; for unit in $(PNR_UNITS); do \
+	  dir=$(SMALL_DIR)/$$unit; res=$$dir/results/asap7/gw_small/base; rm -f $$dir/pnr_check.txt; \
+	  $(CORNER_LIBS) UNIT=$$unit ODB=$$res/5_route.odb SDC=$(GW_ROOT)/syn/constraint.sdc \
+	    DRC_REPORT=$$dir/reports/asap7/gw_small/base/5_route_drc.rpt \
+	    ROUTE_METRICS=$$dir/logs/asap7/gw_small/base/5_2_route.json \
+	    RCX_RULES=$(FLOW_HOME)/platforms/asap7/rcx_patterns.rules \
+	    REPORT_DIR=$$dir NETLIST_OUT=$$res/5_route.v \
+	    nice -n 10 $(OPENROAD) -no_init -no_splash -threads $(SYN_CORES) -exit $(GW_ROOT)/syn/pnr_check.tcl \
+	    > $$dir/pnr_check.log 2>&1 || status=1; \
+	  cat $$dir/pnr_check.txt 2>/dev/null || echo "$$unit: no check report"; \
+	done; exit $$status
+
+# gate-level reset check on the small build netlist
+gate-netlist:
+	@mkdir -p $(SMALL_DIR)/gw_top
+	$(TIME) -a -o $(SMALL_DIR)/gw_top/runtime.txt sh -c '$(ORFS) GW_BUILD=small WORK_HOME=$(SMALL_DIR)/gw_top synth'
+
+gate-reset: gate-netlist
+	@mkdir -p $(SMALL_DIR)/gate
+	msb=$$(sed -nE 's/^ *output \[([0-9]+):0\] o_parked;/\1/p' $(SMALL_TOP)/1_2_yosys.v) && \
+	$(IVERILOG) -g2012 -o $(SMALL_DIR)/gate/reset.vvp -s gw_gate_reset_tb \
+	  -Pgw_gate_reset_tb.NUM_THREADS=$$((msb + 1)) $(GW_ROOT)/syn/gw_gate_reset_tb.sv \
+	  $(SMALL_TOP)/1_2_yosys.v $(CELL_MODELS) 2> $(SMALL_DIR)/gate/iverilog.log
+	$(VVP) -n $(SMALL_DIR)/gate/reset.vvp | tee $(SMALL_DIR)/gate/reset.log
+	@grep -q '^PASS' $(SMALL_DIR)/gate/reset.log
+
+# Top-level test on the netlist, supplied by verification as a command that
+# takes the netlist and the cell models from the environment.
+GATE_TOP_TEST ?=
+
+gate-top: gate-netlist
+	@test -n '$(GATE_TOP_TEST)' || (echo "gate-top: GATE_TOP_TEST is not set, no top-level netlist test" && exit 1)
+	GATE_NETLIST=$(SMALL_TOP)/1_2_yosys.v GATE_CELL_MODELS="$(CELL_MODELS)" $(GATE_TOP_TEST)
