@@ -326,3 +326,5 @@ are in ``gw_pkg``: ``r1_slot_t``, ``ds_slot_t``, ``commit_t``,
    design_review
    units/*
    verification*
+   implementation
+   known_issues

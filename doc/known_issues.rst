@@ -1,0 +1,53 @@
+Known issues
+============
+
+Each line is a failing test, a missed target, a check not run or a weakness
+found by a probe, a testbench or by reading, with its reason. None of them
+fails CI, and each stays until it is fixed or measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - One-thread rename rate 3.995 against 4 per cycle (``make
+       test-top-measure``, measure-1t)
+     - Missed. At most two checkpoints are taken per cycle, so a group of
+       the random mix with three branches renames fewer than four. The
+       free-list pre-selection offers one register per bank of four and can
+       offer fewer than four while more are free, which gives a few pool
+       stalls with no branches in the mix.
+   * - Per-thread mode within 3% of the best fixed cap on 8 of 10 mixes
+     - Not measured. No level sweep and no team-built mixes have been run.
+   * - Coverage (90% of lines and branches, test-plan cover points)
+     - Not measured. No coverage build of the RTL exists yet.
+   * - Formal proof of register ownership
+     - Bounded at depth 6 on the small build (``make formal``), which does
+       not reach a commit or a restore. No unbounded proof.
+   * - Mutants
+     - Only part of the table has been run (see :doc:`verification`). Rows
+       that name a top-level test need a full Verilator build each, about
+       eight minutes.
+   * - Layout and gate-level checks (``make pnr``) and full-size timing
+       (``make synth``)
+     - See :doc:`implementation` for what was run and what was not.
+   * - Mispredict target, no lost rename slot on other threads
+     - Not checked. Only the latency part of the target is measured.
+   * - Top-level checks not made
+     - Stall counters, the fetch gate except while parked, cap levels after an
+       epoch end, miss hold, and the small build at the top level. See
+       :doc:`verification_top`.
+   * - Isolation with neighbors whose loads hit in L2
+     - Not run. The isolation run has misses on thread 0 only, so the
+       MISS_DELAY rule is not exercised at the top level.
+   * - Poison invariant
+     - The rule that every poison bit names a held, live shadow slot is
+       checked by the Murphi models but is not an RTL assertion over the
+       scheduler, the ready table and the delay lines.
+   * - Verible lint
+     - Not clean. Its default naming rule rejects upper-case localparams,
+       which the house style requires. It is not part of ``make lint``.
+   * - Commit-log parser
+     - Trap records come out with privilege 0. The top-level harness takes the
+       privilege of the last retired instruction instead.
