@@ -1,0 +1,108 @@
+# Glowworm-SMT
+
+Glowworm-SMT is the rename, dispatch, schedule and replay engine of a
+four-thread SMT RV64GC core. It renames four micro-ops per cycle from any two
+threads into 256 integer and 192 FP physical registers, keeps a shared
+192-entry reorder buffer chained per thread and a 64-entry unified scheduler
+issuing to six ports, replays the dependents of loads that miss or lose a bank
+conflict, recovers each thread on its own, and caps every thread's share of
+every shared structure adaptively. One clock, 384 MHz on ASAP7, one
+synchronous active-low reset, and an APB4 register block.
+
+```
+ decode lanes (4 threads x 4 slots)                       APB4
+        |                                                   |
+  +-----v------+   +----------+   +-----------+       +-----v-----+
+  |  gw_tsel   |-->|  gw_acct |<--| gw_capctl |<------|  gw_csr   |
+  | rename     |   | shares,  |   | levels,   |       | registers,|
+  | queues     |   | pointers,|   | caps      |       | counters  |
+  +-----+------+   | ckpts    |   +-----------+       +-----------+
+        |  R1      +----+-----+
+        v               | r1 group
+  +-----------+   +-----v------+   +-----------+
+  | gw_freelist|-->|  gw_rat   |-->|  gw_rob   |--> commit (4), trap
+  +-----------+   | R2, DS     |   | 4 banks,  |
+                  +-----+------+   | chains    |
+                        | DS       +-----^-----+
+                  +-----v------+         | completion, late buses
+                  |  gw_busy   |   +-----+-----+
+                  +-----+------+   | gw_flush  |--> flush (per thread)
+                        v          +-----^-----+
+                  +------------+         | branch resolution, park
+                  |  gw_sched  |--> issue P0..P5
+                  +-----+------+
+                        |  loads
+                  +-----v------+
+                  | gw_replay  |<-- LSU status, --> spec cancel and clear
+                  +------------+
+```
+
+## Features
+
+- Four renames per cycle from up to two threads, per-thread rename queues of
+  eight with a registered decode ready.
+- Per-thread integer and FP map tables, intra-group and cross-cycle bypass,
+  16 shared checkpoints restored in one cycle, two restores per cycle.
+- Bit-vector free lists with four pre-selected registers per file, per-thread
+  in-flight masks and per-checkpoint allocation masks.
+- 192-entry reorder buffer in four banks, chained per thread, commit of four
+  per cycle from two threads, precise traps per thread.
+- 64-entry scheduler with one dispatch-order age matrix and a picker per port,
+  one-cycle ALU wakeup, result-bus reservation, store-to-load ordering.
+- Selective replay with ten shadow slots, hit clears and cancels announced to
+  the execution units.
+- Per-thread recovery of mispredicts, traps and park, with events on several
+  threads in one cycle.
+- Caps on every shared structure, from fixed, global (hill climber) or
+  per-thread adaptive levels, with a miss hold for threads waiting on memory.
+
+## Layout
+
+| Folder | Content |
+| --- | --- |
+| `rtl/` | the engine; `gw_full.f` (four threads) and `gw_small.f` (two threads, 24 registers) |
+| `dv/` | testbenches, reference models, Murphi models, ISS flow, test programs (`dv/tests/cases/`), mutants |
+| `doc/` | specification (`interface.rst`), microarchitecture (`design.rst`), units, review, verification |
+| `syn/` | OpenROAD flow configuration, constraints and checks |
+| `sw/include/gw_regs.h` | register header |
+| `formal/` | SymbiYosys proof of register ownership |
+
+## Build and test
+
+The test command is `make ci`, which runs `lint`, `elab` and `test`.
+`.ci/run` installs what the flow needs (`gcc-riscv64-unknown-elf` and the
+Unicorn emulator from Debian) and calls it. Other targets: `make model`
+(Murphi, outside CI), `make formal`, `make mutants`, `make synth`, `make pnr`.
+
+Spike is not served by the registries these machines reach. The reference
+commit logs are produced at test time by the Unicorn emulator (Debian package
+`python3-unicorn`) through `dv/iss/gw_iss_log.py`, in Spike's
+`--log-commits` format, with the deviations listed in `dv/iss/README.rst`.
+Its F and D results are checked against an independent model by
+`make iss-check`.
+
+## Measured results
+
+Targets are the specification's. Every figure names the make target that
+measured it, on seed 1 of the full build.
+
+| Target | Specification | Measured | Make target |
+| --- | --- | --- | --- |
+| Renames per cycle, one thread, free resources | 4 | 3.995 (missed) | `make test-top-measure` (measure-1t) |
+| Renames per cycle, four threads, ALU mix, no misses | at least 3.6 | 3.999 | `make test-top-measure` (measure-4t) |
+| Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.01, over 208 mispredicts | `make test-top-measure` (measure-mispredict) |
+| Neighbors' commits with thread 0 in a 300-cycle miss chain | at least 85% | 99.9% | `make test-top-measure` (measure-isolation) |
+| Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes | not measured | none |
+| Line and branch coverage | 90% | not measured | none |
+
+| Check | Result | Make target |
+| --- | --- | --- |
+| Murphi, message model | 554,885 states, no error | `make model` |
+| Murphi, cycle model | 322,980 states, no error | `make model` |
+| Register ownership, small build | bounded proof to depth 6, 6 cover points reached | `make formal` |
+| Unit and top-level tests | all pass | `make test` |
+
+Synthesis, timing and layout results are in `doc/implementation.rst`.
+
+
+Known issues are listed in `doc/known_issues.rst`.
