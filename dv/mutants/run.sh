@@ -6,7 +6,7 @@ shift
 root=$(pwd)
 out=$root/build/mutants
 mkdir -p "$out"
-results=$out/results.tsv
+results=${MUTANT_RESULTS:-$out/results.tsv}
 : > "$results"
 
 declare -A build_target=(
