@@ -13,7 +13,7 @@ YOSYS     ?= yosys
 all: lint elab test
 
 # the command that CI runs
-ci: lint elab test
+ci: lint elab test mutants-ci
 
 include dv/iss/rules.mk
 include dv/model/rules.mk
@@ -76,7 +76,16 @@ formal:
 # deliberate one-line faults, each applied to a copy of the tree
 mutants:
 	bash dv/mutants/run.sh dv/mutants/mutants.tsv
-	@! grep -P '\tsurvived$$' $(BUILD)/mutants/results.tsv | grep -v -F -f dv/mutants/waived.txt
+	@cut -f1 dv/mutants/waived.tsv | sed 's/$$/\t/' > $(BUILD)/mutants/waived.ids
+	@! grep -P '\tsurvived$$' $(BUILD)/mutants/results.tsv | grep -v -F -f $(BUILD)/mutants/waived.ids
+
+# rows whose test is a unit testbench run in CI; the top-level rows need a full build each
+MUTANTS_CI := M09 M10 M12 M13 M20 M25
+
+mutants-ci:
+	MUTANT_RESULTS=$(BUILD)/mutants/results-ci.tsv bash dv/mutants/run.sh dv/mutants/mutants.tsv $(MUTANTS_CI)
+	@test $$(grep -c . $(BUILD)/mutants/results-ci.tsv) -eq $(words $(MUTANTS_CI))
+	@! grep -vP '\tkilled$$' $(BUILD)/mutants/results-ci.tsv
 
 clean:
 	rm -rf $(BUILD)
