@@ -29,9 +29,13 @@ fails CI, and each stays until it is fixed or measured.
      - Only part of the table has been run (see :doc:`verification`). Rows
        that name a top-level test need a full Verilator build each, about
        eight minutes.
-   * - Layout and gate-level checks (``make pnr``) and full-size timing
-       (``make synth``)
-     - See :doc:`implementation` for what was run and what was not.
+   * - Setup slack of the small build before placement (``make small-sta``)
+     - -216 ps at the slow corner on the port binding of ``gw_sched`` at
+       dispatch (55 logic levels: a count of waiting entries per port, then
+       four slots choosing ports one after the other). Not fixed yet.
+   * - Full-size synthesis and timing (``make synth``), layout of every unit
+       and the gate-level top-level test (``make pnr``)
+     - Not complete. See :doc:`implementation` for the runs that finished.
    * - Mispredict target, no lost rename slot on other threads
      - Not checked. Only the latency part of the target is measured.
    * - Top-level checks not made

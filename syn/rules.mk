@@ -30,28 +30,32 @@ unit_res  = $(SMALL_DIR)/$(1)/results/asap7/gw_small/base
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: synth synth-netlist synth-sta pnr pnr-units pnr-check unit-sizes gate-netlist gate-reset gate-top
+.PHONY: synth synth-netlist synth-sta small-sta pnr pnr-units pnr-check unit-sizes gate-netlist gate-reset gate-top
 
 # full build, synthesis and timing
-define full_sta
-	@mkdir -p $(FULL_DIR)/sta
-	$(CORNER_LIBS) NETLIST=$(FULL_RES)/1_2_yosys.v TOP=gw_top SDC=$(GW_ROOT)/syn/constraint.sdc \
-	  REPORT_DIR=$(FULL_DIR)/sta \
-	  $(TIME) -a -o $(FULL_DIR)/runtime.txt nice -n 10 $(STA) -no_splash -exit $(GW_ROOT)/syn/sta.tcl \
-	  > $(FULL_DIR)/sta/sta.log 2>&1 || (tail -20 $(FULL_DIR)/sta/sta.log; exit 1)
-	sh $(GW_ROOT)/syn/summary.sh $(FULL_DIR)/reports/asap7/gw_full/base/synth_stat.txt $(FULL_DIR)/sta
+# netlist timing, $(1) run directory, $(2) nickname
+define netlist_sta
+	@mkdir -p $(1)/sta
+	$(CORNER_LIBS) NETLIST=$(1)/results/asap7/$(2)/base/1_2_yosys.v TOP=gw_top \
+	  SDC=$(GW_ROOT)/syn/constraint.sdc REPORT_DIR=$(1)/sta \
+	  $(TIME) -a -o $(1)/runtime.txt nice -n 10 $(STA) -no_splash -exit $(GW_ROOT)/syn/sta.tcl \
+	  > $(1)/sta/sta.log 2>&1 || (tail -20 $(1)/sta/sta.log; exit 1)
+	sh $(GW_ROOT)/syn/summary.sh $(1)/reports/asap7/$(2)/base/synth_stat.txt $(1)/sta
 endef
 
 synth: synth-netlist
-	$(full_sta)
+	$(call netlist_sta,$(FULL_DIR),gw_full)
 
 synth-netlist:
 	@mkdir -p $(FULL_DIR)
 	$(TIME) -a -o $(FULL_DIR)/runtime.txt sh -c '$(ORFS) GW_BUILD=full WORK_HOME=$(FULL_DIR) synth'
 
-# timing of an existing netlist
+# timing of existing netlists
 synth-sta:
-	$(full_sta)
+	$(call netlist_sta,$(FULL_DIR),gw_full)
+
+small-sta:
+	$(call netlist_sta,$(SMALL_DIR)/gw_top,gw_small)
 
 # small build, layout per unit
 pnr: pnr-units pnr-check gate-reset gate-top

@@ -1,0 +1,346 @@
+Implementation
+==============
+
+The engine is implemented with the OpenROAD flow scripts on the ASAP7 PDK, at
+one clock of 384 MHz (2604 ps). The full build is synthesized and timed at
+full size. The small build is laid out unit by unit, because at about 125,000
+cells it is well past the size that routes in an hour on a 24 GB machine. Every
+unit is laid out from the same ``syn/config.mk`` and ``syn/constraint.sdc``.
+
+Flow
+----
+
+Synthesis reads the file list of the build through the slang front end of
+Yosys. Yosys runs without its own ABC pass (``SYNTH_ARGS = -noabc``), and the
+flow then maps the netlist with ABC against the slow corner. There are no RAM
+macros. Every array stays in flops, because each needs more ports than a
+fakeram macro offers, so the flow's memory size limit is lifted. Timing is
+checked at two corners.
+
+.. list-table:: Corners
+   :header-rows: 1
+
+   * - Corner
+     - Libraries
+     - Voltage
+     - Temperature
+     - Used for
+   * - WC
+     - RVT, SS, NLDM
+     - 0.63 V
+     - 100 C
+     - synthesis mapping, setup and hold
+   * - BC
+     - RVT, FF, NLDM
+     - 0.77 V
+     - 25 C
+     - setup and hold
+
+Constraints
+-----------
+
+``syn/constraint.sdc`` is used unchanged by synthesis, by the timing of the
+synthesized netlist and by every layout run. Every port other than the clock
+has its own minimum and maximum delay.
+
+.. list-table:: Constraints
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock ``core_clock`` on ``i_clk``
+     - 2604 ps
+   * - Input delay, maximum
+     - 651 ps (a quarter of the cycle)
+   * - Input delay, minimum
+     - 260 ps
+   * - Output delay, maximum
+     - 651 ps
+   * - Output delay, minimum
+     - 52 ps
+   * - Input driver
+     - ``BUFx2_ASAP7_75t_R``
+   * - Output load
+     - 2 fF
+
+The minimum input delay stands for a neighbor on the same clock tree, whose
+earliest launch is its own insertion delay plus a clock-to-output. Measured
+against the ideal clock alone, every input would need hold buffers that only
+make up for the insertion delay of the block.
+
+The reset ``i_rst_n`` is synchronous and has the same input delays as the
+data inputs. Before placement it is a single unbuffered net that loads every
+flop, so ``syn/sta.tcl`` disables timing through the ``i_rst_n`` port (with
+``set_disable_timing``). Neither its paths nor its slew then reach the data
+pins, and only data paths are timed. The layout flow buffers the reset net
+during placement, and from then on reset paths are timed like any other
+input.
+
+Make targets
+------------
+
+The targets are defined in ``syn/rules.mk`` and run from the repository root.
+Every run directory is placed under ``build/syn``.
+
+.. list-table:: Targets
+   :header-rows: 1
+
+   * - Target
+     - Work
+   * - ``synth``
+     - Full build through the flow's synthesis step, then OpenSTA on the
+       netlist at WC and BC. Prints cells, flops, area and the worst slacks,
+       and fails if a report is missing or a slack is negative.
+   * - ``pnr``
+     - ``pnr-units``, ``pnr-check``, ``gate-reset`` and ``gate-top``.
+   * - ``pnr-units``
+     - Small build, each unit of ``PNR_UNITS`` through the flow to detailed
+       route.
+   * - ``pnr-check``
+     - For every unit, extraction from the routed wires and timing at both
+       corners. Fails if a net is not routed, the router reports a DRC
+       violation, a setup or hold slack is negative, or any report is missing
+       or cannot be read.
+   * - ``unit-sizes``
+     - Generic gate count of every unit of the small build.
+   * - ``gate-reset``
+     - Small build through synthesis, then the reset testbench on that netlist
+       in Icarus.
+   * - ``gate-top``
+     - Runs the command in ``GATE_TOP_TEST`` with ``GATE_NETLIST`` and
+       ``GATE_CELL_MODELS`` in its environment. Fails while no such command is
+       given.
+
+.. list-table:: Variables
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``SYN_OUT``
+     - ``build/syn``
+     - root of the run directories
+   * - ``SYN_CORES``
+     - 2
+     - threads of every flow step
+   * - ``SYN_MEM_KB``
+     - 16000000
+     - address-space limit of every flow step
+   * - ``PNR_UNITS``
+     - all eleven units, smallest first
+     - units laid out by ``pnr-units`` and checked by ``pnr-check``
+   * - ``GATE_TOP_TEST``
+     - empty
+     - top-level test on the netlist
+
+Every flow step runs under ``nice``. The flow reruns every step from synthesis
+when the RTL or the SDC changes.
+
+Timing of the synthesized netlists
+----------------------------------
+
+``make synth`` synthesizes the full build and times it before placement.
+``make small-sta`` times the synthesized small build with the same script.
+Clocks are ideal at this stage, so hold slack before placement only shows
+that no path is short against the minimum input delay.
+
+.. list-table:: Small build before placement (``make small-sta``)
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Cells
+     - 124,983
+   * - Flops
+     - 8,328
+   * - Cell area
+     - 14,308 um2
+   * - Worst setup slack, WC / BC
+     - -216.0 ps / 1070.1 ps
+   * - Failing setup endpoints, WC
+     - 40
+   * - Worst hold slack, WC / BC
+     - 73.8 ps / 36.7 ps
+
+Every failing endpoint of the small build lies on one path group. Its logic
+grows with the scheduler, so the same group is expected to fail by more in the
+full build.
+
+.. list-table:: Failing paths before placement, WC
+   :header-rows: 1
+
+   * - Build
+     - Start point
+     - End point
+     - Slack
+     - Logic levels
+     - Logic
+   * - small
+     - ``u_sched.valid_r``
+     - ``u_sched.port_r``
+     - -216.0 ps
+     - 55
+     - Port binding at dispatch. The waiting entries of each port are
+       counted over the whole scheduler, then the four slots of the group
+       choose their ports one after the other, each adding to the count of
+       the port chosen by the slot before.
+
+Full build
+----------
+
+The full build did not finish synthesis in the time available, so no cell
+count, area or slack of the full build is given here. The synthesis step of
+``make synth`` spent 15 minutes before technology mapping and then handed
+1,213,523 generic gates to ABC, against 132,067 for the whole small build.
+The full build is therefore near 1.1 million cells rather than the 300,000 of
+the estimate, about nine times the small build. ABC with the flow's speed
+script had run for 1 hour 54 minutes (93 minutes of processor time) without
+finishing. A second run with the area script (``make synth ABC_AREA=1``) had
+run for an hour. Yosys held 3.9 GB and ABC 1.6 GB in each run.
+
+Once ``1_2_yosys.v`` exists in ``build/syn/full``, ``make synth-sta`` times it
+without running synthesis again.
+
+Layout of the small build
+-------------------------
+
+``make unit-sizes`` gives the generic gate count of every unit. The small
+build as a whole maps to 124,983 ASAP7 cells (8,328 flops, 14,308 um2), from
+the flow's synthesis step run by ``make gate-reset``. Layout is therefore run
+per unit. Each unit is the top of its own run, with its ports as pins and the
+same SDC, so every boundary of a unit is timed against the quarter-cycle
+budgets.
+
+.. list-table:: Unit sizes of the small build (``make unit-sizes``)
+   :header-rows: 1
+
+   * - Unit
+     - Generic gates
+   * - gw_flush
+     - 1,575
+   * - gw_replay
+     - 1,885
+   * - gw_csr
+     - 2,665
+   * - gw_capctl
+     - 5,186
+   * - gw_freelist
+     - 7,391
+   * - gw_acct
+     - 11,232
+   * - gw_tsel
+     - 12,714
+   * - gw_rat
+     - 12,953
+   * - gw_rob
+     - 20,614
+   * - gw_busy
+     - 24,193
+   * - gw_sched
+     - 31,659
+
+The counts include the submodules of each unit. gw_sched is the largest unit
+at about 32,000 gates and fits the 40,000-cell limit of a layout run.
+
+.. list-table:: Layout results, small build (``make pnr-units`` and ``make pnr-check``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Cells after route
+     - Cell area after route (um2)
+     - Run time (s)
+     - Peak memory (GB)
+     - Unrouted nets
+     - DRC violations
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+   * - gw_flush
+     - 1,768
+     - 2,244
+     - 274.6
+     - 1,317
+     - 2.6
+     - 0
+     - 0
+     - 482.9 / 919.3
+     - 91.3 / 45.1
+   * - gw_replay
+     - 2,407
+     - 2,427
+     - 311.5
+     - 1,418
+     - 3.6
+     - 0
+     - 0
+     - 489.4 / 933.2
+     - 104.2 / 51.5
+   * - gw_csr
+     - 3,580
+     - 3,854
+     - 525.5
+     - 621
+     - 2.0
+     - 0
+     - 0
+     - 603.5 / 981.9
+     - 101.1 / 50.5
+   * - gw_capctl
+     - 5,809
+     - 5,808
+     - 715.8
+     - 813
+     - 2.4
+     - 0
+     - 0
+     - 353.2 / 1223.3
+     - 105.6 / 50.1
+   * - gw_freelist
+     - 4,942
+     - 4,767
+     - 613.1
+     - 1,232
+     - 2.5
+     - 0
+     - 0
+     - 1073.2 / 1564.2
+     - 121.3 / 59.2
+
+Slacks are measured after extraction from the routed wires, with propagated
+clocks. Cells after route include clock buffers, hold buffers and tap cells,
+and exclude fillers. Run time is the wall time of the whole flow at two threads
+on a shared machine, and peak memory is that of the largest step (detailed
+route in every run).
+
+Gate-level reset check
+----------------------
+
+``syn/gw_gate_reset_tb.sv`` drives the netlist of the small build with the
+ASAP7 cell models (the ``*RVT*.v`` and ``empty.v`` models of the platform).
+Every flop starts unknown. All inputs other than clock, reset, park and APB
+are held at zero. The expected values are those of the interface
+specification.
+
+.. list-table:: Checks
+   :header-rows: 1
+
+   * - Phase
+     - Check
+   * - Reset, 4 cycles
+     - Every control output (``o_dec_ready``, ``o_iss_valid``,
+       ``o_cmt_valid``, ``o_flush_valid``, ``o_trap_valid``, ``o_pready``,
+       ``o_parked``) is known and low.
+   * - Idle, 20 cycles
+     - Every control output is known, ``o_dec_ready`` is high on every slot
+       and the valid outputs and ``o_parked`` are low.
+   * - APB reads
+     - ``ID`` reads 0x47570100 and ``LEVEL_LOW`` reads 8 with ``o_pready``
+       high and ``o_pslverr`` low. Offset 0x038 completes with ``o_pslverr``
+       high and reads zero.
+   * - Park of thread 0
+     - A flush is reported on thread 0 only, ``o_parked[0]`` rises within 16
+       cycles and the decode ready of thread 0 is low. ``o_parked`` falls
+       within two cycles of the release.
+
+The testbench prints ``PASS`` only when every check holds. With reset held
+high from the start it reports unknown control outputs and fails.
