@@ -33,9 +33,19 @@ fails CI, and each stays until it is fixed or measured.
      - -216 ps at the slow corner on the port binding of ``gw_sched`` at
        dispatch (55 logic levels: a count of waiting entries per port, then
        four slots choosing ports one after the other). Not fixed yet.
-   * - Full-size synthesis and timing (``make synth``), layout of every unit
-       and the gate-level top-level test (``make pnr``)
-     - Not complete. See :doc:`implementation` for the runs that finished.
+   * - Full-size synthesis and timing (``make synth``)
+     - Not complete. Yosys handed about 1.2 million gates to ABC, so the full
+       build is near a million cells, far above the 300,000 the architecture
+       estimates, and ABC had not finished after two hours.
+   * - Layout of every unit and the gate-level top-level test (``make pnr``)
+     - Five units pass every layout check. gw_tsel, gw_rat, gw_busy, gw_rob
+       and gw_sched were not laid out, and no top-level test runs on the
+       netlist yet.
+   * - gw_acct as a layout top
+     - -463.5 ps after global route on a path from ``i_head_uop`` to
+       ``o_r1`` straight through the unit, because the one SDC gives each
+       side a quarter cycle. Inside the whole engine the path runs from flop
+       to flop and does not fail before placement.
    * - Mispredict target, no lost rename slot on other threads
      - Not checked. Only the latency part of the target is measured.
    * - Top-level checks not made

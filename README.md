@@ -102,7 +102,10 @@ measured it, on seed 1 of the full build.
 | Register ownership, small build | bounded proof to depth 6, 6 cover points reached | `make formal` |
 | Unit and top-level tests | all pass | `make test` |
 
-Synthesis, timing and layout results are in `doc/implementation.rst`.
+`make pnr` lays out the small build unit by unit (each unit a layout top, one
+config and SDC), because the small build maps to about 125,000 cells. The
+reset check runs on the synthesized small-build netlist. Synthesis, timing and
+layout results are in `doc/implementation.rst`.
 
 
 Known issues are listed in `doc/known_issues.rst`.
