@@ -91,6 +91,9 @@ Every run directory is placed under ``build/syn``.
      - Full build through the flow's synthesis step, then OpenSTA on the
        netlist at WC and BC. Prints cells, flops, area and the worst slacks,
        and fails if a report is missing or a slack is negative.
+   * - ``synth-sta``, ``small-sta``
+     - Timing of an existing netlist of the full or the small build, as in
+       ``synth``.
    * - ``pnr``
      - ``pnr-units``, ``pnr-check``, ``gate-reset`` and ``gate-top``.
    * - ``pnr-units``
@@ -190,13 +193,15 @@ Full build
 
 The full build did not finish synthesis in the time available, so no cell
 count, area or slack of the full build is given here. The synthesis step of
-``make synth`` spent 15 minutes before technology mapping and then handed
-1,213,523 generic gates to ABC, against 132,067 for the whole small build.
-The full build is therefore near 1.1 million cells rather than the 300,000 of
-the estimate, about nine times the small build. ABC with the flow's speed
-script had run for 1 hour 54 minutes (93 minutes of processor time) without
-finishing. A second run with the area script (``make synth ABC_AREA=1``) had
-run for an hour. Yosys held 3.9 GB and ABC 1.6 GB in each run.
+``make synth`` (``synth-netlist``) spent 15 minutes before technology mapping
+and then handed 1,213,523 combinational gates to ABC. The whole small build
+counts 132,067 generic gates (``make unit-sizes``) and maps to 124,983 cells,
+so the full build is about nine times the small build and near a million
+cells, well above the estimated 300,000. ABC with the flow's speed script ran for
+more than two hours (1 hour 44 minutes of processor time) without finishing,
+and a second run with the area script (``make synth ABC_AREA=1``) ran for more
+than an hour without finishing. Yosys held 3.9 GB and ABC up to 1.7 GB in each
+run.
 
 Once ``1_2_yosys.v`` exists in ``build/syn/full``, ``make synth-sta`` times it
 without running synthesis again.
@@ -306,6 +311,13 @@ at about 32,000 gates and fits the 40,000-cell limit of a layout run.
      - 1073.2 / 1564.2
      - 121.3 / 59.2
 
+gw_acct does not meet setup as a layout top. After global route its worst
+path runs from ``i_head_uop`` to ``o_r1`` through about 40 cells and misses by
+463 ps at WC. That path is a feed-through of the unit, which the SDC budgets at
+a quarter cycle on each side. In the engine it runs from the rename queue flops
+of gw_tsel to the allocation flops at the end of R1, and the timing of the
+whole small build before placement shows no failure on it.
+
 Slacks are measured after extraction from the routed wires, with propagated
 clocks. Cells after route include clock buffers, hold buffers and tap cells,
 and exclude fillers. Run time is the wall time of the whole flow at two threads
@@ -344,3 +356,29 @@ specification.
 
 The testbench prints ``PASS`` only when every check holds. With reset held
 high from the start it reports unknown control outputs and fails.
+
+Not run
+-------
+
+The following were not run, or did not finish, in the time available:
+
+* Synthesis and timing of the full build (``make synth``), for the reasons
+  given under Full build.
+* Detailed route and the checks of gw_acct, which was still routing. Its
+  figures above are from global route.
+* Layout of gw_tsel, gw_rat, gw_busy, gw_rob and gw_sched. They are the
+  largest units, from about 13,000 to 32,000 gates. Each is within the
+  40,000-cell limit, and at the rates above each takes between half an hour
+  and two hours.
+* Layout of the small build as one block, because at 124,983 cells it is
+  three times the 40,000-cell limit.
+* The reset check on a routed netlist. The small build is not laid out as a
+  whole, so the check runs on its synthesized netlist. ``make pnr-check``
+  writes the routed netlist of each unit (``5_route.v``), and that of
+  gw_flush elaborates in Icarus with the same cell models.
+* The top-level functional test on the netlist (``make gate-top``), which has
+  no test yet and fails for that reason.
+
+The figures were taken on the RTL of commit 07e2500, with gw_sched and its
+submodules as they stood before they were committed. Later commits have not
+been run through the flow.

@@ -6,13 +6,13 @@ set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
 
 # neighbor budgets, a quarter of the cycle on each side
 set_input_delay -max [expr {$clk_period * 0.25}] -clock core_clock $data_inputs
+set_output_delay -max [expr {$clk_period * 0.25}] -clock core_clock [all_outputs]
 
 # The neighbors hang on the same clock tree, so their earliest launch is their
 # own insertion delay plus a clock-to-output, taken as a tenth of the cycle.
 # Against the ideal clock alone, every input needs hold buffers that only
 # make up for the insertion delay of this block.
 set_input_delay -min [expr {$clk_period * 0.10}] -clock core_clock $data_inputs
-set_output_delay -max [expr {$clk_period * 0.25}] -clock core_clock [all_outputs]
 set_output_delay -min [expr {$clk_period * 0.02}] -clock core_clock [all_outputs]
 
 # The synchronous reset is timed like any input once the flow has buffered

@@ -18,69 +18,69 @@ module gw_gate_reset_tb;
   localparam logic [31:0] LEVEL_LOW_RESET = 32'd8;
   localparam logic [31:0] ID_VALUE = 32'h4757_0100;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  logic [         NUM_THREADS-1:0]      park;
-  logic                                 psel;
-  logic                                 penable;
-  logic [                      11:0]    paddr;
+  logic                                clk;
+  logic                                rst_n;
+  logic [             NUM_THREADS-1:0] park;
+  logic                                psel;
+  logic                                penable;
+  logic [                        11:0] paddr;
 
-  logic [NUM_THREADS*RENAME_WIDTH-1:0]  dec_ready;
-  logic [             NUM_PORTS-1:0]    iss_valid;
-  logic [          COMMIT_WIDTH-1:0]    cmt_valid;
-  logic [           NUM_THREADS-1:0]    flush_valid;
-  logic [           NUM_THREADS-1:0]    trap_valid;
-  logic [           NUM_THREADS-1:0]    parked;
-  logic                                 pready;
-  logic                                 pslverr;
-  logic [                      31:0]    prdata;
+  logic [NUM_THREADS*RENAME_WIDTH-1:0] dec_ready;
+  logic [               NUM_PORTS-1:0] iss_valid;
+  logic [            COMMIT_WIDTH-1:0] cmt_valid;
+  logic [             NUM_THREADS-1:0] flush_valid;
+  logic [             NUM_THREADS-1:0] trap_valid;
+  logic [             NUM_THREADS-1:0] parked;
+  logic                                pready;
+  logic                                pslverr;
+  logic [                        31:0] prdata;
 
-  int checks;
-  int errors;
+  int                                  checks;
+  int                                  errors;
 
   // every input other than clock, reset, park and APB is held at zero
   gw_top dut (
-    .i_clk              (clk),
-    .i_rst_n            (rst_n),
-    .i_dec_valid        ('0),
-    .i_dec_uop          ('0),
-    .o_dec_ready        (dec_ready),
-    .o_fetch_gate       (),
-    .o_flush_valid      (flush_valid),
-    .o_flush            (),
-    .o_trap_valid       (trap_valid),
-    .o_trap             (),
-    .i_park             (park),
-    .o_parked           (parked),
-    .o_iss_valid        (iss_valid),
-    .o_iss              (),
-    .i_div_busy         (1'b0),
-    .i_fdiv_busy        (1'b0),
-    .o_spec_cancel      (),
-    .o_spec_clear       (),
-    .i_cmp_valid        ('0),
-    .i_cmp              ('0),
-    .i_resolve_valid    ('0),
-    .i_resolve          ('0),
-    .i_lsu_valid        ('0),
-    .i_lsu_status       ('0),
-    .i_late_valid       ('0),
-    .i_late             ('0),
-    .o_cmt_valid        (cmt_valid),
-    .o_cmt              (),
-    .i_st_release_valid (1'b0),
-    .i_st_release_thread('0),
-    .i_st_release_count ('0),
-    .i_psel             (psel),
-    .i_penable          (penable),
-    .i_pwrite           (1'b0),
-    .i_paddr            (paddr),
-    .i_pwdata           ('0),
-    .i_pstrb            ('0),
-    .i_pprot            ('0),
-    .o_prdata           (prdata),
-    .o_pready           (pready),
-    .o_pslverr          (pslverr)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_dec_valid        ('0),
+      .i_dec_uop          ('0),
+      .o_dec_ready        (dec_ready),
+      .o_fetch_gate       (),
+      .o_flush_valid      (flush_valid),
+      .o_flush            (),
+      .o_trap_valid       (trap_valid),
+      .o_trap             (),
+      .i_park             (park),
+      .o_parked           (parked),
+      .o_iss_valid        (iss_valid),
+      .o_iss              (),
+      .i_div_busy         (1'b0),
+      .i_fdiv_busy        (1'b0),
+      .o_spec_cancel      (),
+      .o_spec_clear       (),
+      .i_cmp_valid        ('0),
+      .i_cmp              ('0),
+      .i_resolve_valid    ('0),
+      .i_resolve          ('0),
+      .i_lsu_valid        ('0),
+      .i_lsu_status       ('0),
+      .i_late_valid       ('0),
+      .i_late             ('0),
+      .o_cmt_valid        (cmt_valid),
+      .o_cmt              (),
+      .i_st_release_valid (1'b0),
+      .i_st_release_thread('0),
+      .i_st_release_count ('0),
+      .i_psel             (psel),
+      .i_penable          (penable),
+      .i_pwrite           (1'b0),
+      .i_paddr            (paddr),
+      .i_pwdata           ('0),
+      .i_pstrb            ('0),
+      .i_pprot            ('0),
+      .o_prdata           (prdata),
+      .o_pready           (pready),
+      .o_pslverr          (pslverr)
   );
 
   initial clk = 1'b0;
@@ -118,8 +118,7 @@ module gw_gate_reset_tb;
   endtask
 
   // outputs are sampled at the falling edge, inputs change there too
-  task automatic apb_read(input logic [11:0] address, input logic [31:0] expected,
-                          input bit error);
+  task automatic apb_read(input logic [11:0] address, input logic [31:0] expected, input bit error);
     @(negedge clk);
     psel  = 1'b1;
     paddr = address;
@@ -129,8 +128,8 @@ module gw_gate_reset_tb;
     check(controls_known, "APB access: a control output is unknown");
     check(pready === 1'b1, $sformatf("APB read of 0x%03h: o_pready not high", address));
     check(pslverr === error, $sformatf("APB read of 0x%03h: o_pslverr is %b", address, pslverr));
-    check(prdata === expected, $sformatf("APB read of 0x%03h: 0x%08h, expected 0x%08h", address,
-                                         prdata, expected));
+    check(prdata === expected, $sformatf(
+          "APB read of 0x%03h: 0x%08h, expected 0x%08h", address, prdata, expected));
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;

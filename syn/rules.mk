@@ -1,3 +1,4 @@
+GW_ROOT    ?= $(CURDIR)
 FLOW_HOME  ?= /opt/orfs/flow
 SYN_OUT    ?= $(GW_ROOT)/build/syn
 SYN_CORES  ?= 2
@@ -25,15 +26,13 @@ FULL_DIR ?= $(SYN_OUT)/full
 FULL_RES  = $(FULL_DIR)/results/asap7/gw_full/base
 SMALL_DIR = $(SYN_OUT)/small
 SMALL_TOP = $(SMALL_DIR)/gw_top/results/asap7/gw_small/base
-unit_res  = $(SMALL_DIR)/$(1)/results/asap7/gw_small/base
 
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 .PHONY: synth synth-netlist synth-sta small-sta pnr pnr-units pnr-check unit-sizes gate-netlist gate-reset gate-top
 
-# full build, synthesis and timing
-# netlist timing, $(1) run directory, $(2) nickname
+# netlist timing, $(1) run directory, $(2) flow nickname
 define netlist_sta
 	@mkdir -p $(1)/sta
 	$(CORNER_LIBS) NETLIST=$(1)/results/asap7/$(2)/base/1_2_yosys.v TOP=gw_top \
@@ -43,6 +42,7 @@ define netlist_sta
 	sh $(GW_ROOT)/syn/summary.sh $(1)/reports/asap7/$(2)/base/synth_stat.txt $(1)/sta
 endef
 
+# full build, synthesis and timing
 synth: synth-netlist
 	$(call netlist_sta,$(FULL_DIR),gw_full)
 
@@ -62,14 +62,6 @@ pnr: pnr-units pnr-check gate-reset gate-top
 
 pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
 
-# generic gate count per unit, to choose the layout split
-unit-sizes:
-	@mkdir -p $(SMALL_DIR)
-	nice -n 10 $(YOSYS) -q -p "read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions \
-	  -I $(GW_ROOT)/rtl/cfg/small $$(sed -n 's#^$${GW_ROOT}#$(GW_ROOT)#p' $(GW_ROOT)/rtl/gw_small.f | tr '\n' ' ') \
-	  --top gw_top; synth -top gw_top; tee -q -o $(SMALL_DIR)/unit_sizes.txt stat"
-	@awk '/^=== / { name = $$2 } / cells$$/ && name { print name, $$1; name = "" }' $(SMALL_DIR)/unit_sizes.txt
-
 pnr-unit-%:
 	@mkdir -p $(SMALL_DIR)/$*
 	$(TIME) -a -o $(SMALL_DIR)/$*/runtime.txt sh -c '$(ORFS) GW_BUILD=small GW_UNIT=$* WORK_HOME=$(SMALL_DIR)/$* route'
@@ -87,6 +79,14 @@ pnr-check: pnr-units
 	  cat $$dir/pnr_check.txt 2>/dev/null || echo "$$unit: no check report"; \
 	done; exit $$status
 
+# generic gate count per unit, to choose the layout split
+unit-sizes:
+	@mkdir -p $(SMALL_DIR)
+	nice -n 10 $(YOSYS) -q -p "read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions \
+	  -I $(GW_ROOT)/rtl/cfg/small $$(sed -n 's#^$${GW_ROOT}#$(GW_ROOT)#p' $(GW_ROOT)/rtl/gw_small.f | tr '\n' ' ') \
+	  --top gw_top; synth -top gw_top; tee -q -o $(SMALL_DIR)/unit_sizes.txt stat"
+	@awk '/^=== / { name = $$2 } / cells$$/ && name { print name, $$1; name = "" }' $(SMALL_DIR)/unit_sizes.txt
+
 # gate-level reset check on the small build netlist
 gate-netlist:
 	@mkdir -p $(SMALL_DIR)/gw_top
@@ -97,7 +97,8 @@ gate-reset: gate-netlist
 	msb=$$(sed -nE 's/^ *output \[([0-9]+):0\] o_parked;/\1/p' $(SMALL_TOP)/1_2_yosys.v) && \
 	$(IVERILOG) -g2012 -o $(SMALL_DIR)/gate/reset.vvp -s gw_gate_reset_tb \
 	  -Pgw_gate_reset_tb.NUM_THREADS=$$((msb + 1)) $(GW_ROOT)/syn/gw_gate_reset_tb.sv \
-	  $(SMALL_TOP)/1_2_yosys.v $(CELL_MODELS) 2> $(SMALL_DIR)/gate/iverilog.log
+	  $(SMALL_TOP)/1_2_yosys.v $(CELL_MODELS) 2> $(SMALL_DIR)/gate/iverilog.log \
+	  || (cat $(SMALL_DIR)/gate/iverilog.log; exit 1)
 	$(VVP) -n $(SMALL_DIR)/gate/reset.vvp | tee $(SMALL_DIR)/gate/reset.log
 	@grep -q '^PASS' $(SMALL_DIR)/gate/reset.log
 
