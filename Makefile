@@ -7,6 +7,7 @@ SMALL_F := rtl/gw_small.f
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
 
 .PHONY: all ci lint elab test model formal coverage mutants synth pnr clean
 
@@ -28,7 +29,7 @@ TEST_TARGETS := iss-check test-capctl test-csr test-rename test-sched test-top-s
 
 test: $(TEST_TARGETS)
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -f $(FULL_F) --top-module gw_top
@@ -37,6 +38,10 @@ lint-verilator:
 lint-slang:
 	$(SLANG) -q -f $(FULL_F) --top gw_top
 	$(SLANG) -q -f $(SMALL_F) --top gw_top
+
+# every RTL file must be left unchanged by the formatter with the project's flags
+lint-format:
+	$(VERIBLE_FORMAT) --flagfile=rtl/verible_format.flags --verify $(wildcard rtl/*.sv)
 
 # latches, combinational loops and multiply driven nets fail in yosys itself.
 # read_slang ties an undriven net to x, which shows up as a module-level x connection.

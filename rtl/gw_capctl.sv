@@ -1,19 +1,19 @@
 module gw_capctl
   import gw_pkg::*;
 (
-  input  logic                                         i_clk,
-  input  logic                                         i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // the shared configuration also carries fields of other units
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  csr_cfg_t                                     i_cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  commit_t    [COMMIT_WIDTH-1:0]                i_commit,
-  input  logic       [NUM_THREADS-1:0]                 i_park_active,
+    // the shared configuration also carries fields of other units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csr_cfg_t                    i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input commit_t  [COMMIT_WIDTH-1:0] i_commit,
+    input logic     [ NUM_THREADS-1:0] i_park_active,
 
-  output level_t     [NUM_THREADS-1:0]                 o_level,
-  output cap_t       [NUM_THREADS-1:0][NUM_RES-1:0]    o_cap,
-  output cap_t       [NUM_RES-1:0]                     o_miss_cap
+    output level_t [NUM_THREADS-1:0]              o_level,
+    output cap_t   [NUM_THREADS-1:0][NUM_RES-1:0] o_cap,
+    output cap_t   [    NUM_RES-1:0]              o_miss_cap
 );
 
   localparam int PRODUCT_W = LEVEL_W + RATIO_W;
@@ -96,29 +96,29 @@ module gw_capctl
   assign epoch_total = epoch_commits_r + COUNTER_W'(commit_count);
 
   // climber state
-  cap_mode_e                     mode_r;
-  cap_mode_e                     mode_nxt;
-  cap_mode_e                     mode_req;
-  level_t [NUM_THREADS-1:0]      level_r;
-  level_t [NUM_THREADS-1:0]      level_nxt;
-  dir_e   [NUM_THREADS-1:0]      dir_r;
-  dir_e   [NUM_THREADS-1:0]      dir_nxt;
-  logic   [NUM_THREADS-1:0][GRACE_W-1:0] grace_r;
-  logic   [NUM_THREADS-1:0][GRACE_W-1:0] grace_nxt;
-  logic   [COUNTER_W-1:0]        stored_r;
-  logic   [COUNTER_W-1:0]        stored_nxt;
-  logic                          first_r;
-  logic                          first_nxt;
-  logic                          trial_valid_r;
-  logic                          trial_valid_nxt;
-  thread_t                       trial_thread_r;
-  thread_t                       trial_thread_nxt;
-  level_t                        trial_level_r;
-  level_t                        trial_level_nxt;
-  dir_e                          trial_dir_r;
-  dir_e                          trial_dir_nxt;
-  thread_t                       turn_r;
-  thread_t                       turn_nxt;
+  cap_mode_e                                mode_r;
+  cap_mode_e                                mode_nxt;
+  cap_mode_e                                mode_req;
+  level_t    [NUM_THREADS-1:0]              level_r;
+  level_t    [NUM_THREADS-1:0]              level_nxt;
+  dir_e      [NUM_THREADS-1:0]              dir_r;
+  dir_e      [NUM_THREADS-1:0]              dir_nxt;
+  logic      [NUM_THREADS-1:0][GRACE_W-1:0] grace_r;
+  logic      [NUM_THREADS-1:0][GRACE_W-1:0] grace_nxt;
+  logic      [  COUNTER_W-1:0]              stored_r;
+  logic      [  COUNTER_W-1:0]              stored_nxt;
+  logic                                     first_r;
+  logic                                     first_nxt;
+  logic                                     trial_valid_r;
+  logic                                     trial_valid_nxt;
+  thread_t                                  trial_thread_r;
+  thread_t                                  trial_thread_nxt;
+  level_t                                   trial_level_r;
+  level_t                                   trial_level_nxt;
+  dir_e                                     trial_dir_r;
+  dir_e                                     trial_dir_nxt;
+  thread_t                                  turn_r;
+  thread_t                                  turn_nxt;
 
   // mode 3 is per-thread
   assign mode_req = (i_cfg.mode == CAP_MODE_FIXED || i_cfg.mode == CAP_MODE_GLOBAL) ?
@@ -128,16 +128,16 @@ module gw_capctl
   assign improved = {1'b0, epoch_total} > ({1'b0, stored_r} + {1'b0, i_cfg.threshold});
 
   // outcome of this epoch's trial
-  logic [NUM_THREADS-1:0][GRACE_W-1:0] grace_after_eval;
-  dir_e [NUM_THREADS-1:0]              dir_after_eval;
-  level_t [NUM_THREADS-1:0]            level_after_eval;
-  logic                                trial_accept;
+  logic    [NUM_THREADS-1:0][GRACE_W-1:0] grace_after_eval;
+  dir_e    [NUM_THREADS-1:0]              dir_after_eval;
+  level_t  [NUM_THREADS-1:0]              level_after_eval;
+  logic                                   trial_accept;
 
   // next trial: first thread from the turn pointer that is unparked and out of grace
-  logic [NUM_THREADS-1:0] candidate;
-  logic                   pick_valid;
-  thread_t                pick_thread;
-  logic [NUM_THREADS-1:0] passed;
+  logic    [NUM_THREADS-1:0]              candidate;
+  logic                                   pick_valid;
+  thread_t                                pick_thread;
+  logic    [NUM_THREADS-1:0]              passed;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -182,8 +182,9 @@ module gw_capctl
 
   // trial level of the picked thread
   logic [LEVEL_W:0] pick_step;
-  assign pick_step = step_level(level_after_eval[pick_thread], dir_after_eval[pick_thread],
-                                i_cfg.step, bound_low, bound_high);
+  assign pick_step = step_level(
+      level_after_eval[pick_thread], dir_after_eval[pick_thread], i_cfg.step, bound_low, bound_high
+  );
 
   // global climber step
   logic [LEVEL_W:0] global_step;
@@ -301,7 +302,7 @@ module gw_capctl
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       case (mode_r)
-        CAP_MODE_FIXED: level_now[t] = i_cfg.fixed_level[t];
+        CAP_MODE_FIXED:  level_now[t] = i_cfg.fixed_level[t];
         CAP_MODE_GLOBAL: level_now[t] = level_r[0];
         default: begin
           level_now[t] = level_r[t];
@@ -350,7 +351,11 @@ module gw_capctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (epoch_end && mode_r == CAP_MODE_GLOBAL && mode_req == mode_r && grace_r[0] == '0
      && (first_r || improved) && i_cfg.step != '0)
-    |=> (level_r[0] >= $past(bound_low)) && (level_r[0] <= $past(bound_high)));
+    |=> (level_r[0] >= $past(
+      bound_low
+  )) && (level_r[0] <= $past(
+      bound_high
+  )));
 
   // trials only in per-thread mode, on an unparked thread when picked
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -359,8 +364,7 @@ module gw_capctl
   // caps never exceed the structure size
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_cap_size
     for (genvar r = 0; r < NUM_RES; r++) begin : g_res
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_cap[t][r] <= cap_t'(RES_SIZE[r]));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap[t][r] <= cap_t'(RES_SIZE[r]));
     end
   end
 `endif

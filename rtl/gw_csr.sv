@@ -1,60 +1,60 @@
 module gw_csr
   import gw_pkg::*;
 (
-  input  logic                                                   i_clk,
-  input  logic                                                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // APB4 slave
-  input  logic                                                   i_psel,
-  input  logic                                                   i_penable,
-  input  logic                                                   i_pwrite,
-  input  logic       [APB_ADDR_W-1:0]                            i_paddr,
-  input  logic       [APB_DATA_W-1:0]                            i_pwdata,
-  input  logic       [APB_STRB_W-1:0]                            i_pstrb,
-  // protection attributes are accepted and not checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic       [2:0]                                       i_pprot,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic       [APB_DATA_W-1:0]                            o_prdata,
-  output logic                                                   o_pready,
-  output logic                                                   o_pslverr,
+    // APB4 slave
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_STRB_W-1:0] i_pstrb,
+    // protection attributes are accepted and not checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [           2:0] i_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
 
-  output csr_cfg_t                                               o_cfg,
+    output csr_cfg_t o_cfg,
 
-  // status
-  input  level_t     [NUM_THREADS-1:0]                           i_level,
-  input  logic       [NUM_THREADS-1:0][NUM_RES-1:0][OCC_W-1:0]   i_occ,
-  input  commit_t    [COMMIT_WIDTH-1:0]                          i_commit,
-  input  logic       [NUM_THREADS-1:0][NUM_STALLS-1:0]           i_stall
+    // status
+    input level_t  [ NUM_THREADS-1:0]                            i_level,
+    input logic    [ NUM_THREADS-1:0][   NUM_RES-1:0][OCC_W-1:0] i_occ,
+    input commit_t [COMMIT_WIDTH-1:0]                            i_commit,
+    input logic    [ NUM_THREADS-1:0][NUM_STALLS-1:0]            i_stall
 );
 
   // register offsets
-  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL         = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_LOW    = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_HIGH   = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_STEP   = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_INIT   = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_EPOCH        = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] ADDR_THRESHOLD    = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] ADDR_GRACE        = 12'h01C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MISS_LEVEL   = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MISS_HOLD    = 12'h024;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MISS_DELAY   = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_LOW = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_HIGH = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_STEP = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_INIT = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EPOCH = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_THRESHOLD = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GRACE = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MISS_LEVEL = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MISS_HOLD = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MISS_DELAY = 12'h028;
   localparam logic [APB_ADDR_W-1:0] ADDR_STARVE_LIMIT = 12'h02C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RATIO0       = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RATIO1       = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FIXED_LEVEL  = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ID           = 12'h0FC;
-  localparam logic [APB_ADDR_W-1:0] ADDR_THREAD_BASE  = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RATIO0 = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RATIO1 = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FIXED_LEVEL = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h0FC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_THREAD_BASE = 12'h100;
   localparam int THREAD_STRIDE_W = 6;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4757_0100;
 
   // per-thread block word offsets
-  localparam int WORD_LEVEL     = 0;
-  localparam int WORD_OCC       = 1;
+  localparam int WORD_LEVEL = 0;
+  localparam int WORD_OCC = 1;
   localparam int WORD_COMMITTED = 8;
-  localparam int WORD_STALL     = 9;
-  localparam int WORDS_USED     = WORD_STALL + NUM_STALLS;
+  localparam int WORD_STALL = 9;
+  localparam int WORDS_USED = WORD_STALL + NUM_STALLS;
 
   localparam int CTRL_MODE_LSB = 0;
   localparam int CTRL_GATE_BIT = 4;
@@ -70,9 +70,8 @@ module gw_csr
   assign o_pready     = i_rst_n && i_psel && i_penable;
 
   // byte-enable merge of a write into a register image
-  function automatic logic [APB_DATA_W-1:0] merge(logic [APB_DATA_W-1:0] old,
-                                                  logic [APB_DATA_W-1:0] data,
-                                                  logic [APB_STRB_W-1:0] strb);
+  function automatic logic [APB_DATA_W-1:0] merge(
+      logic [APB_DATA_W-1:0] old, logic [APB_DATA_W-1:0] data, logic [APB_STRB_W-1:0] strb);
     logic [APB_DATA_W-1:0] result;
     result = old;
     for (int b = 0; b < APB_STRB_W; b++) begin
@@ -109,18 +108,18 @@ module gw_csr
   end
 
   // address decode
-  logic                       is_thread_block;
-  logic [APB_ADDR_W-1:0]      thread_offset;
-  logic [THREAD_W-1:0]        block_thread;
-  logic [APB_ADDR_W-1:0]      block_word;
-  logic                       block_hit;
+  logic                  is_thread_block;
+  logic [APB_ADDR_W-1:0] thread_offset;
+  logic [  THREAD_W-1:0] block_thread;
+  logic [APB_ADDR_W-1:0] block_word;
+  logic                  block_hit;
 
   always_comb begin
-    thread_offset   = i_paddr - ADDR_THREAD_BASE;
+    thread_offset = i_paddr - ADDR_THREAD_BASE;
     is_thread_block = (i_paddr >= ADDR_THREAD_BASE)
                       && (i_paddr < ADDR_THREAD_BASE + APB_ADDR_W'(NUM_THREADS << THREAD_STRIDE_W));
-    block_thread    = THREAD_W'(thread_offset >> THREAD_STRIDE_W);
-    block_word      = APB_ADDR_W'(thread_offset[THREAD_STRIDE_W-1:0] >> 2);
+    block_thread = THREAD_W'(thread_offset >> THREAD_STRIDE_W);
+    block_word = APB_ADDR_W'(thread_offset[THREAD_STRIDE_W-1:0] >> 2);
     block_hit       = is_thread_block && (i_paddr[1:0] == 2'b00)
                       && (block_word < APB_ADDR_W'(WORDS_USED));
   end
@@ -137,7 +136,8 @@ module gw_csr
     case (i_paddr)
       ADDR_CTRL, ADDR_LEVEL_LOW, ADDR_LEVEL_HIGH, ADDR_LEVEL_STEP, ADDR_LEVEL_INIT, ADDR_EPOCH,
       ADDR_THRESHOLD, ADDR_GRACE, ADDR_MISS_LEVEL, ADDR_MISS_HOLD, ADDR_MISS_DELAY,
-      ADDR_STARVE_LIMIT, ADDR_RATIO0, ADDR_RATIO1, ADDR_ID: config_hit = 1'b1;
+      ADDR_STARVE_LIMIT, ADDR_RATIO0, ADDR_RATIO1, ADDR_ID:
+      config_hit = 1'b1;
       default: config_hit = 1'b0;
     endcase
   end
@@ -232,9 +232,9 @@ module gw_csr
   end
 
   // per-thread counters
-  logic [NUM_THREADS-1:0][COUNTER_W-1:0]                 committed_r;
-  logic [NUM_THREADS-1:0][NUM_STALLS-1:0][COUNTER_W-1:0] stall_count_r;
-  logic [NUM_THREADS-1:0][COMMIT_CNT_W-1:0]              commit_count;
+  logic [NUM_THREADS-1:0][   COUNTER_W-1:0]                committed_r;
+  logic [NUM_THREADS-1:0][  NUM_STALLS-1:0][COUNTER_W-1:0] stall_count_r;
+  logic [NUM_THREADS-1:0][COMMIT_CNT_W-1:0]                commit_count;
 
   always_comb begin
     commit_count = '0;
@@ -326,20 +326,23 @@ module gw_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_psel && !i_penable |=> i_psel && i_penable);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && !i_penable |=> $stable(i_paddr) && $stable(i_pwrite)
-    && (!i_pwrite || ($stable(i_pwdata) && $stable(i_pstrb))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && (!i_pwrite || ($stable(
+      i_pwdata
+  ) && $stable(
+      i_pstrb
+  ))));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_penable |-> i_psel);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
 
   // zero wait states
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && i_penable |-> o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable |-> o_pready);
 
   // error only in the access phase
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pslverr |-> i_psel && i_penable);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable);
 `endif
 
 endmodule

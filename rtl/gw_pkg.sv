@@ -101,13 +101,13 @@ package gw_pkg;
   localparam int NUM_RES = 7;
 
   localparam int RES_SIZE[NUM_RES] = '{
-    INT_PREGS - 1 - NUM_THREADS * (ARCH_REGS - 1),
-    FP_PREGS - NUM_THREADS * ARCH_REGS,
-    ROB_ENTRIES,
-    SCHED_ENTRIES,
-    LQ_ENTRIES,
-    SQ_ENTRIES,
-    NUM_CHECKPOINTS
+      INT_PREGS - 1 - NUM_THREADS * (ARCH_REGS - 1),
+      FP_PREGS - NUM_THREADS * ARCH_REGS,
+      ROB_ENTRIES,
+      SCHED_ENTRIES,
+      LQ_ENTRIES,
+      SQ_ENTRIES,
+      NUM_CHECKPOINTS
   };
 
   typedef enum logic [2:0] {
@@ -134,9 +134,9 @@ package gw_pkg;
   } lsu_status_e;
 
   typedef enum logic [1:0] {
-    CAP_MODE_FIXED   = 2'd0,
-    CAP_MODE_GLOBAL  = 2'd1,
-    CAP_MODE_THREAD  = 2'd2
+    CAP_MODE_FIXED  = 2'd0,
+    CAP_MODE_GLOBAL = 2'd1,
+    CAP_MODE_THREAD = 2'd2
   } cap_mode_e;
 
   // stall causes counted per thread
@@ -173,29 +173,29 @@ package gw_pkg;
 
   // micro-op as decode delivers it
   typedef struct packed {
-    ftag_t                        ftag;
-    uop_class_e                   uop_class;
-    aref_t [NUM_SRCS-1:0]         src;
-    aref_t                        dst;
-    logic                         ckpt;
-    logic                         exc;
-    logic [CAUSE_W-1:0]           cause;
-    logic [PAYLOAD_W-1:0]         payload;
+    ftag_t                ftag;
+    uop_class_e           uop_class;
+    aref_t [NUM_SRCS-1:0] src;
+    aref_t                dst;
+    logic                 ckpt;
+    logic                 exc;
+    logic [CAUSE_W-1:0]   cause;
+    logic [PAYLOAD_W-1:0] payload;
   } dec_uop_t;
 
   // issue bundle leaving the engine
   typedef struct packed {
-    thread_t                      thread;
-    rob_idx_t                     rob;
-    seq_t                         seq;
-    uop_class_e                   uop_class;
-    logic [NUM_SRCS-1:0]          src_valid;
-    tag_t [NUM_SRCS-1:0]          src_tag;
-    logic                         dst_valid;
-    tag_t                         dst_tag;
-    ckpt_idx_t                    ckpt;
-    poison_t                      poison;
-    logic [PAYLOAD_W-1:0]         payload;
+    thread_t              thread;
+    rob_idx_t             rob;
+    seq_t                 seq;
+    uop_class_e           uop_class;
+    logic [NUM_SRCS-1:0]  src_valid;
+    tag_t [NUM_SRCS-1:0]  src_tag;
+    logic                 dst_valid;
+    tag_t                 dst_tag;
+    ckpt_idx_t            ckpt;
+    poison_t              poison;
+    logic [PAYLOAD_W-1:0] payload;
   } issue_t;
 
   typedef struct packed {
@@ -207,12 +207,12 @@ package gw_pkg;
   } complete_t;
 
   typedef struct packed {
-    thread_t               thread;
-    rob_idx_t              rob;
-    seq_t                  seq;
-    ckpt_idx_t             ckpt;
-    logic                  mispredict;
-    logic [TARGET_W-1:0]   target;
+    thread_t             thread;
+    rob_idx_t            rob;
+    seq_t                seq;
+    ckpt_idx_t           ckpt;
+    logic                mispredict;
+    logic [TARGET_W-1:0] target;
   } resolve_t;
 
   // late bus: wakeup with completion (fills, DIV and FDIV)
@@ -227,24 +227,24 @@ package gw_pkg;
   } late_t;
 
   typedef struct packed {
-    thread_t              thread;
-    rob_idx_t             rob;
-    seq_t                 seq;
-    ftag_t                ftag;
-    logic                 dst_valid;
-    logic                 dst_fp;
-    areg_t                dst_areg;
-    preg_t                dst_preg;
-    logic                 is_load;
-    logic                 is_store;
+    thread_t  thread;
+    rob_idx_t rob;
+    seq_t     seq;
+    ftag_t    ftag;
+    logic     dst_valid;
+    logic     dst_fp;
+    areg_t    dst_areg;
+    preg_t    dst_preg;
+    logic     is_load;
+    logic     is_store;
   } commit_port_t;
 
   typedef struct packed {
-    flush_kind_e          kind;
-    seq_t                 seq;
-    ftag_t                ftag;
-    logic                 redirect;
-    logic [TARGET_W-1:0]  target;
+    flush_kind_e         kind;
+    seq_t                seq;
+    ftag_t               ftag;
+    logic                redirect;
+    logic [TARGET_W-1:0] target;
   } flush_port_t;
 
   typedef struct packed {
@@ -257,20 +257,20 @@ package gw_pkg;
 
   // one slot of the rename group at the end of R1
   typedef struct packed {
-    logic       valid;
-    thread_t    thread;
-    logic       second;
-    seq_t       seq;
-    dec_uop_t   uop;
-    logic       int_dst;
-    logic       fp_dst;
-    logic       is_load;
-    logic       is_store;
-    logic       needs_sched;
-    logic       takes_ckpt;
-    ckpt_idx_t  ckpt;
-    preg_t      preg;
-    rob_idx_t   rob;
+    logic      valid;
+    thread_t   thread;
+    logic      second;
+    seq_t      seq;
+    dec_uop_t  uop;
+    logic      int_dst;
+    logic      fp_dst;
+    logic      is_load;
+    logic      is_store;
+    logic      needs_sched;
+    logic      takes_ckpt;
+    ckpt_idx_t ckpt;
+    preg_t     preg;
+    rob_idx_t  rob;
   } r1_slot_t;
 
   // one slot entering dispatch
@@ -367,22 +367,24 @@ package gw_pkg;
 
   // register block reset values
   localparam csr_cfg_t CFG_RESET = '{
-    mode: CAP_MODE_THREAD,
-    gate_miss_en: 1'b1,
-    miss_hold_en: 1'b1,
-    low: level_t'(8),
-    high: level_t'(128),
-    step: level_t'(8),
-    init_level: level_t'(40),
-    epoch: COUNTER_W'(65536),
-    threshold: COUNTER_W'(655),
-    grace: GRACE_W'(5),
-    ratio: {RATIO_W'(1), RATIO_W'(3), RATIO_W'(4), RATIO_W'(4), RATIO_W'(12), RATIO_W'(4), RATIO_W'(8)},
-    miss_level: level_t'(8),
-    miss_hold: HOLD_W'(64),
-    miss_delay: HOLD_W'(48),
-    starve_limit: STARVE_W'(16),
-    fixed_level: {NUM_THREADS{level_t'(40)}}
+      mode: CAP_MODE_THREAD,
+      gate_miss_en: 1'b1,
+      miss_hold_en: 1'b1,
+      low: level_t'(8),
+      high: level_t'(128),
+      step: level_t'(8),
+      init_level: level_t'(40),
+      epoch: COUNTER_W'(65536),
+      threshold: COUNTER_W'(655),
+      grace: GRACE_W'(5),
+      ratio: {
+        RATIO_W'(1), RATIO_W'(3), RATIO_W'(4), RATIO_W'(4), RATIO_W'(12), RATIO_W'(4), RATIO_W'(8)
+      },
+      miss_level: level_t'(8),
+      miss_hold: HOLD_W'(64),
+      miss_delay: HOLD_W'(48),
+      starve_limit: STARVE_W'(16),
+      fixed_level: {NUM_THREADS{level_t'(40)}}
   };
 
   // ---------------------------------------------------------------------------
