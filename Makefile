@@ -41,7 +41,10 @@ lint-slang:
 
 # every RTL file must be left unchanged by the formatter with the project's flags
 lint-format:
-	$(VERIBLE_FORMAT) --flagfile=rtl/verible_format.flags --verify $(wildcard rtl/*.sv)
+	@status=0; for file in $(wildcard rtl/*.sv); do \
+	  $(VERIBLE_FORMAT) --flagfile=rtl/verible_format.flags --verify $$file >/dev/null 2>&1 \
+	    || { echo "$$file is not formatted"; status=1; }; \
+	done; exit $$status
 
 # latches, combinational loops and multiply driven nets fail in yosys itself.
 # read_slang ties an undriven net to x, which shows up as a module-level x connection.
