@@ -15,6 +15,14 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS       = -noabc
 export ADDER_MAP_FILE   :=
 
+# The whole engine is synthesized with its units kept as modules, and abc maps
+# each of them on its own. Flat, the full build hands over a million gates to
+# one abc run, which does not finish in hours. Layout runs of single units stay
+# flat.
+ifeq ($(GW_UNIT),gw_top)
+export SYNTH_HIERARCHICAL = 1
+endif
+
 # Every array stays in flops. Each needs more read or write ports than a
 # fakeram macro has, so the size check of the RAM wrapper is lifted.
 export SYNTH_MEMORY_MAX_BITS = 1000000

@@ -39,7 +39,8 @@ define netlist_sta
 	  SDC=$(GW_ROOT)/syn/constraint.sdc REPORT_DIR=$(1)/sta \
 	  $(TIME) -a -o $(1)/runtime.txt nice -n 10 $(STA) -no_splash -exit $(GW_ROOT)/syn/sta.tcl \
 	  > $(1)/sta/sta.log 2>&1 || (tail -20 $(1)/sta/sta.log; exit 1)
-	sh $(GW_ROOT)/syn/summary.sh $(1)/reports/asap7/$(2)/base/synth_stat.txt $(1)/sta
+	sh $(GW_ROOT)/syn/summary.sh $(1)/sta $(patsubst gw_%,u_%,$(PNR_UNITS)) > $(1)/sta/summary.log; \
+	  status=$$?; cat $(1)/sta/summary.log; exit $$status
 endef
 
 # full build, synthesis and timing
@@ -79,13 +80,36 @@ pnr-check: pnr-units
 	  cat $$dir/pnr_check.txt 2>/dev/null || echo "$$unit: no check report"; \
 	done; exit $$status
 
-# generic gate count per unit, to choose the layout split
+# generic gate count and flop bits per unit, each unit its own top
+UNIT_BUILD ?= small
+UNIT_JOBS  ?= 4
+UNIT_MEM_KB ?= 5000000
+UNIT_DIR    = $(SYN_OUT)/units-$(UNIT_BUILD)
+SIZE_UNITS ?= gw_sched gw_busy gw_rob gw_rat gw_tsel gw_acct gw_freelist gw_capctl gw_csr \
+              gw_replay gw_flush
+
 unit-sizes:
-	@mkdir -p $(SMALL_DIR)
-	nice -n 10 $(YOSYS) -q -p "read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions \
-	  -I $(GW_ROOT)/rtl/cfg/small $$(sed -n 's#^$${GW_ROOT}#$(GW_ROOT)#p' $(GW_ROOT)/rtl/gw_small.f | tr '\n' ' ') \
-	  --top gw_top; synth -top gw_top; tee -q -o $(SMALL_DIR)/unit_sizes.txt stat"
-	@awk '/^=== / { name = $$2 } / cells$$/ && name { print name, $$1; name = "" }' $(SMALL_DIR)/unit_sizes.txt
+	@mkdir -p $(UNIT_DIR)
+	@rm -f $(UNIT_DIR)/*.stat.txt $(UNIT_DIR)/unit_sizes.txt
+	echo $(SIZE_UNITS) | tr ' ' '\n' | (ulimit -v $(UNIT_MEM_KB) && \
+	  CFG_DIR=$(GW_ROOT)/rtl/cfg/$(UNIT_BUILD) UNIT_OUT=$(UNIT_DIR) \
+	  RTL_FILES="$$(sed -n 's#^$${GW_ROOT}#$(GW_ROOT)#p' $(GW_ROOT)/rtl/gw_$(UNIT_BUILD).f | tr '\n' ' ')" \
+	  xargs -P $(UNIT_JOBS) -I {} sh -c 'UNIT={} /usr/bin/time -a -o $(UNIT_DIR)/runtime.txt -f "{} %e s %M KB" \
+	    nice -n 10 $(YOSYS) -q -l $(UNIT_DIR)/{}.log -c $(GW_ROOT)/syn/unit_size.tcl \
+	    || { echo "{}: synthesis failed"; exit 255; }')
+	@for unit in $(SIZE_UNITS); do \
+	  awk -v unit=$$unit '$$2 == "cells" && !cells { cells = $$1 } \
+	    $$2 ~ /DFF/ { flops += $$1 } \
+	    END { if (!cells) exit 1; printf "%-12s %9d %7d\n", unit, cells, flops }' \
+	    $(UNIT_DIR)/$$unit.stat.txt || { echo "$$unit: no cell count"; exit 1; }; \
+	done | tee $(UNIT_DIR)/unit_sizes.txt
+	@awk '{ cells += $$2; flops += $$3 } END { printf "%-12s %9d %7d\n", "total", cells, flops }' \
+	  $(UNIT_DIR)/unit_sizes.txt | tee -a $(UNIT_DIR)/unit_sizes.txt
+
+# largest source lines of one unit, from the rtlil that unit-sizes leaves
+unit-structures-%:
+	@test -f $(UNIT_DIR)/$*.il || { echo "no $(UNIT_DIR)/$*.il, run unit-sizes first"; exit 1; }
+	sh $(GW_ROOT)/syn/structures.sh $(UNIT_DIR)/$*.il 40 | tee $(UNIT_DIR)/$*.structures.txt
 
 # gate-level reset check on the small build netlist
 gate-netlist:

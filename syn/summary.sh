@@ -1,28 +1,36 @@
 #!/bin/sh
-# summary.sh SYNTH_STAT STA_DIR
-stat=$1
-sta=$2
+# summary.sh STA_DIR UNIT...
+sta=$1
+shift
 
-cells=$(awk '$3 == "cells" { print $1; exit }' "$stat")
-area=$(awk -F': ' '/Chip area for module/ { print $2; exit }' "$stat")
-flops=$(awk '$3 ~ /^DFF/ { total += $1 } END { print total + 0 }' "$stat")
+fail() {
+  echo "summary: $*"
+  exit 1
+}
 
-status=0
-for value in "$cells" "$area"; do
-  case $value in
-    '' | *[!0-9.]*) echo "summary: cannot read $stat"; exit 1 ;;
-  esac
+for file in summary.txt units.txt setup_WC.txt setup_BC.txt hold_WC.txt hold_BC.txt; do
+  test -s "$sta/$file" || fail "no $sta/$file"
 done
 
-echo "cells $cells"
-echo "flops $flops"
-echo "area_um2 $area"
+value() {
+  awk -v key="$1" '$1 == key { print $2; found = 1 } END { exit !found }' "$sta/summary.txt"
+}
 
+# whole engine
+for key in cells flops area_um2; do
+  number=$(value $key) || fail "no $key in $sta/summary.txt"
+  case $number in
+    '' | *[!0-9.]*) fail "cannot read $key in $sta/summary.txt" ;;
+  esac
+  echo "$key $number"
+done
+
+status=0
 for key in setup_WC setup_BC hold_WC hold_BC; do
-  slack=$(awk -v key="${key}_worst" '$1 == key { print $2 }' "$sta/summary.txt")
-  failing=$(awk -v key="${key}_failing_endpoints" '$1 == key { print $2 }' "$sta/summary.txt")
+  slack=$(value ${key}_worst) || fail "no $key slack in $sta/summary.txt"
+  failing=$(value ${key}_failing_endpoints) || fail "no $key endpoint count in $sta/summary.txt"
   case $slack in
-    '' | *[!0-9.-]*) echo "summary: no $key slack in $sta/summary.txt"; exit 1 ;;
+    '' | *[!0-9.-]*) fail "cannot read $key slack in $sta/summary.txt" ;;
   esac
   echo "${key}_worst_ps $slack"
   echo "${key}_failing_endpoints $failing"
@@ -31,8 +39,21 @@ for key in setup_WC setup_BC hold_WC hold_BC; do
   esac
 done
 
+# every unit has its row, with a number in every column
+for unit in "$@"; do
+  awk -v unit="$unit" '$1 == unit && NF == 8 { found = 1 } END { exit !found }' "$sta/units.txt" \
+    || fail "no row for $unit in $sta/units.txt"
+done
+awk 'NR > 1 && $1 != "port" && $1 != "top" {
+       for (field = 2; field <= 8; field++) if ($field !~ /^-?[0-9.]+$/) bad = bad " " $1
+     }
+     END { if (bad != "") { print "summary: unit without a figure:" bad; exit 1 } }' "$sta/units.txt" \
+  || exit 1
+cat "$sta/units.txt"
+
+echo "worst setup groups at WC ($sta/setup_WC.txt):"
+head -11 "$sta/setup_WC.txt"
 if [ $status -ne 0 ]; then
-  echo "negative slack, worst groups in $sta/setup_WC.txt and $sta/hold_BC.txt:"
-  head -16 "$sta/setup_WC.txt"
+  echo "negative slack, every failing group is in $sta/setup_*.txt and $sta/hold_*.txt"
 fi
 exit $status
