@@ -15,12 +15,14 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS       = -noabc
 export ADDER_MAP_FILE   :=
 
-# The whole engine is synthesized with its units kept as modules, and abc maps
-# each of them on its own. Flat, the full build hands over a million gates to
-# one abc run, which does not finish in hours. Layout runs of single units stay
-# flat.
-ifeq ($(GW_UNIT),gw_top)
-export SYNTH_HIERARCHICAL = 1
+# The full build is synthesized unit by unit (syn/rules.mk), each unit flat in
+# its own run and gw_top with the units as empty boxes. Whole, it needs more
+# than 7 GB in yosys and hands a million gates to abc. The area script of abc
+# is used there, because the five resynthesis rounds of the speed script take
+# most of the run time at this size.
+export SYNTH_BLACKBOXES = $(GW_BLACKBOXES)
+ifeq ($(GW_BUILD),full)
+export ABC_AREA = 1
 endif
 
 # Every array stays in flops. Each needs more read or write ports than a

@@ -23,19 +23,18 @@ orfs_var = $(shell $(MAKE) -s --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG
 CORNER_LIBS = WC_LIB_FILES="$(call orfs_var,WC_LIB_FILES)" BC_LIB_FILES="$(call orfs_var,BC_LIB_FILES)"
 
 FULL_DIR ?= $(SYN_OUT)/full
-FULL_RES  = $(FULL_DIR)/results/asap7/gw_full/base
 SMALL_DIR = $(SYN_OUT)/small
 SMALL_TOP = $(SMALL_DIR)/gw_top/results/asap7/gw_small/base
 
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: synth synth-netlist synth-sta small-sta pnr pnr-units pnr-check unit-sizes gate-netlist gate-reset gate-top
+.PHONY: synth synth-netlist synth-sta small-sta pnr pnr-units pnr-check unit-sizes unit-table gate-netlist gate-reset gate-top
 
-# netlist timing, $(1) run directory, $(2) flow nickname
+# netlist timing, $(1) run directory, $(2) netlist files
 define netlist_sta
 	@mkdir -p $(1)/sta
-	$(CORNER_LIBS) NETLIST=$(1)/results/asap7/$(2)/base/1_2_yosys.v TOP=gw_top \
+	$(CORNER_LIBS) NETLIST="$(2)" TOP=gw_top \
 	  SDC=$(GW_ROOT)/syn/constraint.sdc REPORT_DIR=$(1)/sta \
 	  $(TIME) -a -o $(1)/runtime.txt nice -n 10 $(STA) -no_splash -exit $(GW_ROOT)/syn/sta.tcl \
 	  > $(1)/sta/sta.log 2>&1 || (tail -20 $(1)/sta/sta.log; exit 1)
@@ -43,20 +42,34 @@ define netlist_sta
 	  status=$$?; cat $(1)/sta/summary.log; exit $$status
 endef
 
-# full build, synthesis and timing
+# The full build is synthesized unit by unit, largest first, and gw_top with
+# the units as empty boxes. Timing reads all of them as one netlist.
+SYNTH_UNITS ?= gw_rat gw_sched gw_busy gw_rob gw_freelist gw_acct gw_tsel gw_capctl gw_csr \
+               gw_replay gw_flush
+SYNTH_JOBS  ?= 3
+unit_netlist = $(FULL_DIR)/$(1)/results/asap7/gw_full/base/1_2_yosys.v
+FULL_NETLISTS = $(foreach unit,$(SYNTH_UNITS) gw_top,$(call unit_netlist,$(unit)))
+
 synth: synth-netlist
-	$(call netlist_sta,$(FULL_DIR),gw_full)
+	$(call netlist_sta,$(FULL_DIR),$(FULL_NETLISTS))
 
 synth-netlist:
 	@mkdir -p $(FULL_DIR)
-	$(TIME) -a -o $(FULL_DIR)/runtime.txt sh -c '$(ORFS) GW_BUILD=full WORK_HOME=$(FULL_DIR) synth'
+	$(TIME) -a -o $(FULL_DIR)/runtime.txt $(MAKE) --no-print-directory -j$(SYNTH_JOBS) \
+	  $(addprefix synth-unit-,$(SYNTH_UNITS) gw_top)
+
+synth-unit-%:
+	@mkdir -p $(FULL_DIR)/$*
+	$(TIME) -a -o $(FULL_DIR)/runtime.txt sh -c '$(ORFS) GW_BUILD=full GW_UNIT=$* \
+	  WORK_HOME=$(FULL_DIR)/$* GW_BLACKBOXES="$(if $(filter gw_top,$*),$(SYNTH_UNITS))" \
+	  $(call unit_netlist,$*)'
 
 # timing of existing netlists
 synth-sta:
-	$(call netlist_sta,$(FULL_DIR),gw_full)
+	$(call netlist_sta,$(FULL_DIR),$(FULL_NETLISTS))
 
 small-sta:
-	$(call netlist_sta,$(SMALL_DIR)/gw_top,gw_small)
+	$(call netlist_sta,$(SMALL_DIR)/gw_top,$(SMALL_TOP)/1_2_yosys.v)
 
 # small build, layout per unit
 pnr: pnr-units pnr-check gate-reset gate-top
@@ -80,31 +93,42 @@ pnr-check: pnr-units
 	  cat $$dir/pnr_check.txt 2>/dev/null || echo "$$unit: no check report"; \
 	done; exit $$status
 
-# generic gate count and flop bits per unit, each unit its own top
-UNIT_BUILD ?= small
-UNIT_JOBS  ?= 4
+# gate count and flop bits per unit, each unit its own top
+UNIT_BUILD  ?= small
+UNIT_ABC    ?= $(if $(filter small,$(UNIT_BUILD)),1,0)
+UNIT_JOBS   ?= 2
 UNIT_MEM_KB ?= 5000000
-UNIT_DIR    = $(SYN_OUT)/units-$(UNIT_BUILD)
-SIZE_UNITS ?= gw_sched gw_busy gw_rob gw_rat gw_tsel gw_acct gw_freelist gw_capctl gw_csr \
-              gw_replay gw_flush
+UNIT_DIR     = $(SYN_OUT)/units-$(UNIT_BUILD)
+SIZE_UNITS  ?= gw_sched gw_busy gw_rob gw_rat gw_tsel gw_acct gw_freelist gw_capctl gw_csr \
+               gw_replay gw_flush
+
+# fine gates are counted after techmap, generic cells after abc
+count_cells = awk '$$2 == "cells" { print $$1; exit }' $(1)
+count_flops = awk '$$2 ~ /DFF/ { flops += $$1 } END { print flops + 0 }' $(1)
 
 unit-sizes:
 	@mkdir -p $(UNIT_DIR)
-	@rm -f $(UNIT_DIR)/*.stat.txt $(UNIT_DIR)/unit_sizes.txt
+	@rm -f $(foreach unit,$(SIZE_UNITS),$(UNIT_DIR)/$(unit).fine.txt $(UNIT_DIR)/$(unit).stat.txt)
 	echo $(SIZE_UNITS) | tr ' ' '\n' | (ulimit -v $(UNIT_MEM_KB) && \
-	  CFG_DIR=$(GW_ROOT)/rtl/cfg/$(UNIT_BUILD) UNIT_OUT=$(UNIT_DIR) \
+	  CFG_DIR=$(GW_ROOT)/rtl/cfg/$(UNIT_BUILD) UNIT_OUT=$(UNIT_DIR) UNIT_ABC=$(UNIT_ABC) \
 	  RTL_FILES="$$(sed -n 's#^$${GW_ROOT}#$(GW_ROOT)#p' $(GW_ROOT)/rtl/gw_$(UNIT_BUILD).f | tr '\n' ' ')" \
 	  xargs -P $(UNIT_JOBS) -I {} sh -c 'UNIT={} /usr/bin/time -a -o $(UNIT_DIR)/runtime.txt -f "{} %e s %M KB" \
 	    nice -n 10 $(YOSYS) -q -l $(UNIT_DIR)/{}.log -c $(GW_ROOT)/syn/unit_size.tcl \
-	    || { echo "{}: synthesis failed"; exit 255; }')
+	    || echo "{}: synthesis failed"')
+	@$(MAKE) --no-print-directory unit-table
+
+# table of the units already run
+unit-table:
+	@printf "%-12s %11s %13s %9s\n" unit fine_gates generic_cells flops | tee $(UNIT_DIR)/unit_sizes.txt
 	@for unit in $(SIZE_UNITS); do \
-	  awk -v unit=$$unit '$$2 == "cells" && !cells { cells = $$1 } \
-	    $$2 ~ /DFF/ { flops += $$1 } \
-	    END { if (!cells) exit 1; printf "%-12s %9d %7d\n", unit, cells, flops }' \
-	    $(UNIT_DIR)/$$unit.stat.txt || { echo "$$unit: no cell count"; exit 1; }; \
-	done | tee $(UNIT_DIR)/unit_sizes.txt
-	@awk '{ cells += $$2; flops += $$3 } END { printf "%-12s %9d %7d\n", "total", cells, flops }' \
-	  $(UNIT_DIR)/unit_sizes.txt | tee -a $(UNIT_DIR)/unit_sizes.txt
+	  fine=$$($(call count_cells,$(UNIT_DIR)/$$unit.fine.txt)); \
+	  flops=$$($(call count_flops,$(UNIT_DIR)/$$unit.fine.txt)); \
+	  generic=-; \
+	  if [ $(UNIT_ABC) = 1 ]; then generic=$$($(call count_cells,$(UNIT_DIR)/$$unit.stat.txt)); fi; \
+	  if [ -z "$$fine" ] || [ -z "$$generic" ]; then echo "$$unit: no cell count"; continue; fi; \
+	  printf "%-12s %11d %13s %9d\n" $$unit $$fine $$generic $$flops; \
+	done | tee -a $(UNIT_DIR)/unit_sizes.txt; \
+	! grep -q "no cell count" $(UNIT_DIR)/unit_sizes.txt
 
 # largest source lines of one unit, from the rtlil that unit-sizes leaves
 unit-structures-%:

@@ -7,7 +7,9 @@ foreach corner $corners {
     read_liberty -corner $corner $lib
   }
 }
-read_verilog $::env(NETLIST)
+foreach netlist $::env(NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(TOP)
 read_sdc $::env(SDC)
 

@@ -10,6 +10,9 @@ tee -q -o $out/$unit.fine.txt stat
 # source lines survive techmap but not abc, so the structure count is taken here
 write_rtlil $out/$unit.il
 
-abc
-opt -fast
-tee -q -o $out/$unit.stat.txt stat
+# abc on the large units of the full build takes longer than the whole flow
+if {$::env(UNIT_ABC)} {
+  abc
+  opt -fast
+  tee -q -o $out/$unit.stat.txt stat
+}
