@@ -25,6 +25,12 @@ ifeq ($(GW_BUILD),full)
 export ABC_AREA = 1
 endif
 
+# The small build as a whole keeps its units as modules, so that its timing
+# can be reported per unit. Layout runs of single units stay flat.
+ifeq ($(GW_UNIT)-$(GW_BUILD),gw_top-small)
+export SYNTH_HIERARCHICAL = 1
+endif
+
 # Every array stays in flops. Each needs more read or write ports than a
 # fakeram macro has, so the size check of the RAM wrapper is lifted.
 export SYNTH_MEMORY_MAX_BITS = 1000000
