@@ -17,6 +17,19 @@ macros. Every array stays in flops, because each needs more ports than a
 fakeram macro offers, so the flow's memory size limit is lifted. Timing is
 checked at two corners.
 
+The full build is synthesized unit by unit. Each of the eleven units goes
+through the flow's synthesis step as its own top, flat, and ``gw_top`` goes
+through it with every unit left as an empty box (``SYNTH_BLACKBOXES``). The
+twelve netlists are then read together and timed as one engine. Synthesized
+whole, the full build held 7.1 GB in Yosys before technology mapping and
+handed about 1.2 million gates to one ABC run, which did not finish in two
+hours. Split by unit, the runs are independent, each needs a fraction of the
+memory, and ABC maps each unit in its own process. The full build uses the
+flow's ABC area script (``ABC_AREA = 1``), because the five resynthesis rounds
+of the speed script take most of the run time at this size. The small build's
+whole-engine netlist keeps its units as modules (``SYNTH_HIERARCHICAL = 1``),
+so that it is reported per unit too. Layout runs of single units are flat.
+
 .. list-table:: Corners
    :header-rows: 1
 
@@ -88,11 +101,20 @@ Every run directory is placed under ``build/syn``.
    * - Target
      - Work
    * - ``synth``
-     - Full build through the flow's synthesis step, then OpenSTA on the
-       netlist at WC and BC. Prints cells, flops, area and the worst slacks,
-       and fails if a report is missing or a slack is negative.
+     - Full build through the flow's synthesis step unit by unit
+       (``synth-netlist``), then OpenSTA on the assembled netlist at WC and
+       BC. Prints cells, flops, area and the worst slacks of the engine and
+       of every unit, and the worst path groups. Fails if a report or a unit
+       row is missing, or a slack is negative.
+   * - ``synth-netlist``
+     - ``synth-unit-UNIT`` for every unit of ``SYNTH_UNITS`` and for
+       ``gw_top``, ``SYNTH_JOBS`` at a time.
+   * - ``synth-unit-UNIT``
+     - One unit of the full build through the flow's synthesis step.
+       ``synth-unit-gw_top`` leaves every unit of ``SYNTH_UNITS`` as an
+       empty box.
    * - ``synth-sta``, ``small-sta``
-     - Timing of an existing netlist of the full or the small build, as in
+     - Timing of the existing netlists of the full or the small build, as in
        ``synth``.
    * - ``pnr``
      - ``pnr-units``, ``pnr-check``, ``gate-reset`` and ``gate-top``.
@@ -105,7 +127,14 @@ Every run directory is placed under ``build/syn``.
        violation, a setup or hold slack is negative, or any report is missing
        or cannot be read.
    * - ``unit-sizes``
-     - Generic gate count of every unit of the small build.
+     - Each unit of ``SIZE_UNITS`` synthesized by Yosys alone as its own
+       top, ``UNIT_JOBS`` at a time. Gives the gates after techmap (fine
+       gates), the generic cells after ABC (small build only, by default)
+       and the flop bits of every unit.
+   * - ``unit-structures-UNIT``
+     - The 40 RTL lines of one unit with the most fine gates, and its
+       largest registers in flop bits, from the netlist left by
+       ``unit-sizes``.
    * - ``gate-reset``
      - Small build through synthesis, then the reset testbench on that netlist
        in Icarus.
@@ -131,7 +160,24 @@ Every run directory is placed under ``build/syn``.
      - address-space limit of every flow step
    * - ``PNR_UNITS``
      - all eleven units, smallest first
-     - units laid out by ``pnr-units`` and checked by ``pnr-check``
+     - units laid out by ``pnr-units`` and checked by ``pnr-check``, and
+       the units every timing report must list
+   * - ``SYNTH_UNITS``
+     - all eleven units, largest first
+     - units of the full build synthesized on their own
+   * - ``SYNTH_JOBS``
+     - 3
+     - flow runs of ``synth-netlist`` at a time
+   * - ``UNIT_BUILD``
+     - ``small``
+     - build sized by ``unit-sizes``
+   * - ``UNIT_ABC``
+     - 1 for the small build, 0 for the full build
+     - generic ABC pass in ``unit-sizes``
+   * - ``UNIT_JOBS``, ``UNIT_MEM_KB``
+     - 2, 5000000
+     - Yosys runs of ``unit-sizes`` at a time, and the address-space limit
+       of each
    * - ``GATE_TOP_TEST``
      - empty
      - top-level test on the netlist
@@ -146,6 +192,33 @@ Timing of the synthesized netlists
 ``make small-sta`` times the synthesized small build with the same script.
 Clocks are ideal at this stage, so hold slack before placement only shows
 that no path is short against the minimum input delay.
+
+A cell belongs to the unit whose instance contains it. Cells that the flow
+creates in ``gw_top`` itself are reported as ``top``, and output ports as
+``port``. The slack of a unit is that of its worst capturing endpoint. Paths
+are grouped by their start and end register (all bits of one register form one
+group), and each group is reported with its worst slack, its logic depth (the
+cells between launch and capture) and the units it starts and ends in. The
+script writes these reports into the ``sta`` folder of the run.
+
+.. list-table:: Timing reports
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``summary.txt``
+     - cells, flops and cell area of the engine, worst slack and failing
+       endpoints per check and corner
+   * - ``units.txt``
+     - cells, flops, cell area, and worst setup and hold slack at WC and BC,
+       per unit
+   * - ``setup_WC.txt`` and the like
+     - every failing path group of that check and corner, or the ten worst
+       groups when fewer fail
+   * - ``setup_WC_units.txt`` and the like
+     - the same paths by start and end unit
+   * - ``setup_WC_paths.rpt``, ``hold_BC_paths.rpt``
+     - the worst full paths, cell by cell
 
 .. list-table:: Small build before placement (``make small-sta``)
    :header-rows: 1
@@ -191,20 +264,138 @@ full build.
 Full build
 ----------
 
-The full build did not finish synthesis in the time available, so no cell
-count, area or slack of the full build is given here. The synthesis step of
-``make synth`` (``synth-netlist``) spent 15 minutes before technology mapping
-and then handed 1,213,523 combinational gates to ABC. The whole small build
-counts 132,067 generic gates (``make unit-sizes``) and maps to 124,983 cells,
-so the full build is about nine times the small build and near a million
-cells, well above the estimated 300,000. ABC with the flow's speed script ran for
-more than two hours (1 hour 44 minutes of processor time) without finishing,
-and a second run with the area script (``make synth ABC_AREA=1``) ran for more
-than an hour without finishing. Yosys held 3.9 GB and ABC up to 1.7 GB in each
-run.
+The figures of this section were measured on the RTL of commit 9df2d17 (the
+RTL of b1e6449 differs only in formatting), before any of the area and timing
+changes made since. They stand until the next full run replaces them.
 
-Once ``1_2_yosys.v`` exists in ``build/syn/full``, ``make synth-sta`` times it
-without running synthesis again.
+Size per unit
+~~~~~~~~~~~~~
+
+Each unit was synthesized by Yosys alone as its own top (``make unit-sizes
+UNIT_BUILD=full``). The count is of single-bit gates after techmap and before
+ABC (fine gates), so it overstates the mapped cell count, but it keeps the RTL
+line that produced each gate, and it ranks the units and their structures
+fairly. The generic ABC pass was left out at this size, because it ran for more
+than 30 minutes on each of the three largest units.
+
+.. list-table:: Full build per unit (``make unit-sizes UNIT_BUILD=full``)
+   :header-rows: 1
+
+   * - Unit
+     - Fine gates
+     - Flop bits
+   * - gw_sched
+     - 329,111
+     - 12,090
+   * - gw_busy
+     - 249,074
+     - 4,917
+   * - gw_rob
+     - 223,905
+     - 13,962
+   * - gw_freelist
+     - 196,763
+     - 9,480
+   * - gw_acct
+     - 47,401
+     - 1,817
+   * - gw_tsel
+     - 21,387
+     - 2,874
+   * - gw_capctl
+     - 19,287
+     - 537
+   * - gw_csr
+     - 4,574
+     - 893
+   * - gw_replay
+     - 4,264
+     - 383
+   * - gw_flush
+     - 3,907
+     - 308
+
+gw_rat is missing from the table. Yosys exceeded the 5 GB limit of
+``unit-sizes`` on it (3.8 GB resident), and a first attempt was ended by the
+machine running out of memory. The ten other units add up to 1.10 million fine
+gates and 47,261 flop bits. With the map tables and checkpoints of gw_rat
+(12,288 bits by their declared sizes), the flops are somewhat above the
+architecture's estimate of 55,000, while the gates are far above its 300,000
+cells.
+
+Largest structures
+~~~~~~~~~~~~~~~~~~
+
+The structures below are the largest groups of fine gates by RTL line
+(``make unit-structures-UNIT UNIT_BUILD=full``). Each has the size that
+follows from its ports times its entries times its width.
+
+.. list-table:: Largest structures of the full build
+   :header-rows: 1
+
+   * - Unit
+     - Structure
+     - Fine gates
+     - Reason for the size
+   * - gw_sched
+     - Issue read-out of the selected entries
+     - 82,296
+     - Six ports each read a 98-bit entry, with its poison, out of 64 by a
+       one-hot AND-OR.
+   * - gw_sched
+     - Age matrix, its six grant rows, the pair update at dispatch and the
+       store-before-load block
+     - 60,978
+     - 2,016 order flops, and for each of six ports a 64 by 64 grant. Any
+       two entries can be written in one cycle, so every pair compares the
+       dispatch slots of its two entries.
+   * - gw_sched
+     - Wakeup compare and the woken poison
+     - 51,648
+     - 64 entries times 3 sources times 8 tag buses, each a 9-bit equality.
+   * - gw_busy
+     - Write ports of the ready and poison table
+     - about 150,000
+     - Each of the 12 writes (6 wake buses, 2 late buses, 4 allocations) is
+       a write at a dynamic index, so it becomes a mux layer over all 448
+       registers of 11 bits, chained behind the write before it.
+   * - gw_busy
+     - Dispatch read ports
+     - 59,004
+     - 12 reads (4 slots, 3 sources) of 11 bits over 448 registers.
+   * - gw_busy
+     - Cancel and clear update
+     - 18,327
+     - Every register compares its 10 poison bits with the cancel and clear
+       masks each cycle.
+   * - gw_rob
+     - Report, miss and dispatch lookups (``holds``)
+     - 32,606
+     - 14 reads of valid, owner and sequence number over 192 entries.
+   * - gw_rob
+     - Commit and head reads
+     - about 50,000
+     - Four commit slots and four thread heads each read fetch tag,
+       destination and cause over all 192 entries, although a head lies in a
+       known bank.
+   * - gw_rob
+     - Entry writes at R1, DS and completion
+     - 74,416
+     - 4, 4 and 8 write ports into every one of 192 entries.
+   * - gw_freelist
+     - Allocation masks of the checkpoints
+     - 105,384
+     - 16 masks of 448 bits, each updated with the allocations of its owner
+       thread through a 4:1 mux, and set up for a new checkpoint from a
+       vector written at a dynamic index.
+   * - gw_freelist
+     - Restore
+     - 13,888
+     - OR of every selected mask, 16 by 448 bits.
+   * - gw_freelist
+     - Per-thread allocation and commit vectors
+     - 21,552
+     - Four 448-bit vectors per kind, each built at a dynamic thread index.
 
 Layout of the small build
 -------------------------
