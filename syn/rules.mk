@@ -31,14 +31,14 @@ CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 
 .PHONY: synth synth-netlist synth-sta small-sta pnr pnr-units pnr-check unit-sizes unit-table gate-netlist gate-reset gate-top
 
-# netlist timing, $(1) run directory, $(2) netlist files
+# netlist timing, $(1) run directory, $(2) netlist files, $(3) top, $(4) units to report
 define netlist_sta
 	@mkdir -p $(1)/sta
-	$(CORNER_LIBS) NETLIST="$(2)" TOP=gw_top \
+	$(CORNER_LIBS) NETLIST="$(2)" TOP=$(3) \
 	  SDC=$(GW_ROOT)/syn/constraint.sdc REPORT_DIR=$(1)/sta \
 	  $(TIME) -a -o $(1)/runtime.txt nice -n 10 $(STA) -no_splash -exit $(GW_ROOT)/syn/sta.tcl \
 	  > $(1)/sta/sta.log 2>&1 || (tail -20 $(1)/sta/sta.log; exit 1)
-	sh $(GW_ROOT)/syn/summary.sh $(1)/sta $(patsubst gw_%,u_%,$(PNR_UNITS)) > $(1)/sta/summary.log; \
+	sh $(GW_ROOT)/syn/summary.sh $(1)/sta $(4) > $(1)/sta/summary.log; \
 	  status=$$?; cat $(1)/sta/summary.log; exit $$status
 endef
 
@@ -50,8 +50,10 @@ SYNTH_JOBS  ?= 3
 unit_netlist = $(FULL_DIR)/$(1)/results/asap7/gw_full/base/1_2_yosys.v
 FULL_NETLISTS = $(foreach unit,$(SYNTH_UNITS) gw_top,$(call unit_netlist,$(unit)))
 
+ENGINE_UNITS = $(patsubst gw_%,u_%,$(PNR_UNITS))
+
 synth: synth-netlist
-	$(call netlist_sta,$(FULL_DIR),$(FULL_NETLISTS))
+	$(call netlist_sta,$(FULL_DIR),$(FULL_NETLISTS),gw_top,$(ENGINE_UNITS))
 
 synth-netlist:
 	@mkdir -p $(FULL_DIR)
@@ -66,10 +68,14 @@ synth-unit-%:
 
 # timing of existing netlists
 synth-sta:
-	$(call netlist_sta,$(FULL_DIR),$(FULL_NETLISTS))
+	$(call netlist_sta,$(FULL_DIR),$(FULL_NETLISTS),gw_top,$(ENGINE_UNITS))
+
+# one unit of the full build as its own top, its ports under the SDC budgets
+synth-unit-sta-%:
+	$(call netlist_sta,$(FULL_DIR)/$*,$(call unit_netlist,$*),$*,)
 
 small-sta:
-	$(call netlist_sta,$(SMALL_DIR)/gw_top,$(SMALL_TOP)/1_2_yosys.v)
+	$(call netlist_sta,$(SMALL_DIR)/gw_top,$(SMALL_TOP)/1_2_yosys.v,gw_top,$(ENGINE_UNITS))
 
 # small build, layout per unit
 pnr: pnr-units pnr-check gate-reset gate-top
