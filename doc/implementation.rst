@@ -397,6 +397,40 @@ follows from its ports times its entries times its width.
      - 21,552
      - Four 448-bit vectors per kind, each built at a dynamic thread index.
 
+Synthesis runs
+~~~~~~~~~~~~~~
+
+The machine (8 cores, 24 GB) was shared with other builds during every run
+below, at a load of 30 to 48, so the times are wall times under that load.
+
+.. list-table:: Full-build synthesis runs on commit 9df2d17
+   :header-rows: 1
+
+   * - Run
+     - Outcome
+     - Time
+     - Peak memory
+   * - Whole engine, flat, ABC speed script (``make synth`` as it stood
+       before the split)
+     - Yosys handed 1,213,523 gates to ABC after 15 minutes, and ABC did not
+       finish in two hours. A run with the area script did not finish in one.
+     - more than 2 hours
+     - 3.9 GB in Yosys, 1.7 GB in ABC
+   * - Whole engine, units kept as modules (``make synth
+       SYNTH_HIERARCHICAL=1``)
+     - Ended by the machine's OOM killer in the techmap step, before ABC
+     - 63 minutes
+     - 7.1 GB in Yosys
+   * - Unit by unit (``make synth``), gw_sched and gw_busy
+     - Front end and techmap done, in ABC
+     - 31 minutes to ABC
+     - up to 4.1 GB in one ABC process
+
+In the hierarchical run Yosys held the whole design, and its memory grew past
+that of the flat run, because every unit was elaborated and optimized once
+before the hierarchy was chosen and once after. Unit by unit, no process holds
+more than one unit.
+
 Layout of the small build
 -------------------------
 
@@ -553,8 +587,10 @@ Not run
 
 The following were not run, or did not finish, in the time available:
 
-* Synthesis and timing of the full build (``make synth``), for the reasons
-  given under Full build.
+* Synthesis of the full build to the end (``make synth``). The unit runs
+  were limited to two at a time on the shared machine, and gw_rat, gw_rob,
+  gw_freelist and the smaller units were still queued.
+* Timing of the full build as one netlist, which needs every unit.
 * Detailed route and the checks of gw_acct, which was still routing. Its
   figures above are from global route.
 * Layout of gw_tsel, gw_rat, gw_busy, gw_rob and gw_sched. They are the
