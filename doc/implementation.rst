@@ -421,10 +421,70 @@ below, at a load of 30 to 48, so the times are wall times under that load.
      - Ended by the machine's OOM killer in the techmap step, before ABC
      - 63 minutes
      - 7.1 GB in Yosys
-   * - Unit by unit (``make synth``), gw_sched and gw_busy
-     - Front end and techmap done, in ABC
-     - 31 minutes to ABC
-     - up to 4.1 GB in one ABC process
+   * - gw_busy alone (``make synth-unit-gw_busy``)
+     - Finished, 199,361 cells, 20,690 um2
+     - 55 minutes, of which 12 in ABC
+     - 4.1 GB
+   * - gw_sched alone (``make synth-unit-gw_sched``)
+     - In ABC after 63 minutes, not finished when this was written
+     - more than 63 minutes
+     - 1.0 GB so far
+
+Timing of gw_busy alone
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole engine could not be timed, because the other units had not been
+synthesized. gw_busy was timed as its own top (``make synth-unit-sta-gw_busy``),
+so its ports carry the quarter-cycle budgets of the SDC rather than the logic
+of its neighbors. Timing took 151 s and 1.1 GB.
+
+.. list-table:: gw_busy of the full build before placement (``make synth-unit-sta-gw_busy``)
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Cells, flops, cell area
+     - 199,361, 4,917, 20,690 um2
+   * - Worst setup slack, WC / BC
+     - 731.1 ps / 1022.4 ps
+   * - Worst hold slack, WC / BC
+     - 162.8 ps / 81.4 ps
+   * - Failing endpoints
+     - none
+
+.. list-table:: Worst path groups of gw_busy alone, setup at WC
+   :header-rows: 1
+
+   * - Slack
+     - Logic levels
+     - Start point
+     - End point
+     - Logic
+   * - 731.1 ps
+     - 20
+     - ``i_ds`` (source tags)
+     - ``o_src_poison``
+     - Dispatch ready lookup, 448:1 read of the poison bits and the same-cycle
+       bypass from the tag buses
+   * - 769.2 ps
+     - 18
+     - ``i_ds``
+     - ``o_src_ready``
+     - The same lookup, ready bit
+   * - 1370.6 ps
+     - 15
+     - ``i_cancel_mask``
+     - ``int_poison_r``
+     - Cancel and clear update of the table
+   * - 1374.1 ps
+     - 15
+     - ``i_wake_tag``
+     - ``fp_ready_r``
+     - Wake bus write into the table
+
+In the engine the lookup path runs on from the DS slot flops of gw_rat into
+the scheduler's entry write, so the 731 ps left against the two quarter-cycle
+budgets is the margin that the lookup leaves to them.
 
 In the hierarchical run Yosys held the whole design, and its memory grew past
 that of the flat run, because every unit was elaborated and optimized once
