@@ -482,9 +482,10 @@ of its neighbors. Timing took 151 s and 1.1 GB.
      - ``fp_ready_r``
      - Wake bus write into the table
 
-In the engine the lookup path runs on from the DS slot flops of gw_rat into
-the scheduler's entry write, so the 731 ps left against the two quarter-cycle
-budgets is the margin that the lookup leaves to them.
+The lookup itself takes about 570 ps, the cycle less both budgets and the
+slack. In the engine it starts at the DS slot flops of gw_rat and ends in the
+source-ready flops of the scheduler, so its margin depends on the scheduler's
+entry write, which is not yet timed.
 
 In the hierarchical run Yosys held the whole design, and its memory grew past
 that of the flat run, because every unit was elaborated and optimized once
