@@ -487,10 +487,10 @@ slack. In the engine it starts at the DS slot flops of gw_rat and ends in the
 source-ready flops of the scheduler, so its margin depends on the scheduler's
 entry write, which is not yet timed.
 
-In the hierarchical run Yosys held the whole design, and its memory grew past
-that of the flat run, because every unit was elaborated and optimized once
-before the hierarchy was chosen and once after. Unit by unit, no process holds
-more than one unit.
+In the hierarchical run Yosys held the whole design and ran the coarse passes
+twice, once before the hierarchy was chosen and once after, and it grew to
+7.1 GB against 3.9 GB for the flat run. Unit by unit, no process holds more
+than one unit.
 
 Layout of the small build
 -------------------------
