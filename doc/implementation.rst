@@ -21,10 +21,11 @@ The full build is synthesized unit by unit. Each of the eleven units goes
 through the flow's synthesis step as its own top, flat, and ``gw_top`` goes
 through it with every unit left as an empty box (``SYNTH_BLACKBOXES``). The
 twelve netlists are then read together and timed as one engine. Synthesized
-whole, the full build held 7.1 GB in Yosys before technology mapping and
-handed about 1.2 million gates to one ABC run, which did not finish in two
-hours. Split by unit, the runs are independent, each needs a fraction of the
-memory, and ABC maps each unit in its own process. The full build uses the
+whole and flat, the full build handed about 1.2 million gates to one ABC run,
+which did not finish in two hours, and with its units kept as modules Yosys
+grew to 7.1 GB before technology mapping. Split by unit, the runs are
+independent, each needs a fraction of the memory, and ABC maps each unit in
+its own process. The full build uses the
 flow's ABC area script (``ABC_AREA = 1``), because the five resynthesis rounds
 of the speed script take most of the run time at this size. The small build's
 whole-engine netlist keeps its units as modules (``SYNTH_HIERARCHICAL = 1``),
