@@ -26,8 +26,8 @@ which did not finish in two hours, and with its units kept as modules Yosys
 grew to 7.1 GB before technology mapping. Split by unit, the runs are
 independent, each needs a fraction of the memory, and ABC maps each unit in
 its own process. The full build uses the
-flow's ABC area script (``ABC_AREA = 1``), because the five resynthesis rounds
-of the speed script take most of the run time at this size. The small build's
+flow's ABC area script (``ABC_AREA = 1``), the lighter of its two scripts, to
+keep the unit runs short. The speed script has not been run unit by unit. The small build's
 whole-engine netlist keeps its units as modules (``SYNTH_HIERARCHICAL = 1``),
 so that it is reported per unit too. Layout runs of single units are flat.
 

@@ -17,9 +17,8 @@ export ADDER_MAP_FILE   :=
 
 # The full build is synthesized unit by unit (syn/rules.mk), each unit flat in
 # its own run and gw_top with the units as empty boxes. Whole, it needs more
-# than 7 GB in yosys and hands a million gates to abc. The area script of abc
-# is used there, because the five resynthesis rounds of the speed script take
-# most of the run time at this size.
+# than 7 GB in yosys and hands a million gates to abc. The area script of abc,
+# the lighter of the two, keeps the unit runs short.
 export SYNTH_BLACKBOXES = $(GW_BLACKBOXES)
 ifeq ($(GW_BUILD),full)
 export ABC_AREA = 1
