@@ -15,6 +15,21 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS       = -noabc
 export ADDER_MAP_FILE   :=
 
+# The full build is synthesized unit by unit (syn/rules.mk), each unit flat in
+# its own run and gw_top with the units as empty boxes. Whole, it needs more
+# than 7 GB in yosys and hands a million gates to abc. The area script of abc,
+# the lighter of the two, keeps the unit runs short.
+export SYNTH_BLACKBOXES = $(GW_BLACKBOXES)
+ifeq ($(GW_BUILD),full)
+export ABC_AREA = 1
+endif
+
+# The small build as a whole keeps its units as modules, so that its timing
+# can be reported per unit. Layout runs of single units stay flat.
+ifeq ($(GW_UNIT)-$(GW_BUILD),gw_top-small)
+export SYNTH_HIERARCHICAL = 1
+endif
+
 # Every array stays in flops. Each needs more read or write ports than a
 # fakeram macro has, so the size check of the RAM wrapper is lifted.
 export SYNTH_MEMORY_MAX_BITS = 1000000
