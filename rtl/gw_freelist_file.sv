@@ -23,14 +23,20 @@ module gw_freelist_file
 
   typedef logic [NUM_REGS-1:0] vec_t;
 
-  // register r is offered by pre-selection bank r mod NUM_BANKS
-  localparam int NUM_BANKS = RENAME_WIDTH;
-  localparam int BANK_W = $clog2(NUM_BANKS);
-  localparam int BANK_REGS = (NUM_REGS + NUM_BANKS - 1) / NUM_BANKS;
-  localparam int GROUP_REGS = 8;
-  localparam int GROUP_W = $clog2(GROUP_REGS);
-  localparam int NUM_GROUPS = (BANK_REGS + GROUP_REGS - 1) / GROUP_REGS;
-  localparam int GROUP_IDX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  // the pickers run over a power-of-two vector, indices above NUM_REGS stay clear
+  localparam int IDX_W = $clog2(NUM_REGS);
+  localparam int LEAVES = 2 ** IDX_W;
+  localparam int PICKS = 4;
+
+  typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [LEAVES-1:0] leaf_vec_t;
+
+  typedef struct packed {
+    logic first_valid;
+    idx_t first;
+    logic second_valid;
+    idx_t second;
+  } pair_t;
 
   function automatic vec_t reset_free();
     vec_t free;
@@ -40,42 +46,96 @@ module gw_freelist_file
     return free;
   endfunction
 
+  function automatic logic [RENAME_WIDTH-1:0] reset_pre_valid();
+    logic [RENAME_WIDTH-1:0] valid;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      valid[k] = (FIRST_FREE + k < NUM_REGS);
+    end
+    return valid;
+  endfunction
+
+  function automatic preg_t [RENAME_WIDTH-1:0] reset_pre();
+    preg_t [RENAME_WIDTH-1:0] pre;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      pre[k] = (FIRST_FREE + k < NUM_REGS) ? preg_t'(FIRST_FREE + k) : '0;
+    end
+    return pre;
+  endfunction
+
   localparam vec_t FREE_RESET = reset_free();
+  localparam logic [RENAME_WIDTH-1:0] PRE_VALID_RESET = reset_pre_valid();
+  localparam preg_t [RENAME_WIDTH-1:0] PRE_RESET = reset_pre();
 
-  vec_t                                                        free_r;
-  vec_t                                                        free_nxt;
-  vec_t  [    NUM_THREADS-1:0]                                 inflight_r;
-  vec_t  [    NUM_THREADS-1:0]                                 inflight_nxt;
-  vec_t  [NUM_CHECKPOINTS-1:0]                                 mask_r;
-  vec_t  [NUM_CHECKPOINTS-1:0]                                 mask_nxt;
+  // two lowest set bits of the lower half, then of the upper half
+  function automatic pair_t merge_pair(pair_t low, pair_t high);
+    pair_t pair;
+    pair.first_valid = low.first_valid || high.first_valid;
+    pair.first       = low.first_valid ? low.first : high.first;
+    if (low.second_valid) begin
+      pair.second_valid = 1'b1;
+      pair.second       = low.second;
+    end else if (low.first_valid) begin
+      pair.second_valid = high.first_valid;
+      pair.second       = high.first;
+    end else begin
+      pair.second_valid = high.second_valid;
+      pair.second       = high.second;
+    end
+    return pair;
+  endfunction
 
-  logic  [   RENAME_WIDTH-1:0]                                 slot_alloc;
-  vec_t  [   RENAME_WIDTH-1:0]                                 slot_vec;
-  vec_t                                                        alloc_all;
-  vec_t  [    NUM_THREADS-1:0]                                 alloc_thread;
-  logic  [NUM_CHECKPOINTS-1:0]                                 ckpt_start;
-  vec_t  [NUM_CHECKPOINTS-1:0]                                 ckpt_start_vec;
+  function automatic pair_t lowest_two(leaf_vec_t bits);
+    pair_t node[IDX_W+1][LEAVES];
+    for (int n = 0; n < LEAVES; n++) begin
+      node[0][n] = '{first_valid: bits[n], first: idx_t'(n), second_valid: 1'b0, second: '0};
+    end
+    for (int level = 1; level <= IDX_W; level++) begin
+      for (int n = 0; n < (LEAVES >> level); n++) begin
+        node[level][n] = merge_pair(node[level-1][2*n], node[level-1][2*n+1]);
+      end
+    end
+    return node[IDX_W][0];
+  endfunction
 
-  vec_t  [   COMMIT_WIDTH-1:0]                                 commit_dst;
-  vec_t  [   COMMIT_WIDTH-1:0]                                 commit_old;
-  vec_t  [    NUM_THREADS-1:0]                                 commit_dst_thread;
-  vec_t                                                        commit_dst_all;
-  vec_t                                                        commit_old_all;
+  vec_t                                              free_r;
+  vec_t                                              free_nxt;
+  vec_t      [    NUM_THREADS-1:0]                   inflight_r;
+  vec_t      [    NUM_THREADS-1:0]                   inflight_nxt;
+  vec_t      [NUM_CHECKPOINTS-1:0]                   mask_r;
+  vec_t      [NUM_CHECKPOINTS-1:0]                   mask_nxt;
 
-  logic  [NUM_CHECKPOINTS-1:0]                                 restore_sel;
-  vec_t                                                        restore_free;
-  vec_t  [    NUM_THREADS-1:0]                                 flush_vec;
-  vec_t                                                        flush_free;
-  vec_t                                                        clear;
+  logic      [   RENAME_WIDTH-1:0]                   slot_alloc;
+  vec_t      [   RENAME_WIDTH-1:0]                   slot_vec;
+  vec_t                                              alloc_all;
+  vec_t      [    NUM_THREADS-1:0]                   alloc_thread;
+  logic      [NUM_CHECKPOINTS-1:0]                   ckpt_start;
+  logic      [NUM_CHECKPOINTS-1:0][RENAME_WIDTH-1:0] ckpt_add;
 
-  vec_t                                                        pick_src;
-  logic  [      NUM_BANKS-1:0][NUM_GROUPS-1:0][GROUP_REGS-1:0] bank_bits;
-  logic  [      NUM_BANKS-1:0]                                 bank_valid;
-  preg_t [      NUM_BANKS-1:0]                                 bank_preg;
-  logic  [   RENAME_WIDTH-1:0]                                 pre_valid_nxt;
-  preg_t [   RENAME_WIDTH-1:0]                                 pre_nxt;
-  logic  [   RENAME_WIDTH-1:0]                                 pre_valid_r;
-  preg_t [   RENAME_WIDTH-1:0]                                 pre_r;
+  vec_t      [   COMMIT_WIDTH-1:0]                   commit_dst;
+  vec_t      [   COMMIT_WIDTH-1:0]                   commit_old;
+  vec_t                                              commit_dst_all;
+  vec_t                                              commit_old_all;
+
+  logic      [NUM_CHECKPOINTS-1:0]                   restore_sel;
+  vec_t                                              restore_free;
+  vec_t      [    NUM_THREADS-1:0]                   flush_vec;
+  vec_t                                              flush_free;
+  vec_t                                              clear;
+  vec_t                                              survive;
+
+  vec_t                                              on_offer;
+  vec_t                                              pick_src;
+  leaf_vec_t                                         pick_low_bits;
+  leaf_vec_t                                         pick_high_bits;
+  pair_t                                             pick_low;
+  pair_t                                             pick_high;
+  logic      [          PICKS-1:0]                   pick_valid;
+  preg_t     [          PICKS-1:0]                   pick_preg;
+  logic      [   RENAME_WIDTH-1:0]                   pre_taken;
+  logic      [   RENAME_WIDTH-1:0]                   pre_valid_nxt;
+  preg_t     [   RENAME_WIDTH-1:0]                   pre_nxt;
+  logic      [   RENAME_WIDTH-1:0]                   pre_valid_r;
+  preg_t     [   RENAME_WIDTH-1:0]                   pre_r;
 
   // allocation in R1
   always_comb begin
@@ -89,35 +149,41 @@ module gw_freelist_file
         slot_vec[s][i_r1[s].preg] = 1'b1;
       end
       alloc_all = alloc_all | slot_vec[s];
-      alloc_thread[i_r1[s].thread] = alloc_thread[i_r1[s].thread] | slot_vec[s];
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (i_r1[s].thread == thread_t'(t)) begin
+          alloc_thread[t] = alloc_thread[t] | slot_vec[s];
+        end
+      end
     end
   end
 
-  // new checkpoints start with the later slots of their own thread
+  // slots added to each allocation mask, a new checkpoint taking only the
+  // later slots of its own thread
   always_comb begin
-    vec_t later;
-    ckpt_start     = '0;
-    ckpt_start_vec = '0;
-    later          = '0;
+    logic [NUM_CHECKPOINTS-1:0][RENAME_WIDTH-1:0] start_add;
+    ckpt_start = '0;
+    start_add  = '0;
     for (int j = 0; j < RENAME_WIDTH; j++) begin
       if (i_r1[j].valid && !i_flush[i_r1[j].thread].valid && i_r1[j].takes_ckpt) begin
-        later = '0;
-        for (int s = j + 1; s < RENAME_WIDTH; s++) begin
-          if (i_r1[s].thread == i_r1[j].thread) begin
-            later = later | slot_vec[s];
-          end
+        ckpt_start[i_r1[j].ckpt] = 1'b1;
+        for (int s = 0; s < RENAME_WIDTH; s++) begin
+          start_add[i_r1[j].ckpt][s] = (s > j) && (i_r1[s].thread == i_r1[j].thread);
         end
-        ckpt_start[i_r1[j].ckpt]     = 1'b1;
-        ckpt_start_vec[i_r1[j].ckpt] = later;
+      end
+    end
+
+    for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        ckpt_add[k][s] = ckpt_start[k] ? start_add[k][s] :
+            i_ckpt_valid[k] && (i_ckpt_owner[k] == i_r1[s].thread);
       end
     end
   end
 
   // commit release
   always_comb begin
-    commit_dst_thread = '0;
-    commit_dst_all    = '0;
-    commit_old_all    = '0;
+    commit_dst_all = '0;
+    commit_old_all = '0;
     for (int c = 0; c < COMMIT_WIDTH; c++) begin
       commit_dst[c] = '0;
       commit_old[c] = '0;
@@ -127,7 +193,6 @@ module gw_freelist_file
       end
       commit_dst_all = commit_dst_all | commit_dst[c];
       commit_old_all = commit_old_all | commit_old[c];
-      commit_dst_thread[i_commit[c].thread] = commit_dst_thread[i_commit[c].thread] | commit_dst[c];
     end
   end
 
@@ -140,8 +205,10 @@ module gw_freelist_file
       if (i_flush[t].valid && !i_flush[t].full) begin
         restore_sel[i_flush[t].ckpt] = 1'b1;
       end
+
+      // a committed register is only in its own thread's mask
       if (i_flush[t].valid && i_flush[t].full) begin
-        flush_vec[t] = inflight_r[t] & ~commit_dst_thread[t];
+        flush_vec[t] = inflight_r[t] & ~commit_dst_all;
       end
       flush_free = flush_free | flush_vec[t];
     end
@@ -153,7 +220,8 @@ module gw_freelist_file
       end
     end
 
-    clear = restore_free | flush_free;
+    clear   = restore_free | flush_free;
+    survive = ~clear & ~commit_dst_all;
   end
 
   // next state
@@ -166,19 +234,18 @@ module gw_freelist_file
       if (i_flush[t].valid && i_flush[t].full) begin
         inflight_nxt[t] = '0;
       end else begin
-        inflight_nxt[t] = (inflight_r[t] & ~commit_dst_thread[t] & ~restore_free) | alloc_thread[t];
+        inflight_nxt[t] = (inflight_r[t] & ~commit_dst_all & ~restore_free) | alloc_thread[t];
       end
     end
 
     // committed registers also leave every mask, so that a restore can
     // never free a register that is already mapped
     for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
-      if (ckpt_start[k]) begin
-        mask_nxt[k] = ckpt_start_vec[k];
-      end else if (i_ckpt_valid[k]) begin
-        mask_nxt[k] = (mask_r[k] | alloc_thread[i_ckpt_owner[k]]) & ~clear & ~commit_dst_all;
-      end else begin
-        mask_nxt[k] = '0;
+      mask_nxt[k] = (i_ckpt_valid[k] && !ckpt_start[k]) ? mask_r[k] & survive : '0;
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        if (ckpt_add[k][s]) begin
+          mask_nxt[k] = mask_nxt[k] | slot_vec[s];
+        end
       end
     end
   end
@@ -195,63 +262,85 @@ module gw_freelist_file
     end
   end
 
-  // pre-selection from the next free vector, one register per bank
+  // registers free next cycle and not on offer now
   always_comb begin
-    pick_src  = i_rst_n ? free_nxt : FREE_RESET;
-    bank_bits = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int i = 0; i < BANK_REGS; i++) begin
-        if (b + NUM_BANKS * i < NUM_REGS) begin
-          bank_bits[b][i/GROUP_REGS][i%GROUP_REGS] = pick_src[b+NUM_BANKS*i];
-        end
+    on_offer = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (pre_valid_r[k]) begin
+        on_offer[pre_r[k]] = 1'b1;
       end
     end
+    pick_src = (free_r & ~on_offer) | commit_old_all | clear;
 
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      logic [ NUM_GROUPS-1:0] group_any;
-      logic [GROUP_IDX_W-1:0] group_idx;
-      logic [    GROUP_W-1:0] word_idx;
-
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        group_any[g] = |bank_bits[b][g];
-      end
-      group_idx = '0;
-      for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-        if (group_any[g]) begin
-          group_idx = GROUP_IDX_W'(g);
-        end
-      end
-      word_idx = '0;
-      for (int w = GROUP_REGS - 1; w >= 0; w--) begin
-        if (bank_bits[b][group_idx][w]) begin
-          word_idx = GROUP_W'(w);
-        end
-      end
-
-      bank_valid[b] = |group_any;
-      bank_preg[b]  = preg_t'({group_idx, word_idx, BANK_W'(b)});
+    pick_low_bits = '0;
+    pick_high_bits = '0;
+    for (int r = 0; r < NUM_REGS; r++) begin
+      pick_low_bits[r]           = pick_src[r];
+      pick_high_bits[LEAVES-1-r] = pick_src[r];
     end
   end
 
-  // pack the banks' picks into a prefix
+  // two pickers from each end
+  always_comb begin
+    logic high_first_new;
+    logic high_second_new;
+
+    pick_low = lowest_two(pick_low_bits);
+    pick_high = lowest_two(pick_high_bits);
+
+    // the ends meet when fewer than four are free
+    high_first_new = pick_low.second_valid && pick_high.first_valid &&
+        (~pick_high.first != pick_low.second);
+    high_second_new = high_first_new && pick_high.second_valid &&
+        (~pick_high.second != pick_low.second) && (~pick_high.second != pick_low.first);
+
+    pick_valid = {high_second_new, high_first_new, pick_low.second_valid, pick_low.first_valid};
+    pick_preg = {
+      preg_t'(~pick_high.second),
+      preg_t'(~pick_high.first),
+      preg_t'(pick_low.second),
+      preg_t'(pick_low.first)
+    };
+  end
+
+  // untaken offers stay, picks fill the rest
   always_comb begin
     logic [SLOT_CNT_W-1:0] count;
+
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      pre_taken[k] = 1'b0;
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        pre_taken[k] = pre_taken[k] || (slot_alloc[s] && i_r1[s].preg == pre_r[k]);
+      end
+    end
+
     count         = '0;
     pre_nxt       = '0;
     pre_valid_nxt = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (bank_valid[b]) begin
-        pre_nxt[count[SLOT_IDX_W-1:0]]       = bank_preg[b];
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (pre_valid_r[k] && !pre_taken[k]) begin
+        pre_nxt[count[SLOT_IDX_W-1:0]]       = pre_r[k];
+        pre_valid_nxt[count[SLOT_IDX_W-1:0]] = 1'b1;
+        count                                = count + 1'b1;
+      end
+    end
+    for (int p = 0; p < PICKS; p++) begin
+      if (pick_valid[p] && count < SLOT_CNT_W'(RENAME_WIDTH)) begin
+        pre_nxt[count[SLOT_IDX_W-1:0]]       = pick_preg[p];
         pre_valid_nxt[count[SLOT_IDX_W-1:0]] = 1'b1;
         count                                = count + 1'b1;
       end
     end
   end
 
-  // loaded from the reset free vector while reset is asserted
   always_ff @(posedge i_clk) begin
-    pre_valid_r <= pre_valid_nxt;
-    pre_r       <= pre_nxt;
+    if (!i_rst_n) begin
+      pre_valid_r <= PRE_VALID_RESET;
+      pre_r       <= PRE_RESET;
+    end else begin
+      pre_valid_r <= pre_valid_nxt;
+      pre_r       <= pre_nxt;
+    end
   end
 
   assign o_pre_valid = pre_valid_r;
@@ -267,6 +356,7 @@ module gw_freelist_file
   logic r1_flushed;
   logic start_live;
   logic zero_touched;
+  logic supply_short;
 
   always_comb begin
     vec_t seen;
@@ -312,7 +402,7 @@ module gw_freelist_file
       end
     end
 
-    // pre-selected registers form a prefix of free registers
+    // pre-selected registers form a prefix of distinct free registers
     pre_bad = 1'b0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       if (pre_valid_r[k]) begin
@@ -320,8 +410,15 @@ module gw_freelist_file
         if (k > 0) begin
           pre_bad = pre_bad || !pre_valid_r[k-1];
         end
+        for (int m = 0; m < k; m++) begin
+          pre_bad = pre_bad || (pre_r[m] == pre_r[k]);
+        end
       end
     end
+
+    // as many on offer as are free, up to the rename width
+    supply_short = $countones(pre_valid_r) !=
+        (($countones(free_r) < RENAME_WIDTH) ? $countones(free_r) : RENAME_WIDTH);
 
     r1_flushed = 1'b0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
@@ -356,6 +453,9 @@ module gw_freelist_file
 
   a_zero_fixed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !zero_touched);
+
+  a_pre_supply :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !supply_short);
 `endif
 
 endmodule

@@ -31,7 +31,7 @@ State
      - file and checkpoint
      - registers allocated by the owner after the checkpoint's branch
    * - ``pre_valid_r``, ``pre_r``
-     - file and slot
+     - file and entry
      - pre-selected registers, driven on ``o_*_pre_valid`` and ``o_*_pre``
 
 After reset the integer registers from 1 + ``NUM_THREADS`` (``ARCH_REGS`` - 1)
@@ -42,24 +42,46 @@ allocated or released.
 Pre-selection
 -------------
 
-The registers of a file are divided into four banks by register number
-modulo four. Each bank offers its lowest free register, and the offers are
-packed in bank order into a prefix of ``o_*_pre``. ``o_*_pre_valid`` is
-therefore a prefix whose length is the number of valid registers, which
-``gw_acct`` compares with the demand of the group. Fewer than four registers
-can be offered while more are free, when some banks are empty. At least one
-is offered whenever any register of the file is free.
+Each file keeps a buffer of four pre-selected registers (``pre_valid_r``,
+``pre_r``), driven on ``o_*_pre_valid`` and ``o_*_pre``. The valid entries
+form a prefix, and at the start of every cycle their number is the smaller
+of four and the number of free registers of the file, however the free
+registers are spread over the vector. ``gw_acct`` compares the demand of the group with this
+count (DR-12). R1 can take any subset of the offered registers, in any slot
+order. Pre-selected registers stay in ``free_r`` until R1 takes them.
 
-The selection is computed from the next-state free vector and registered, so a
-register that is taken, committed or recovered at a clock edge is handled
-correctly in the next cycle. Pre-selected registers stay in ``free_r`` until
-R1 takes them. The pre-selection registers are not reset but load the choice
-made from the reset free vector while reset is asserted, so registers are
-offered from the first cycle after reset.
+At the end of every cycle the offered registers that R1 did not take stay in
+the buffer and move to its front in their old order. The entries behind them
+are filled from four picks made in the same cycle. The pickers search the
+candidate vector, which holds the registers that are free in the next cycle
+and not on offer now:
 
-Each bank search is split into groups of eight registers. The first group with
-a free register is chosen, then the first free register within it, to keep the
-priority chains short.
+* ``free_r`` without the offered registers,
+* the old registers released by commit,
+* the registers returned by a restore or a full flush.
+
+R1 can only take offered registers, so the candidates do not depend on the
+R1 group. The late R1 signals reach only the merge into the buffer, through
+an equality compare of each slot's ``preg`` with each entry.
+
+Two pickers take the lowest and second-lowest candidate, and two take the
+highest and second-highest. Each pair comes from a binary tree over the
+candidate vector padded to a power of two, in which every node keeps the two
+lowest set positions of its span. The full build has eight levels of
+two-input merges per tree and no priority chain across the vector. When fewer
+than four candidates exist the two ends meet, so a high pick is used only if
+it differs from both low picks. A pick that finds no free entry is dropped.
+It stays a candidate and is found again in the next cycle.
+
+Every candidate and every untaken offer is free after the clock edge, and the
+two sets are disjoint, so the buffer always holds four registers while four
+or more are free. A register released at a clock edge can be offered from
+the next cycle. Free registers that all share the low two bits of their
+number, as after a restore of registers taken from one such set, are offered
+like any others.
+
+The buffer is reset to the four lowest registers of the reset free vector,
+so registers are offered from the first cycle after reset.
 
 Allocation and commit
 ---------------------
@@ -139,7 +161,11 @@ Assertions
      - no released register is free, and no register is released twice in
        one cycle by commit, restore or full flush
    * - ``a_pre_prefix``
-     - the valid pre-selected registers form a prefix and are free
+     - the valid pre-selected registers form a prefix and are distinct and
+       free
+   * - ``a_pre_supply``
+     - the number of valid pre-selected registers is the smaller of four and
+       the number of free registers
    * - ``a_r1_not_flushed``
      - no valid R1 slot belongs to a thread flushed in the same cycle
    * - ``a_start_free_ckpt``

@@ -10,16 +10,27 @@ RENAME_RUN := +verilator+rand+reset+2
 # the two units and their own submodules, taken from the shipped file lists
 rename_rtl = $(shell sed -n 's|^$${GW_ROOT}/||p' rtl/gw_$(1).f | grep -E '/gw_(pkg|freelist|rat)[a-z_]*\.sv$$')
 RENAME_TB_SRC := dv/rename/gw_rename_ref_pkg.sv dv/rename/gw_rename_tb.sv
+FREELIST_SEEDS ?= 1 2 3
+FREELIST_SMALL_SEEDS ?= 4 5
+freelist_rtl = $(shell sed -n 's|^$${GW_ROOT}/||p' rtl/gw_$(1).f | grep -E '/gw_(pkg|freelist)[a-z_]*\.sv$$')
 
 .PHONY: test-rename test-rename-build
 
-test-rename-build: $(RENAME_OUT)/full/Vgw_rename_tb $(RENAME_OUT)/small/Vgw_rename_tb
+test-rename-build: $(RENAME_OUT)/full/Vgw_rename_tb $(RENAME_OUT)/small/Vgw_rename_tb \
+  $(RENAME_OUT)/full/Vgw_freelist_tb $(RENAME_OUT)/small/Vgw_freelist_tb
 
 $(RENAME_OUT)/%/Vgw_rename_tb: $(RENAME_TB_SRC) rtl/gw_%.f rtl/cfg/%/gw_cfg.svh rtl/gw_pkg.sv \
     $(wildcard rtl/gw_rat*.sv rtl/gw_freelist*.sv)
 	@mkdir -p $(@D)
 	$(RENAME_VERILATOR) $(RENAME_VFLAGS) +incdir+rtl/cfg/$* --top-module gw_rename_tb --Mdir $(@D) \
 	  $(call rename_rtl,$*) $(RENAME_TB_SRC) >$(@D)/build.out 2>&1 || (cat $(@D)/build.out; exit 1)
+
+$(RENAME_OUT)/%/Vgw_freelist_tb: dv/rename/gw_freelist_tb.sv rtl/gw_%.f rtl/cfg/%/gw_cfg.svh \
+    rtl/gw_pkg.sv $(wildcard rtl/gw_freelist*.sv)
+	@mkdir -p $(@D)/freelist
+	$(RENAME_VERILATOR) $(RENAME_VFLAGS) +incdir+rtl/cfg/$* --top-module gw_freelist_tb \
+	  --Mdir $(@D)/freelist -o ../Vgw_freelist_tb $(call freelist_rtl,$*) dv/rename/gw_freelist_tb.sv \
+	  >$(@D)/freelist/build.out 2>&1 || (cat $(@D)/freelist/build.out; exit 1)
 
 test-rename: test-rename-build
 	@for seed in $(RENAME_SEEDS); do \
@@ -33,4 +44,14 @@ test-rename: test-rename-build
 	  $(RENAME_OUT)/small/Vgw_rename_tb $(RENAME_RUN) +seed=$$seed +scale=$(RENAME_SCALE) \
 	    >$(RENAME_OUT)/small/seed$$seed.out 2>&1; status=$$?; \
 	  cat $(RENAME_OUT)/small/seed$$seed.out; [ $$status -eq 0 ] || exit 1; \
+	done
+	@for build in full small; do \
+	  seeds="$(FREELIST_SEEDS)"; [ $$build = small ] && seeds="$(FREELIST_SMALL_SEEDS)"; \
+	  for seed in $$seeds; do \
+	    echo "gw_freelist_tb $$build seed $$seed"; \
+	    $(RENAME_OUT)/$$build/Vgw_freelist_tb $(RENAME_RUN) +seed=$$seed +scale=$(RENAME_SCALE) \
+	      >$(RENAME_OUT)/$$build/freelist-seed$$seed.out 2>&1; status=$$?; \
+	    tail -n 3 $(RENAME_OUT)/$$build/freelist-seed$$seed.out; [ $$status -eq 0 ] || exit 1; \
+	    grep -q '^PASS' $(RENAME_OUT)/$$build/freelist-seed$$seed.out || exit 1; \
+	  done; \
 	done
