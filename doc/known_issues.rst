@@ -14,10 +14,7 @@ fails CI, and each stays until it is fixed or measured.
    * - One-thread rename rate 3.995 against 4 per cycle (``make
        test-top-measure``, measure-1t)
      - Missed. At most two checkpoints are taken per cycle, so a group of
-       the random mix with three branches renames fewer than four. The
-       free-list pre-selection offers one register per bank of four and can
-       offer fewer than four while more are free, which gives a few pool
-       stalls with no branches in the mix.
+       the random mix with three branches renames fewer than four.
    * - Per-thread mode within 3% of the best fixed cap on 8 of 10 mixes
      - Not measured. No level sweep and no team-built mixes have been run.
    * - Coverage (90% of lines and branches, test-plan cover points)

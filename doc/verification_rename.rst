@@ -323,3 +323,74 @@ copy failed on seed 1 of the full build.
 The integer pool runs dry only a few times per run on the full build
 (``COV_INT_DRY``), because the FP pool and the commit rate usually limit the
 window first. ``dr12_low_pool`` covers the case directly.
+
+Free-list testbench
+-------------------
+
+``gw_freelist_tb.sv`` drives ``gw_freelist`` alone and checks the supply of
+pre-selected registers, which the rename testbench cannot load hard enough
+because its groups follow the reorder buffer and commit timing. Its model was
+written from :doc:`design` and :doc:`units/gw_freelist`. It keeps per file the
+free set, per thread a window of micro-ops with their destinations and old
+registers, the speculative and committed maps, and the live checkpoints. The
+committed maps drive ``i_int_mapped`` and ``i_fp_mapped``, so the
+ownership assertions of the unit run on every cycle.
+
+The testbench stands in for ``gw_acct``, ``gw_rob`` and ``gw_flush`` under the
+rules of the rename testbench, with two differences: a group can take the
+offered registers in any order, and it can take up to four checkpoints.
+
+.. list-table:: Checks, every cycle
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - free vectors
+     - ``o_int_free`` and ``o_fp_free`` equal the model's free sets
+   * - supply
+     - the number of valid pre-selected registers of a file is the smaller
+       of four and the model's free count
+   * - offers
+     - the valid registers form a prefix, are distinct and are free in the
+       model
+   * - allocation
+     - every register that a group takes is free in the model (DR-12)
+   * - partition
+     - every register of the model is exactly one of free, committed-mapped
+       or in a window
+   * - RTL assertions
+     - ``--assert``
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``commit_one_bank``
+     - for each file and each bank (register number modulo four), thread 0
+       takes every free register of the bank, all writing one architectural
+       register whose reset mapping is in the bank. The other registers go
+       to another thread. Thread 0 then commits, so every release is in
+       the bank, while R1 takes one register a cycle and then four.
+   * - ``restore_one_bank``
+     - thread 0 takes a checkpoint, then every free register of one bank,
+       another thread the rest. The restore returns the bank alone, and R1
+       takes four a cycle.
+   * - ``park_all``
+     - one thread takes the whole file and is flushed in full.
+   * - ``pool_race``
+     - six registers free (fewer on the small build), R1 takes every offer
+       while four commits release others in the same cycle.
+   * - ``random``
+     - three phases of 2,000 cycles times ``RENAME_SCALE``: groups of up to
+       four slots from two threads with branches, commits, resolutions,
+       up to two restores a cycle, full flushes, and in the last phase a
+       reset about every 400 cycles.
+
+A directed test on a bank with at least four free registers after reset
+fails unless at least one cycle had four or more free registers in fewer
+than four banks. The small build has too few registers per bank for that, and
+its directed tests only check the rules above.
+
+``make test-rename`` runs seeds 1 to 3 on the full build and seeds 4 and 5 on
+the small build (``FREELIST_SEEDS``, ``FREELIST_SMALL_SEEDS``).

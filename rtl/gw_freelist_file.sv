@@ -107,6 +107,8 @@ module gw_freelist_file
   logic      [   RENAME_WIDTH-1:0]                   slot_alloc;
   vec_t      [   RENAME_WIDTH-1:0]                   slot_vec;
   vec_t                                              alloc_all;
+  logic      [       NUM_REGS-1:0][  SLOT_IDX_W-1:0] alloc_slot;
+  thread_t   [   RENAME_WIDTH-1:0]                   slot_thread;
   vec_t      [    NUM_THREADS-1:0]                   alloc_thread;
   logic      [NUM_CHECKPOINTS-1:0]                   ckpt_start;
   logic      [NUM_CHECKPOINTS-1:0][RENAME_WIDTH-1:0] ckpt_add;
@@ -139,8 +141,8 @@ module gw_freelist_file
 
   // allocation in R1
   always_comb begin
-    alloc_all    = '0;
-    alloc_thread = '0;
+    alloc_all  = '0;
+    alloc_slot = '0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       slot_alloc[s] = i_r1[s].valid && !i_flush[i_r1[s].thread].valid &&
           (FP ? i_r1[s].fp_dst : i_r1[s].int_dst);
@@ -149,10 +151,22 @@ module gw_freelist_file
         slot_vec[s][i_r1[s].preg] = 1'b1;
       end
       alloc_all = alloc_all | slot_vec[s];
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (i_r1[s].thread == thread_t'(t)) begin
-          alloc_thread[t] = alloc_thread[t] | slot_vec[s];
+      slot_thread[s] = i_r1[s].thread;
+    end
+
+    // slots take distinct registers, so each register has at most one
+    // allocating slot and the masks below select by its index
+    for (int r = 0; r < NUM_REGS; r++) begin
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        if (slot_vec[s][r]) begin
+          alloc_slot[r] = alloc_slot[r] | SLOT_IDX_W'(s);
         end
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_REGS; r++) begin
+        alloc_thread[t][r] = alloc_all[r] && slot_thread[alloc_slot[r]] == thread_t'(t);
       end
     end
   end
@@ -241,11 +255,9 @@ module gw_freelist_file
     // committed registers also leave every mask, so that a restore can
     // never free a register that is already mapped
     for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
-      mask_nxt[k] = (i_ckpt_valid[k] && !ckpt_start[k]) ? mask_r[k] & survive : '0;
-      for (int s = 0; s < RENAME_WIDTH; s++) begin
-        if (ckpt_add[k][s]) begin
-          mask_nxt[k] = mask_nxt[k] | slot_vec[s];
-        end
+      for (int r = 0; r < NUM_REGS; r++) begin
+        mask_nxt[k][r] = (i_ckpt_valid[k] && !ckpt_start[k] && mask_r[k][r] && survive[r]) ||
+            (alloc_all[r] && ckpt_add[k][alloc_slot[r]]);
       end
     end
   end
