@@ -251,10 +251,12 @@ module gw_freelist_file
         inflight_nxt[t] = (inflight_r[t] & ~commit_dst_all & ~restore_free) | alloc_thread[t];
       end
     end
+  end
 
-    // committed registers also leave every mask, so that a restore can
-    // never free a register that is already mapped
-    for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
+  // committed registers also leave every mask, so that a restore can never
+  // free a register that is already mapped
+  for (genvar k = 0; k < NUM_CHECKPOINTS; k++) begin : g_mask
+    always_comb begin
       for (int r = 0; r < NUM_REGS; r++) begin
         mask_nxt[k][r] = (i_ckpt_valid[k] && !ckpt_start[k] && mask_r[k][r] && survive[r]) ||
             (alloc_all[r] && ckpt_add[k][alloc_slot[r]]);
