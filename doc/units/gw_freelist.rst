@@ -106,6 +106,13 @@ the same group. From the next cycle, while the checkpoint is live, every
 allocation of its owner is added. A mask whose checkpoint is not live and not
 being taken is cleared.
 
+The slots of a group take distinct registers, so every register has at most
+one allocating slot in a cycle. Each register's slot index (``alloc_slot``)
+is formed once per file, and every mask and in-flight bit selects its
+update through that index rather than combining four decoded slot vectors.
+Likewise a committed register is cleared from every in-flight mask without
+a per-thread decode, because it can only be in the mask of its own thread.
+
 Recovery
 --------
 
@@ -201,3 +208,44 @@ invariants that tie the wrapper's window to the maps.
 The ``cover`` task reaches a mispredict with a commit of the same thread, a
 full flush with a commit of the same thread, two mispredicts in one cycle, all
 checkpoints held, and partly and fully empty pre-selection lists.
+
+Size
+----
+
+The integer file was synthesized alone at full size with the generic Yosys
+``synth`` script, under ``nice``:
+
+.. code-block:: sh
+
+   yosys -p "read_slang -D SYNTHESIS --ignore-assertions \
+     -I rtl/cfg/full rtl/gw_pkg.sv rtl/gw_freelist_file.sv \
+     --top gw_freelist_file; synth -top gw_freelist_file; stat"
+
+Two of the runs below read the file without ``-D SYNTHESIS
+--ignore-assertions``, so their checking logic was read as well.
+
+.. list-table:: Generic cells of ``gw_freelist_file``, integer file, full build
+   :header-rows: 1
+
+   * - RTL
+     - Read options
+     - Cells
+     - Flops
+   * - one register per bank, masks built from per-thread and per-slot
+       vectors
+     - without ``-D SYNTHESIS --ignore-assertions``
+     - 117,424
+     - 5,410
+   * - two pickers at each end, masks built from per-slot vectors
+     - without ``-D SYNTHESIS --ignore-assertions``
+     - 82,122
+     - 5,412
+   * - two pickers at each end, masks selected by the allocating slot
+     - as above
+     - 84,269
+     - 5,412
+
+Most of the remaining logic is the checkpoint masks, because each of the
+4,096 mask bits must be able to take an allocation from any slot, lose a
+restored or committed register, and be cleared. The free vector, the
+in-flight masks and the pickers are small beside them.
