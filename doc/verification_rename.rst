@@ -394,3 +394,8 @@ its directed tests only check the rules above.
 
 ``make test-rename`` runs seeds 1 to 3 on the full build and seeds 4 and 5 on
 the small build (``FREELIST_SEEDS``, ``FREELIST_SMALL_SEEDS``).
+
+The testbench was also built with the earlier pre-selection, which offered
+one register per bank of four, and run on seed 1. It stopped with errors in
+``commit_one_bank`` from the first cycle with four free registers in one
+bank, where one register was offered.
