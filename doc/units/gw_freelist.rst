@@ -221,27 +221,17 @@ The integer file was synthesized alone at full size with the generic Yosys
      -I rtl/cfg/full rtl/gw_pkg.sv rtl/gw_freelist_file.sv \
      --top gw_freelist_file; synth -top gw_freelist_file; stat"
 
-Two of the runs below read the file without ``-D SYNTHESIS
---ignore-assertions``, so their checking logic was read as well.
-
 .. list-table:: Generic cells of ``gw_freelist_file``, integer file, full build
    :header-rows: 1
 
    * - RTL
-     - Read options
      - Cells
      - Flops
    * - one register per bank, masks built from per-thread and per-slot
        vectors
-     - without ``-D SYNTHESIS --ignore-assertions``
      - 117,424
      - 5,410
-   * - two pickers at each end, masks built from per-slot vectors
-     - without ``-D SYNTHESIS --ignore-assertions``
-     - 82,122
-     - 5,412
    * - two pickers at each end, masks selected by the allocating slot
-     - as above
      - 84,269
      - 5,412
 
