@@ -235,7 +235,6 @@ The integer file was synthesized alone at full size with the generic Yosys
      - 84,269
      - 5,412
 
-Most of the remaining logic is the checkpoint masks, because each of the
-4,096 mask bits must be able to take an allocation from any slot, lose a
-restored or committed register, and be cleared. The free vector, the
-in-flight masks and the pickers are small beside them.
+The remaining size has not been broken down by structure. The checkpoint
+masks hold 4,096 of the 5,412 flops, and each mask bit can take an allocation
+from any slot, lose a restored or committed register, and be cleared.
