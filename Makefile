@@ -24,7 +24,7 @@ include dv/sched/rules.mk
 include dv/harness/rules.mk
 include syn/rules.mk
 
-TEST_TARGETS := iss-check test-capctl test-csr test-rename test-sched test-top-smoke test-top-random \
+TEST_TARGETS := iss-check test-capctl test-csr test-rename test-sched test-top-smoke test-top-random test-top-small \
   test-top-iss test-top-measure-known
 
 test: $(TEST_TARGETS)

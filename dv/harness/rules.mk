@@ -1,21 +1,55 @@
 GW_ROOT ?= $(CURDIR)
 export GW_ROOT
 
-TOP_OUT := build/top
-TOP_OBJ := $(TOP_OUT)/obj
-TOP_BIN := $(TOP_OBJ)/Vgw_tb_top
-TOP_LOGS := $(TOP_OUT)/logs
 TOP_VERILATOR ?= verilator
 TOP_HARNESS := $(wildcard dv/harness/tb_*.cc)
 TOP_ISS_SRCS := $(wildcard dv/harness/rv_decode.cc dv/harness/commit_log.cc)
 TOP_HEADERS := $(wildcard dv/harness/*.h) sw/include/gw_regs.h
-TOP_RTL := $(wildcard rtl/*.sv rtl/cfg/full/*.svh) rtl/gw_full.f dv/tb/gw_tb_top.sv
+TOP_SOURCES := $(TOP_HARNESS) $(TOP_ISS_SRCS)
+
+# ccache keeps the objects that a one-line RTL change leaves alone
+OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_BASEDIR := $(GW_ROOT)
 
 # random initial state needs unique X values at build time and +verilator+rand+reset+2 at run time
 TOP_VFLAGS := --cc --exe -j 2 --assert --x-initial unique --x-assign unique \
-  -Wno-fatal -Wno-lint -Wno-style --top-module gw_tb_top -y $(GW_ROOT)/rtl \
-  -CFLAGS "-O2 -std=c++17 -I$(GW_ROOT)/dv/harness -I$(GW_ROOT)/sw/include" -Mdir $(TOP_OBJ)
-TOP_MAKEFLAGS := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+  -Wno-fatal -Wno-lint -Wno-style --top-module gw_tb_top -y $(GW_ROOT)/rtl
+TOP_MAKEFLAGS := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2 OBJCACHE=$(OBJCACHE)
+
+# each build has its own folder, and the harness takes every size from that build's gw_cfg.svh
+# through a generated gw_cfg.h.  arguments: build name, output folder
+define top_model
+$(2)/gw_cfg.h: rtl/cfg/$(1)/gw_cfg.svh
+	@mkdir -p $(2)
+	sed 's/^`/#/' $$< > $$@
+
+$(shell mkdir -p $(2)/obj; echo '$(TOP_SOURCES)' | cmp -s - $(2)/obj/sources.list || echo '$(TOP_SOURCES)' >$(2)/obj/sources.list)
+
+# the harness recompiles alone, and only an RTL change or a new source file runs Verilator again
+$(2)/obj/Vgw_tb_top.mk: $(wildcard rtl/*.sv rtl/cfg/$(1)/*.svh) rtl/gw_$(1).f dv/tb/gw_tb_top.sv \
+    $(2)/obj/sources.list dv/harness/rules.mk
+	@mkdir -p $(2)/obj
+	$(TOP_VERILATOR) $(TOP_VFLAGS) -Mdir $(2)/obj \
+	  -CFLAGS "-O2 -std=c++17 -I$(GW_ROOT)/dv/harness -I$(GW_ROOT)/sw/include -I$(GW_ROOT)/$(2)" \
+	  -f rtl/gw_$(1).f dv/tb/gw_tb_top.sv $(abspath $(TOP_SOURCES)) -o Vgw_tb_top >$(2)/verilate.log 2>&1 \
+	  || (tail -30 $(2)/verilate.log; exit 1)
+	@touch $$@
+
+$(2)/obj/Vgw_tb_top: $(2)/obj/Vgw_tb_top.mk $(2)/gw_cfg.h $(TOP_SOURCES) $(TOP_HEADERS)
+	$(MAKE) -s -C $(2)/obj -f Vgw_tb_top.mk -j 2 $(TOP_MAKEFLAGS) >$(2)/build.log 2>&1 \
+	  || (grep -E -m20 'error|Error' $(2)/build.log; exit 1)
+endef
+
+TOP_OUT := build/top
+TOP_OBJ := $(TOP_OUT)/obj
+TOP_BIN := $(TOP_OBJ)/Vgw_tb_top
+TOP_LOGS := $(TOP_OUT)/logs
+$(eval $(call top_model,full,$(TOP_OUT)))
+
+SMALL_OUT := build/top-small
+SMALL_BIN := $(SMALL_OUT)/obj/Vgw_tb_top
+SMALL_LOGS := $(SMALL_OUT)/logs
+$(eval $(call top_model,small,$(SMALL_OUT)))
 
 TOP_SMOKE := idle:1 smoke:1 smoke:2
 TOP_RANDOM := smoke:3 smoke:4 single:1 single:2 stress:1 stress:2 stress:3 reset:1 reset:2 caps:1 \
@@ -23,34 +57,24 @@ TOP_RANDOM := smoke:3 smoke:4 single:1 single:2 stress:1 stress:2 stress:3 reset
 TOP_MEASURE := measure-1t:1 measure-4t:1 measure-mispredict:1 measure-isolation:1
 TOP_ISS := iss:1 iss:2
 
-.PHONY: top-build test-top-smoke test-top-random test-top-measure test-top-iss
+# the small build (two threads, 24 registers per file) runs the same reference model
+TOP_SMALL := idle:1 smoke:1 smoke:2 single:1 stress:1 park:1 park:2 reset:1 caps:1 stress@rand:12
+
+.PHONY: top-build top-small-build test-top-smoke test-top-random test-top-measure test-top-iss test-top-small
 
 top-build: $(TOP_BIN)
 
-# the harness recompiles alone, and only an RTL change or a new source file runs Verilator again
-TOP_LIST := $(TOP_OBJ)/sources.list
-TOP_SOURCES := $(TOP_HARNESS) $(TOP_ISS_SRCS)
-$(shell mkdir -p $(TOP_OBJ); echo '$(TOP_SOURCES)' | cmp -s - $(TOP_LIST) || echo '$(TOP_SOURCES)' >$(TOP_LIST))
+top-small-build: $(SMALL_BIN)
 
-$(TOP_OBJ)/Vgw_tb_top.mk: $(TOP_RTL) $(TOP_LIST) dv/harness/rules.mk
-	@mkdir -p $(TOP_OBJ)
-	$(TOP_VERILATOR) $(TOP_VFLAGS) -f rtl/gw_full.f dv/tb/gw_tb_top.sv \
-	  $(abspath $(TOP_HARNESS) $(TOP_ISS_SRCS)) -o Vgw_tb_top >$(TOP_OUT)/verilate.log 2>&1 \
-	  || (tail -30 $(TOP_OUT)/verilate.log; exit 1)
-	@touch $@
-
-$(TOP_BIN): $(TOP_OBJ)/Vgw_tb_top.mk $(TOP_HARNESS) $(TOP_ISS_SRCS) $(TOP_HEADERS)
-	$(MAKE) -s -C $(TOP_OBJ) -f Vgw_tb_top.mk -j 2 $(TOP_MAKEFLAGS) >$(TOP_OUT)/build.log 2>&1 \
-	  || (grep -E -m20 'error|Error' $(TOP_OUT)/build.log; exit 1)
-
-# each run is test:seed, with @rand for a random initial state, and prints one line
+# each run is test:seed, with @rand for a random initial state, and prints one line.
+# arguments: runs, then the binary and log folder of a build other than the full one
 define top_run
-	@mkdir -p $(TOP_LOGS); pass=0; fail=0; \
+	@mkdir -p $(or $(3),$(TOP_LOGS)); pass=0; fail=0; \
 	for run in $(1); do \
 	  name=$${run%%:*}; seed=$${run##*:}; test=$${name%%@*}; extra=""; \
 	  case $$name in *@rand) extra="+verilator+rand+reset+2 +verilator+seed+$$seed";; esac; \
-	  log=$(TOP_LOGS)/$$name-$$seed.log; start=$$(date +%s); \
-	  if $(TOP_BIN) --test=$$test --seed=$$seed $$extra >$$log 2>&1; then \
+	  log=$(or $(3),$(TOP_LOGS))/$$name-$$seed.log; start=$$(date +%s); \
+	  if $(or $(2),$(TOP_BIN)) --test=$$test --seed=$$seed $$extra >$$log 2>&1; then \
 	    pass=$$((pass+1)); result=PASS; detail=""; \
 	  else \
 	    fail=$$((fail+1)); result=FAIL; \
@@ -74,3 +98,6 @@ test-top-measure: $(TOP_BIN)
 test-top-iss: $(TOP_BIN)
 	$(MAKE) -s -f dv/iss/rules.mk iss-logs
 	$(call top_run,$(TOP_ISS))
+
+test-top-small: $(SMALL_BIN)
+	$(call top_run,$(TOP_SMALL),$(SMALL_BIN),$(SMALL_LOGS))

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstring>
 #include <sstream>
+#include <type_traits>
 
 #include "Vgw_tb_top.h"
 #include "gw_regs.h"
@@ -14,9 +15,30 @@ namespace gwtb {
 
 namespace {
 
+// the generated configuration must match the Verilated model
+template <class P>
+constexpr size_t port_words() {
+  return sizeof(std::remove_reference_t<P>) / sizeof(uint32_t);
+}
+constexpr size_t words_of(int bits) { return size_t(bits + 31) / 32; }
+static_assert(port_words<decltype(Vgw_tb_top::i_dec_uop)>() == words_of(NUM_THREADS * RENAME_WIDTH * DEC_UOP_W));
+static_assert(port_words<decltype(Vgw_tb_top::o_iss)>() == words_of(NUM_PORTS * ISSUE_W));
+static_assert(port_words<decltype(Vgw_tb_top::i_cmp)>() == words_of(NUM_PORTS * COMPLETE_W));
+static_assert(port_words<decltype(Vgw_tb_top::i_resolve)>() == words_of(NUM_RESOLVE * RESOLVE_W));
+static_assert(port_words<decltype(Vgw_tb_top::i_late)>() == words_of(NUM_LATE * LATE_W));
+static_assert(port_words<decltype(Vgw_tb_top::o_cmt)>() == words_of(COMMIT_WIDTH * COMMIT_PORT_W));
+static_assert(port_words<decltype(Vgw_tb_top::o_flush)>() == words_of(NUM_THREADS * FLUSH_PORT_W));
+static_assert(port_words<decltype(Vgw_tb_top::o_r1_slot)>() == words_of(RENAME_WIDTH * R1_SLOT_W));
+
+// a packed port of 33 to 64 bits is a plain integer in the small build
 template <class W>
 uint32_t *words(W &wide) {
-  return wide.data();
+  if constexpr (std::is_integral_v<W>) {
+    static_assert(sizeof(W) % sizeof(uint32_t) == 0);
+    return reinterpret_cast<uint32_t *>(&wide);
+  } else {
+    return wide.data();
+  }
 }
 
 std::string hex(uint64_t value) {
@@ -63,9 +85,9 @@ Tag Env::initial_tag(int thread, bool fp, int areg) const {
   Tag tag;
   tag.fp = fp;
   if (fp) {
-    tag.preg = 32 * thread + areg;
+    tag.preg = ARCH_REGS * thread + areg;
   } else {
-    tag.preg = areg == 0 ? 0 : 31 * thread + areg;
+    tag.preg = areg == 0 ? 0 : (ARCH_REGS - 1) * thread + areg;
   }
   return tag;
 }
@@ -79,7 +101,7 @@ void Env::reset_models() {
   by_payload_.clear();
   dead_payloads_.clear();
   for (int f = 0; f < 2; f++) {
-    for (int p = 0; p < INT_PREGS; p++) {
+    for (int p = 0; p < PREG_MAX; p++) {
       PregState &reg = preg_[f][p];
       reg = PregState();
       reg.value = 0xBAD0000000000000ull | (uint64_t(f) << 16) | uint64_t(p);
@@ -703,8 +725,9 @@ void Env::observe_issues() {
     }
 
     observe_seq(*uop, iss.seq, "issue");
-    if ((iss.rob & 3) != (iss.seq & 3) || (iss.rob >> 2) >= ROB_ROWS) {
-      fail("issue of " + who + " with rob " + std::to_string(iss.rob) + ", not in bank seq mod 4 or past row 47");
+    if ((iss.rob % ROB_BANKS) != (iss.seq % ROB_BANKS) || (iss.rob / ROB_BANKS) >= ROB_ROWS) {
+      fail("issue of " + who + " with rob " + std::to_string(iss.rob) + ", not in bank seq mod " +
+           std::to_string(ROB_BANKS) + " or past row " + std::to_string(ROB_ROWS - 1));
     }
     if (uop->rob < 0) {
       uop->rob = iss.rob;

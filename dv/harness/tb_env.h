@@ -128,7 +128,7 @@ struct Config {
   uint64_t seed = 1;
   uint64_t max_cycles = 40000;
   uint64_t program_length = 2000;
-  uint8_t active_mask = 0xF;
+  uint8_t active_mask = ALL_THREADS;
   int weight[8] = {40, 12, 5, 2, 16, 10, 10, 2};
   double p_ckpt = 0.9;
   double p_mispredict = 0.1;
@@ -150,7 +150,7 @@ struct Config {
   double p_release = 0.5;
   int release_delay = 3;
   double p_fp_dst_int = 0.1;
-  int reg_window = 31;
+  int reg_window = ARCH_REGS - 1;
   // park: mean cycles between park requests per thread, 0 for none
   int park_interval = 0;
   int park_hold_min = 20;
@@ -328,7 +328,7 @@ class Env {
   ThreadState th_[NUM_THREADS];
   std::unordered_map<uint32_t, UopPtr> by_payload_;
   std::deque<std::pair<uint64_t, uint32_t>> dead_payloads_;
-  PregState preg_[2][INT_PREGS];
+  PregState preg_[2][PREG_MAX];
   Uop *rob_owner_[ROB_ENTRIES] = {};
 
   std::vector<ExecPtr> inflight_;

@@ -56,6 +56,7 @@ bool memory_shape(uint32_t insn, unsigned &size, bool &sign_extend, bool &nan_bo
 }
 
 IssProgram::IssProgram(const Config &cfg) {
+  if (ARCH_REGS < 32) throw std::runtime_error("the ISS programs need 32 architectural registers per file");
   for (int t = 0; t < NUM_THREADS; t++) {
     if (!cfg.iss_logs[t].empty()) load(t, cfg.iss_logs[t]);
   }

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -57,7 +58,14 @@ bool configure(Config &cfg) {
     cfg.p_conflict = 0.1;
     cfg.p_pair_conflict = 0.5;
     cfg.park_interval = 1500;
-    cfg.reg_window = 12;
+    cfg.reg_window = std::min(12, ARCH_REGS - 1);
+    cfg.watchdog = 4000;
+  } else if (test == "park") {
+    cfg.program_length = 2500;
+    cfg.max_cycles = 100000;
+    cfg.park_interval = 250;
+    cfg.park_hold_max = 120;
+    cfg.p_miss = 0.1;
     cfg.watchdog = 4000;
   } else if (test == "reset") {
     cfg.program_length = 2000;
@@ -75,7 +83,7 @@ bool configure(Config &cfg) {
   } else if (test == "measure-1t") {
     rate_mix(cfg);
     cfg.active_mask = 0x1;
-    cfg.park_from_start = 0xE;
+    cfg.park_from_start = ALL_THREADS & ~1;
     cfg.program_length = 12000;
     cfg.max_cycles = 40000;
     cfg.measure_rename = true;

@@ -20,7 +20,7 @@ uint8_t class_ports(int cls) {
 }
 
 static uint64_t aref_bits(const AReg &reg) {
-  return (uint64_t(reg.valid) << 6) | (uint64_t(reg.fp) << 5) | (reg.areg & 31);
+  return (uint64_t(reg.valid) << (AREG_W + 1)) | (uint64_t(reg.fp) << AREG_W) | (reg.areg & (ARCH_REGS - 1));
 }
 
 void pack_dec_uop(uint32_t *words, int element, const DecUop &uop) {
@@ -101,7 +101,7 @@ CommitPort unpack_commit(const uint32_t *words, int element) {
   cmt.ftag = u.take(FTAG_W);
   cmt.dst_valid = u.take(1);
   cmt.dst_fp = u.take(1);
-  cmt.dst_areg = u.take(5);
+  cmt.dst_areg = u.take(AREG_W);
   cmt.dst_preg = u.take(PREG_W);
   cmt.is_load = u.take(1);
   cmt.is_store = u.take(1);

@@ -2,9 +2,29 @@
 
 #include <cstdint>
 
+#include "gw_cfg.h"
+
 namespace gwtb {
 
-constexpr int NUM_THREADS = 4;
+constexpr int clog2(int value) {
+  int bits = 0;
+  while ((1 << bits) < value) bits++;
+  return bits;
+}
+
+// build sizes, from the build's gw_cfg.svh
+constexpr int NUM_THREADS = GW_NUM_THREADS;
+constexpr int ARCH_REGS = GW_ARCH_REGS;
+constexpr int INT_PREGS = GW_INT_PREGS;
+constexpr int FP_PREGS = GW_FP_PREGS;
+constexpr int ROB_ENTRIES = GW_ROB_ENTRIES;
+constexpr int SCHED_ENTRIES = GW_SCHED_ENTRIES;
+constexpr int NUM_CHECKPOINTS = GW_NUM_CHECKPOINTS;
+constexpr int LQ_ENTRIES = GW_LQ_ENTRIES;
+constexpr int SQ_ENTRIES = GW_SQ_ENTRIES;
+constexpr int SEQ_W = GW_SEQ_WIDTH;
+
+// fixed by the pipeline
 constexpr int RENAME_WIDTH = 4;
 constexpr int COMMIT_WIDTH = 4;
 constexpr int NUM_PORTS = 6;
@@ -13,15 +33,13 @@ constexpr int NUM_RESOLVE = 2;
 constexpr int NUM_LATE = 2;
 constexpr int SHADOW_DEPTH = 5;
 constexpr int NUM_SLOTS = NUM_LOAD_PORTS * SHADOW_DEPTH;
-constexpr int ARCH_REGS = 32;
-constexpr int INT_PREGS = 256;
-constexpr int FP_PREGS = 192;
-constexpr int ROB_ENTRIES = 192;
 constexpr int ROB_BANKS = 4;
 constexpr int ROB_ROWS = ROB_ENTRIES / ROB_BANKS;
-constexpr int SEQ_W = 9;
 constexpr int SEQ_MASK = (1 << SEQ_W) - 1;
 constexpr int RQ_DEPTH = 8;
+constexpr int PREG_MAX = INT_PREGS > FP_PREGS ? INT_PREGS : FP_PREGS;
+constexpr int ALL_THREADS = (1 << NUM_THREADS) - 1;
+constexpr int ALL_LANES = (1 << (NUM_THREADS * RENAME_WIDTH)) - 1;
 
 constexpr int PORT_LOAD0 = 3;
 constexpr int PORT_LOAD1 = 4;
@@ -30,28 +48,34 @@ constexpr int PORT_FP = 5;
 constexpr int LATE_FILL = 0;
 constexpr int LATE_LONG = 1;
 
-// field widths of the full build
-constexpr int THREAD_W = 2;
+// field widths, derived as in gw_pkg
+constexpr int THREAD_W = NUM_THREADS > 1 ? clog2(NUM_THREADS) : 1;
 constexpr int FTAG_W = 16;
 constexpr int CLASS_W = 3;
-constexpr int AREF_W = 7;
-constexpr int TAG_W = 9;
-constexpr int PREG_W = 8;
-constexpr int ROB_W = 8;
-constexpr int CKPT_W = 4;
+constexpr int AREG_W = clog2(ARCH_REGS);
+constexpr int AREF_W = AREG_W + 2;
+constexpr int PREG_W = clog2(PREG_MAX);
+constexpr int TAG_W = PREG_W + 1;
+constexpr int ROB_W = clog2(ROB_ROWS) + clog2(ROB_BANKS);
+constexpr int CKPT_W = clog2(NUM_CHECKPOINTS);
 constexpr int CAUSE_W = 6;
 constexpr int PAYLOAD_W = 32;
 constexpr int TARGET_W = 64;
 
-constexpr int DEC_UOP_W = 87;
-constexpr int ISSUE_W = 108;
-constexpr int COMPLETE_W = 26;
-constexpr int RESOLVE_W = 88;
-constexpr int LATE_W = 36;
-constexpr int COMMIT_PORT_W = 52;
-constexpr int FLUSH_PORT_W = 92;
-constexpr int TRAP_PORT_W = 22;
-constexpr int R1_SLOT_W = 126;
+// packed struct widths
+constexpr int DEC_UOP_W = FTAG_W + CLASS_W + 4 * AREF_W + 2 + CAUSE_W + PAYLOAD_W;
+constexpr int ISSUE_W = THREAD_W + ROB_W + SEQ_W + CLASS_W + 3 + 4 * TAG_W + 1 + CKPT_W + NUM_SLOTS + PAYLOAD_W;
+constexpr int COMPLETE_W = THREAD_W + ROB_W + SEQ_W + 1 + CAUSE_W;
+constexpr int RESOLVE_W = THREAD_W + ROB_W + SEQ_W + CKPT_W + 1 + TARGET_W;
+constexpr int LATE_W = THREAD_W + ROB_W + SEQ_W + 1 + CAUSE_W + 1 + TAG_W;
+constexpr int COMMIT_PORT_W = THREAD_W + ROB_W + SEQ_W + FTAG_W + 2 + AREG_W + PREG_W + 2;
+constexpr int FLUSH_PORT_W = 2 + SEQ_W + FTAG_W + 1 + TARGET_W;
+constexpr int TRAP_PORT_W = FTAG_W + CAUSE_W;
+constexpr int R1_SLOT_W = 1 + THREAD_W + 1 + SEQ_W + DEC_UOP_W + 6 + CKPT_W + PREG_W + ROB_W;
+
+// physical registers in the free pool of each file after reset, as RES_SIZE in gw_pkg
+constexpr int INT_POOL = INT_PREGS - 1 - NUM_THREADS * (ARCH_REGS - 1);
+constexpr int FP_POOL = FP_PREGS - NUM_THREADS * ARCH_REGS;
 
 enum Cls : uint8_t { ALU = 0, BRANCH, MUL, DIV, LOAD, STORE, FPU, FDIV };
 enum FlushKind : uint8_t { FLUSH_MISPREDICT = 0, FLUSH_TRAP = 1, FLUSH_PARK = 2 };

@@ -54,7 +54,7 @@ static AReg fp_reg(Rng &rng) {
   AReg reg;
   reg.valid = true;
   reg.fp = true;
-  reg.areg = rng.range(0, 31);
+  reg.areg = rng.range(0, ARCH_REGS - 1);
   return reg;
 }
 

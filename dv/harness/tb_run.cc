@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstring>
+#include <type_traits>
 
 #include "Vgw_tb_top.h"
 #include "gw_regs.h"
@@ -16,7 +17,7 @@ const char *stall_name[4] = {"STALL_CAP", "STALL_POOL", "STALL_CKPT", "STALL_SLO
 enum Res { RES_INT, RES_FP, RES_ROB, RES_SCHED, RES_LQ, RES_SQ, RES_CKPT, NUM_RES };
 const char *res_name[NUM_RES] = {"INT", "FP", "ROB", "SCHED", "LQ", "SQ", "CKPT"};
 const uint32_t res_offset[NUM_RES] = {0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C};
-const int res_size[NUM_RES] = {131, 64, 192, 64, 64, 48, 16};
+const int res_size[NUM_RES] = {INT_POOL, FP_POOL, ROB_ENTRIES, SCHED_ENTRIES, LQ_ENTRIES, SQ_ENTRIES, NUM_CHECKPOINTS};
 constexpr int WINDOW = 8;
 constexpr int LAG = 4;
 
@@ -30,7 +31,12 @@ Occupancy occupancy[NUM_THREADS];
 
 template <class W>
 const uint32_t *words(const W &wide) {
-  return wide.data();
+  if constexpr (std::is_integral_v<W>) {
+    static_assert(sizeof(W) % sizeof(uint32_t) == 0);
+    return reinterpret_cast<const uint32_t *>(&wide);
+  } else {
+    return wide.data();
+  }
 }
 
 std::string hex(uint64_t value) {
@@ -216,7 +222,7 @@ void Env::do_reset(int cycles) {
   top_->i_rst_n = 0;
   for (int k = 0; k < cycles; k++) {
     // inputs are ignored in reset, so present traffic to show that nothing is accepted
-    top_->i_dec_valid = 0xFFFF;
+    top_->i_dec_valid = ALL_LANES;
     top_->i_psel = 1;
     top_->i_penable = k & 1;
     top_->i_paddr = GW_ID;
