@@ -9,12 +9,9 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
-.PHONY: all ci lint elab test model formal coverage mutants synth pnr clean
+.PHONY: all ci lint elab test model formal coverage mutants mutants-ci synth pnr clean
 
 all: lint elab test
-
-# the command that CI runs
-ci: lint elab test mutants-ci
 
 include dv/iss/rules.mk
 include dv/model/rules.mk
@@ -81,19 +78,53 @@ formal:
 	cd formal && sby -f -d $(BUILD)/formal/gw_owner_bmc gw_owner.sby bmc
 	cd formal && sby -f -d $(BUILD)/formal/gw_owner_cover gw_owner.sby cover
 
-# deliberate one-line faults, each applied to a copy of the tree
-mutants:
-	bash dv/mutants/run.sh dv/mutants/mutants.tsv
-	@cut -f1 dv/mutants/waived.tsv | sed 's/$$/\t/' > $(BUILD)/mutants/waived.ids
-	@! grep -P '\tsurvived$$' $(BUILD)/mutants/results.tsv | grep -v -F -f $(BUILD)/mutants/waived.ids
+# deliberate one-line faults, each applied to a copy of the tree and run against its row's test.
+# The builds of this tree come first, so that the copies find their unchanged objects in ccache.
+MUTANT_JOBS ?= 4
+MUTANT_BUILDS := top-small-build test-rename-build test-sched-build test-capctl-build test-csr-build
 
-# rows whose test is a unit testbench run in CI; the top-level rows need a full build each
-MUTANTS_CI := M09 M10 M12 M13 M20 M25
+mutants: $(MUTANT_BUILDS)
+	MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh dv/mutants/mutants.tsv
+	@cut -f1 dv/mutants/waived.tsv > $(BUILD)/mutants/waived.ids
+	@awk -F'\t' 'NR == FNR {waived[$$1] = 1; next} \
+	  $$2 == "killed" {killed++; next} \
+	  $$2 == "survived" && ($$1 in waived) {kept++; next} \
+	  {print $$1 " " $$2 " against " $$3 ": " $$4; bad++} \
+	  END {printf "%d killed, %d waived, %d failed\n", killed, kept, bad; exit bad > 0 || killed + kept == 0}' \
+	  $(BUILD)/mutants/waived.ids $(BUILD)/mutants/results.tsv
 
-mutants-ci:
-	MUTANT_RESULTS=$(BUILD)/mutants/results-ci.tsv bash dv/mutants/run.sh dv/mutants/mutants.tsv $(MUTANTS_CI)
-	@test $$(grep -c . $(BUILD)/mutants/results-ci.tsv) -eq $(words $(MUTANTS_CI))
-	@! grep -vP '\tkilled$$' $(BUILD)/mutants/results-ci.tsv
+mutants-ci: mutants
+
+# CI runs every part below, several at once, and ends on the line "N passed, M failed".
+# Parts that share a build wait for it, and a part whose build failed counts as failed.
+CI_JOBS ?= 4
+CI_PARTS := lint elab top-build top-small-build $(TEST_TARGETS) mutants-ci
+CI_TOP_PARTS := $(filter test-top-%,$(filter-out test-top-small%,$(CI_PARTS)))
+
+$(addprefix ci-,$(CI_TOP_PARTS)): ci-top-build
+$(addprefix ci-,$(filter test-top-small%,$(CI_PARTS))): ci-top-small-build
+ci-test-top-iss: ci-iss-check
+ci-mutants-ci: ci-top-small-build ci-test-rename ci-test-sched ci-test-capctl ci-test-csr
+
+ci:
+	@rm -rf $(BUILD)/ci
+	@mkdir -p $(BUILD)/ci
+	@start=$$(date +%s); \
+	$(MAKE) -k -j$(CI_JOBS) --no-print-directory $(addprefix ci-,$(CI_PARTS)); \
+	passed=$$(ls $(BUILD)/ci | grep -c '\.pass$$'); \
+	echo "wall time $$(( $$(date +%s) - start ))s"; \
+	echo "$$passed passed, $$(( $(words $(CI_PARTS)) - passed )) failed"; \
+	test $$passed -eq $(words $(CI_PARTS))
+
+ci-%:
+	@mkdir -p $(BUILD)/ci
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $* >$(BUILD)/ci/$*.log 2>&1; then \
+	  touch $(BUILD)/ci/$*.pass; echo "PASS $* $$(( $$(date +%s) - start ))s"; \
+	else \
+	  echo "FAIL $* $$(( $$(date +%s) - start ))s, last lines of $(BUILD)/ci/$*.log:"; \
+	  tail -n 15 $(BUILD)/ci/$*.log; exit 1; \
+	fi
 
 clean:
 	rm -rf $(BUILD)

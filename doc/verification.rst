@@ -97,56 +97,56 @@ top-level tests end on their own cycle watchdog.
      - control
      - ``if (i + n < RQ_DEPTH && i_take[t] == SLOT_CNT_W'(n)) begin``
      - ``if (i + n <= RQ_DEPTH && i_take[t] == SLOT_CNT_W'(n)) begin``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - survived, waived as equivalent
    * - M02
      - ``gw_rob.sv`` 283
      - control
      - ``if (append[t][b] && !live_after[t][b]) head_nxt[t][b] = append_row[t][b];``
      - ``if (append[t][b] && live_after[t][b]) head_nxt[t][b] = append_row[t][b];``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - killed
    * - M03
      - ``gw_acct_share.sv`` 188
      - control
      - ``if (share_max[t] == count_t'(n)) begin``
      - ``if (share_max[t] != count_t'(n)) begin``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M04
      - ``gw_rob.sv`` 200
      - control
      - ``o_head_valid[t] = live[t] != '0;``
      - ``o_head_valid[t] = live[t] == '0;``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M05
      - ``gw_acct.sv`` 290
      - control
      - ``commit_int[t]   = commit_int[t] + commit_cnt_t'(i_commit[c].dst_valid && !i_commit[c].dst_fp);``
      - ``commit_int[t]   = commit_int[t] + commit_cnt_t'(i_commit[c].dst_valid || !i_commit[c].dst_fp);``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M06
      - ``gw_acct.sv`` 355
      - control
      - ``occ_nxt[t][RES_SQ] = (sq_base - sq_release_nxt[t]) + ptr_t'(used[t][RES_SQ]);``
      - ``occ_nxt[t][RES_SQ] = (sq_base - sq_release_nxt[t]) - ptr_t'(used[t][RES_SQ]);``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M07
      - ``gw_acct.sv`` 422
      - control
      - ``o_thread_empty[t] = occ[t] == '0;``
      - ``o_thread_empty[t] = occ[t] != '0;``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M08
      - ``gw_acct_share.sv`` 367
      - control
      - ``if (in_second && first_banks[slot_bank]) begin``
      - ``if (in_second || first_banks[slot_bank]) begin``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M09
      - ``gw_sched.sv`` 559
@@ -167,7 +167,7 @@ top-level tests end on their own cycle watchdog.
      - control
      - ``&& i_head_uop[t][k].dst.areg != '0;``
      - ``|| i_head_uop[t][k].dst.areg != '0;``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M12
      - ``gw_capctl.sv`` 48
@@ -188,42 +188,42 @@ top-level tests end on their own cycle watchdog.
      - control
      - ``o_restore_seq_next[t] = seq_r[i_flush[t].ckpt] + 1'b1;``
      - ``o_restore_seq_next[t] = seq_r[i_flush[t].ckpt] - 1'b1;``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M15
      - ``gw_acct.sv`` 163
      - control
      - ``eligible[t] = i_eligible[t] && !i_flush[t].valid;``
      - ``eligible[t] = i_eligible[t] && i_flush[t].valid;``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - killed
    * - M16
      - ``gw_acct_share.sv`` 319
      - data
      - ``in_first    = count_t'(s) < n1;``
      - ``in_first    = count_t'(s) <= n1;``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M17
      - ``gw_acct_share.sv`` 137
      - data
      - ``demand[t][n][RES_LQ]    = demand[t][n-1][RES_LQ] + count_t'(need_load[t][n-1]);``
      - ``demand[t][n][RES_LQ]    = demand[t][n-1][RES_LQ] - count_t'(need_load[t][n-1]);``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M18
      - ``gw_acct.sv`` 371
      - data
      - ``sched_held = sched_held + SUM_W'(sched_occ_nxt[t]);``
      - ``sched_held = sched_held - SUM_W'(sched_occ_nxt[t]);``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M19
      - ``gw_acct_share.sv`` 407
      - data
      - ``ckpt_hit    = 1'b0;``
      - ``ckpt_hit    = 1'b1;``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M20
      - ``gw_freelist_file.sv`` 38
@@ -237,28 +237,21 @@ top-level tests end on their own cycle watchdog.
      - data
      - ``mispredict_win[r] = 1'b0;``
      - ``mispredict_win[r] = 1'b1;``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
-   * - M22
-     - ``gw_capctl.sv`` 23
-     - data
-     - ``DIR_DOWN = 1'b0,``
-     - ``DIR_DOWN = 1'b1,``
-     - ``make test-capctl``
-     - no build, row dropped
    * - M23
      - ``gw_acct.sv`` 314
      - data
      - ``seq_commit_nxt[t] = seq_commit_r[t] + seq_t'(commit_seq[t]);``
      - ``seq_commit_nxt[t] = seq_commit_r[t] - seq_t'(commit_seq[t]);``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M24
      - ``gw_acct_share.sv`` 139
      - data
      - ``demand[t][n][RES_CKPT]  = demand[t][n-1][RES_CKPT] + count_t'(need_ckpt[t][n-1]);``
      - ``demand[t][n][RES_CKPT]  = demand[t][n-1][RES_CKPT] - count_t'(need_ckpt[t][n-1]);``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M25
      - ``gw_sched_wakeup.sv`` 99
@@ -272,28 +265,28 @@ top-level tests end on their own cycle watchdog.
      - data
      - ``first_oh[t] = 1'b1;``
      - ``first_oh[t] = 1'b0;``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M27
      - ``gw_acct.sv`` 345
      - data
      - ``int_alloc_nxt[t] = int_base + ptr_t'(used[t][RES_INT]);``
      - ``int_alloc_nxt[t] = int_base - ptr_t'(used[t][RES_INT]);``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M28
      - ``gw_acct.sv`` 348
      - data
      - ``sq_alloc_nxt[t] = sq_base + ptr_t'(used[t][RES_SQ]);``
      - ``sq_alloc_nxt[t] = sq_base - ptr_t'(used[t][RES_SQ]);``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M29
      - ``gw_acct.sv`` 158
      - data
      - ``caps_on        = unparked_count >= 2;``
      - ``caps_on        = unparked_count > 2;``
-     - ``make test-top-smoke``
+     - ``make test-top-small``
      - not run
    * - M30
      - ``gw_freelist_file.sv`` 130

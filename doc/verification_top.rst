@@ -425,6 +425,41 @@ make targets use none of them.
    * - ``--iss-dir=DIR``
      - folder of the commit logs and ELF files (``build/iss``)
 
+Small build
+-----------
+
+The same harness and reference model run on the small build (two threads,
+eight architectural and 24 physical registers per file, 16 reorder buffer
+entries, 8 scheduler entries, four checkpoints), which is the build of the
+formal proof and of the layout. Every size and field width of the harness
+comes from the build's ``rtl/cfg/<build>/gw_cfg.svh``, which ``rules.mk``
+turns into a C header (``gw_cfg.h`` in the build folder) with ``sed``. The
+harness checks at compile time that the widths of the wide ports agree with
+the Verilated model. No check is turned off for the small build.
+
+Random programs use architectural registers 0 to 7 in both files. The
+``iss`` test needs 32 registers per file and stops at setup on the small
+build. The measurements are defined for four threads and are not run on it.
+
+.. list-table:: Small-build runs (``make test-top-small``)
+   :header-rows: 1
+
+   * - Runs
+     - Content
+   * - ``idle`` 1, ``smoke`` 1 and 2
+     - reset checks and short runs of both threads
+   * - ``single`` 1, ``stress`` 1, ``stress@rand`` 12
+     - one thread with parks, both threads with misses, conflicts and parks,
+       random initial state
+   * - ``park`` 1 and 2
+     - both threads, a park request every 250 cycles on average, held for 20
+       to 120 cycles, with misses
+   * - ``reset`` 1, ``caps`` 1
+     - reset in mid-traffic, occupancy held against the caps
+
+The binary is ``build/top-small/obj/Vgw_tb_top`` and its logs are in
+``build/top-small/logs``. A small-build run takes about a second.
+
 Measurements
 ------------
 
@@ -510,6 +545,10 @@ The testbench takes these readings where :doc:`interface` leaves room.
 * A load status in a cycle in which its thread is flushed, for a load that
   survives the flush, is not checked for an announcement.
 * A thread reports parked within 64 cycles of holding nothing.
+* After reset in the small build, thread t maps integer registers x1 to x7 to
+  physical registers ``1+7t`` to ``7+7t`` and FP registers f0 to f7 to
+  ``8t`` to ``8t+7``, which is the rule of :doc:`interface` with eight
+  architectural registers in place of 32.
 * Two issues on one port may share a result cycle when the earlier one is
   killed or cancelled by the cycle of the later issue, because the units drop
   it and it never uses the completion bus.
@@ -530,8 +569,7 @@ These parts of :doc:`interface` are not checked by the testbench:
 * the announcement for a load whose thread is flushed in its status cycle and
   which survives the flush,
 * the ``ckpt`` field of an issue bundle, which is returned on the resolution
-  port but not compared with any reference,
-* the small build, which this testbench does not run.
+  port but not compared with any reference.
 
 The ``requests that meet`` cases of :doc:`interface` are reached only by the
 random tests, and no test aims at a particular one.

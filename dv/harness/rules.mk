@@ -9,12 +9,19 @@ TOP_SOURCES := $(TOP_HARNESS) $(TOP_ISS_SRCS)
 
 # ccache keeps the objects that a one-line RTL change leaves alone
 OBJCACHE ?= $(shell command -v ccache)
+export OBJCACHE
 export CCACHE_BASEDIR := $(GW_ROOT)
 
 # random initial state needs unique X values at build time and +verilator+rand+reset+2 at run time
 TOP_VFLAGS := --cc --exe -j 2 --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module gw_tb_top -y $(GW_ROOT)/rtl
-TOP_MAKEFLAGS := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2 OBJCACHE=$(OBJCACHE)
+TOP_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+TOP_MAKEFLAGS := $(TOP_OPT) OBJCACHE=$(OBJCACHE)
+
+# Mutant rows rebuild the small model many times. Its .cpp files are compiled one by one, because
+# a one-line fault changes only a few of them and ccache returns the rest.
+TOP_VFLAGS_full :=
+TOP_VFLAGS_small := --output-groups 0
 
 # each build has its own folder, and the harness takes every size from that build's gw_cfg.svh
 # through a generated gw_cfg.h.  arguments: build name, output folder
@@ -29,7 +36,7 @@ $(shell mkdir -p $(2)/obj; echo '$(TOP_SOURCES)' | cmp -s - $(2)/obj/sources.lis
 $(2)/obj/Vgw_tb_top.mk: $(wildcard rtl/*.sv rtl/cfg/$(1)/*.svh) rtl/gw_$(1).f dv/tb/gw_tb_top.sv \
     $(2)/obj/sources.list dv/harness/rules.mk
 	@mkdir -p $(2)/obj
-	$(TOP_VERILATOR) $(TOP_VFLAGS) -Mdir $(2)/obj \
+	$(TOP_VERILATOR) $(TOP_VFLAGS) $(TOP_VFLAGS_$(1)) -Mdir $(2)/obj \
 	  -CFLAGS "-O2 -std=c++17 -I$(GW_ROOT)/dv/harness -I$(GW_ROOT)/sw/include -I$(GW_ROOT)/$(2)" \
 	  -f rtl/gw_$(1).f dv/tb/gw_tb_top.sv $(abspath $(TOP_SOURCES)) -o Vgw_tb_top >$(2)/verilate.log 2>&1 \
 	  || (tail -30 $(2)/verilate.log; exit 1)

@@ -9,12 +9,12 @@ PER_CLASS = 15
 
 # unit files and the test that runs against each
 UNIT_TEST = {
-    "gw_tsel": "test-top-smoke",
-    "gw_acct": "test-top-smoke",
+    "gw_tsel": "test-top-small",
+    "gw_acct": "test-top-small",
     "gw_rat": "test-rename",
     "gw_freelist": "test-rename",
-    "gw_rob": "test-top-smoke",
-    "gw_flush": "test-top-smoke",
+    "gw_rob": "test-top-small",
+    "gw_flush": "test-top-small",
     "gw_busy": "test-sched",
     "gw_sched": "test-sched",
     "gw_replay": "test-sched",
