@@ -25,10 +25,14 @@ fails CI, and each stays until it is fixed or measured.
    * - Formal proof of register ownership
      - Bounded at depth 6 on the small build (``make formal``), which does
        not reach a commit or a restore. No unbounded proof.
-   * - Mutants
-     - Only part of the table has been run (see :doc:`verification`). Rows
-       that name a top-level test need a full Verilator build each, about
-       eight minutes.
+   * - Mutants (``make mutants-ci``)
+     - Not run in full. Every row is in CI, but the 22 rows that name
+       ``make test-top-small`` have not been run against it yet (see
+       :doc:`verification`).
+   * - Caps in the small build (``make test-top-small``)
+     - Weakness. At the reset level every cap of the small build equals the
+       structure size, so no small-build run holds a thread at a cap, and a
+       mutant that only acts under a cap can survive it.
    * - Setup slack of the small build before placement (``make small-sta``)
      - -216 ps at the slow corner on the port binding of ``gw_sched`` at
        dispatch (55 logic levels: a count of waiting entries per port, then
@@ -50,8 +54,7 @@ fails CI, and each stays until it is fixed or measured.
      - Not checked. Only the latency part of the target is measured.
    * - Top-level checks not made
      - Stall counters, the fetch gate except while parked, cap levels after an
-       epoch end, miss hold, and the small build at the top level. See
-       :doc:`verification_top`.
+       epoch end and the miss hold. See :doc:`verification_top`.
    * - Isolation with neighbors whose loads hit in L2
      - Not run. The isolation run has misses on thread 0 only, so the
        MISS_DELAY rule is not exercised at the top level.
@@ -59,6 +62,9 @@ fails CI, and each stays until it is fixed or measured.
      - The rule that every poison bit names a held, live shadow slot is
        checked by the Murphi models but is not an RTL assertion over the
        scheduler, the ready table and the delay lines.
+   * - CI wall time (``time bash .ci/run``)
+     - Not measured. The shared machine was too loaded for a run in which the
+       parts are timed alone.
    * - Verible lint
      - Not clean. Its default naming rule rejects upper-case localparams,
        which the house style requires. It is not part of ``make lint``.

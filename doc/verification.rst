@@ -34,6 +34,10 @@ and its expected values come from its own model.
    * - ``test-top-smoke``, ``test-top-random``, ``test-top-iss``
      - top-level runs, fixed seeds, random initial state, reset under traffic
      - yes
+   * - ``test-top-small``
+     - top-level runs on the small build (two threads, 24 registers per
+       file), fixed seeds, parks, reset under traffic, random initial state
+     - yes
    * - ``test-top-measure``
      - the four measured targets of the specification
      - yes, a missed target is reported as a known issue
@@ -44,9 +48,10 @@ and its expected values come from its own model.
      - SymbiYosys bounded proof of register ownership (small build, depth 6)
        and its cover points
      - no
-   * - ``mutants``
-     - deliberate one-line faults against their catching tests
-     - no
+   * - ``mutants``, ``mutants-ci``
+     - deliberate one-line faults (test bugs) against their catching tests,
+       four rows at once
+     - yes
    * - ``synth``, ``pnr``
      - synthesis and timing of the full build, layout of the small build
      - no
@@ -70,16 +75,33 @@ in one cycle, every checkpoint held, pre-select lists partly and fully empty).
 Mutants
 -------
 
-The table ``dv/mutants/mutants.tsv`` holds 30 one-line faults. These are
-deliberate test bugs. Each is applied to a copy of the tree by
-``dv/mutants/run.sh`` and run against the test named in its row, and never
-touches the product. The lines were drawn once by ``dv/mutants/draw.py``
-with ``shuf`` and a fixed random source, 15 from control logic and 15 from
-data paths, across the unit files, and each fault was picked from the fixed
-operator list of that script. The table was committed before any run. A row
-is dropped only when its fault does not build or its text is gone from the
-file. A failure of the named test is a kill. A build error is not, and the
-top-level tests end on their own cycle watchdog.
+The mutant table ``dv/mutants/mutants.tsv`` is a list of deliberate test
+bugs: one-line faults planted in copies of the RTL to show that the tests
+catch them. No mutant is ever part of the product. The lines were drawn once
+by ``dv/mutants/draw.py`` with ``shuf`` and a fixed random source, 15 from
+control logic and 15 from data paths, across the unit files, and each fault
+was picked from the fixed operator list of that script. The table was
+committed before any run. A row leaves it only when its fault does not build
+or its text is gone from the file, and later draws only add rows.
+
+``dv/mutants/run.sh`` applies each row to its own copy of the tree, follows
+the text to the nearest copy when later edits have moved the line, builds the
+row's test and runs it. A failure of the test is a kill, and so is the end of
+a top-level run on its own cycle watchdog. A build error or the wall-clock
+limit of the script (``MUTANT_TIMEOUT``, 30 minutes by default) is never a
+kill. Rows of units with a unit testbench name that testbench. Rows of
+``gw_tsel``, ``gw_acct``, ``gw_rob`` and ``gw_flush``, which have none, name
+``make test-top-small``, the top-level runs on the small build, whose model
+compiles far quicker than the full build.
+
+Every row runs in CI under ``make mutants-ci``, which is ``make mutants``.
+Four rows run at once (``MUTANT_JOBS``), each in a lane folder
+``build/mutants/laneN`` that is refilled from the tree for every row. The
+model of a copy is compiled without optimization and one ``.cpp`` file at a
+time, and ccache returns every object that the fault leaves unchanged. The
+target fails on any row that is not killed, except a survivor waived in
+``dv/mutants/waived.tsv``, and on a row whose text is gone, so that the table
+is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
 
 .. list-table:: Mutant table (deliberate test bugs)
    :header-rows: 1
@@ -105,49 +127,49 @@ top-level tests end on their own cycle watchdog.
      - ``if (append[t][b] && !live_after[t][b]) head_nxt[t][b] = append_row[t][b];``
      - ``if (append[t][b] && live_after[t][b]) head_nxt[t][b] = append_row[t][b];``
      - ``make test-top-small``
-     - killed
+     - killed by ``make test-top-smoke``, not run on the small build
    * - M03
      - ``gw_acct_share.sv`` 188
      - control
      - ``if (share_max[t] == count_t'(n)) begin``
      - ``if (share_max[t] != count_t'(n)) begin``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M04
      - ``gw_rob.sv`` 200
      - control
      - ``o_head_valid[t] = live[t] != '0;``
      - ``o_head_valid[t] = live[t] == '0;``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M05
      - ``gw_acct.sv`` 290
      - control
      - ``commit_int[t]   = commit_int[t] + commit_cnt_t'(i_commit[c].dst_valid && !i_commit[c].dst_fp);``
      - ``commit_int[t]   = commit_int[t] + commit_cnt_t'(i_commit[c].dst_valid || !i_commit[c].dst_fp);``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M06
      - ``gw_acct.sv`` 355
      - control
      - ``occ_nxt[t][RES_SQ] = (sq_base - sq_release_nxt[t]) + ptr_t'(used[t][RES_SQ]);``
      - ``occ_nxt[t][RES_SQ] = (sq_base - sq_release_nxt[t]) - ptr_t'(used[t][RES_SQ]);``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M07
      - ``gw_acct.sv`` 422
      - control
      - ``o_thread_empty[t] = occ[t] == '0;``
      - ``o_thread_empty[t] = occ[t] != '0;``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M08
      - ``gw_acct_share.sv`` 367
      - control
      - ``if (in_second && first_banks[slot_bank]) begin``
      - ``if (in_second || first_banks[slot_bank]) begin``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M09
      - ``gw_sched.sv`` 559
      - control
@@ -168,7 +190,7 @@ top-level tests end on their own cycle watchdog.
      - ``&& i_head_uop[t][k].dst.areg != '0;``
      - ``|| i_head_uop[t][k].dst.areg != '0;``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M12
      - ``gw_capctl.sv`` 48
      - control
@@ -189,7 +211,7 @@ top-level tests end on their own cycle watchdog.
      - ``o_restore_seq_next[t] = seq_r[i_flush[t].ckpt] + 1'b1;``
      - ``o_restore_seq_next[t] = seq_r[i_flush[t].ckpt] - 1'b1;``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M15
      - ``gw_acct.sv`` 163
      - control
@@ -203,28 +225,28 @@ top-level tests end on their own cycle watchdog.
      - ``in_first    = count_t'(s) < n1;``
      - ``in_first    = count_t'(s) <= n1;``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M17
      - ``gw_acct_share.sv`` 137
      - data
      - ``demand[t][n][RES_LQ]    = demand[t][n-1][RES_LQ] + count_t'(need_load[t][n-1]);``
      - ``demand[t][n][RES_LQ]    = demand[t][n-1][RES_LQ] - count_t'(need_load[t][n-1]);``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M18
      - ``gw_acct.sv`` 371
      - data
      - ``sched_held = sched_held + SUM_W'(sched_occ_nxt[t]);``
      - ``sched_held = sched_held - SUM_W'(sched_occ_nxt[t]);``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M19
      - ``gw_acct_share.sv`` 407
      - data
      - ``ckpt_hit    = 1'b0;``
      - ``ckpt_hit    = 1'b1;``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M20
      - ``gw_freelist_file.sv`` 38
      - data
@@ -238,21 +260,21 @@ top-level tests end on their own cycle watchdog.
      - ``mispredict_win[r] = 1'b0;``
      - ``mispredict_win[r] = 1'b1;``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M23
      - ``gw_acct.sv`` 314
      - data
      - ``seq_commit_nxt[t] = seq_commit_r[t] + seq_t'(commit_seq[t]);``
      - ``seq_commit_nxt[t] = seq_commit_r[t] - seq_t'(commit_seq[t]);``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M24
      - ``gw_acct_share.sv`` 139
      - data
      - ``demand[t][n][RES_CKPT]  = demand[t][n-1][RES_CKPT] + count_t'(need_ckpt[t][n-1]);``
      - ``demand[t][n][RES_CKPT]  = demand[t][n-1][RES_CKPT] - count_t'(need_ckpt[t][n-1]);``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M25
      - ``gw_sched_wakeup.sv`` 99
      - data
@@ -266,28 +288,28 @@ top-level tests end on their own cycle watchdog.
      - ``first_oh[t] = 1'b1;``
      - ``first_oh[t] = 1'b0;``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M27
      - ``gw_acct.sv`` 345
      - data
      - ``int_alloc_nxt[t] = int_base + ptr_t'(used[t][RES_INT]);``
      - ``int_alloc_nxt[t] = int_base - ptr_t'(used[t][RES_INT]);``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M28
      - ``gw_acct.sv`` 348
      - data
      - ``sq_alloc_nxt[t] = sq_base + ptr_t'(used[t][RES_SQ]);``
      - ``sq_alloc_nxt[t] = sq_base - ptr_t'(used[t][RES_SQ]);``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M29
      - ``gw_acct.sv`` 158
      - data
      - ``caps_on        = unparked_count >= 2;``
      - ``caps_on        = unparked_count > 2;``
      - ``make test-top-small``
-     - not run
+     - not run on the small build
    * - M30
      - ``gw_freelist_file.sv`` 130
      - data
@@ -296,15 +318,21 @@ top-level tests end on their own cycle watchdog.
      - ``make test-rename``
      - killed
 
-Rows M09, M10, M12, M13, M20 and M25, whose tests are unit testbenches, run in
-CI as ``make mutants-ci``. The rows that name ``test-top-smoke`` need a full
-Verilator build of the top level each, about eight minutes, so they run only
-under ``make mutants`` and most have not been run yet. M01 survived and is
-waived in ``dv/mutants/waived.tsv`` with its reason: the shift reads entry
-``i + n`` only while ``i`` is below the count left after the take, so
-``i + n < RQ_DEPTH`` always holds and the two comparisons select the same
-entries. It has not been proved equivalent by eqy. M22 gives two enumeration
-values the same encoding and does not build, so it leaves the table.
+The results of the unit-testbench rows come from ``make mutants-ci`` on the
+tree before the top-level rows joined it. The rows that now name
+``make test-top-small`` have not yet been run against it. M02 was killed by
+the full-build ``make test-top-smoke`` before the change of test, and is
+marked so. M01 survived and is waived in ``dv/mutants/waived.tsv`` with its
+reason: the shift reads entry ``i + n`` only while ``i`` is below the count
+left after the take, so ``i + n < RQ_DEPTH`` always holds and the two
+comparisons select the same entries. It has not been proved equivalent by
+eqy. M22 gave two enumeration values the same encoding, did not build and
+has left the table.
+
+Note that at the reset cap level (40) every cap of the small build equals
+its structure size, so ``make test-top-small`` never holds a thread at a cap.
+A row whose fault only changes when caps apply (M29 is one) is expected to
+survive it until a small-build test lowers the level.
 
 
 Coverage

@@ -69,10 +69,17 @@ synchronous active-low reset, and an APB4 register block.
 
 ## Build and test
 
-The test command is `make ci`, which runs `lint`, `elab` and `test`.
-`.ci/run` installs what the flow needs (`gcc-riscv64-unknown-elf` and the
-Unicorn emulator from Debian) and calls it. Other targets: `make model`
-(Murphi, outside CI), `make formal`, `make mutants`, `make synth`, `make pnr`.
+The test command is `make ci`. It runs `lint`, `elab`, the builds of both
+top-level models, every target of `make test` and `make mutants-ci`, four at
+a time, and ends with the line `N passed, M failed`. Each part's log is kept
+in `build/ci`. `.ci/run` installs the Debian packages that the flow needs
+(`ccache`, `gcc-riscv64-unknown-elf`, the Unicorn emulator) and calls
+`make ci`. Other targets: `make model` (Murphi, outside CI), `make formal`,
+`make synth`, `make pnr`.
+
+The top-level harness runs on both builds: the full build in `build/top` and
+the small build (two threads, 24 registers per file) in `build/top-small`
+(`make test-top-small`).
 
 Spike is not served by the registries these machines reach. The reference
 commit logs are produced at test time by the Unicorn emulator (Debian package
@@ -101,6 +108,9 @@ measured it, on seed 1 of the full build.
 | Murphi, cycle model | 322,980 states, no error | `make model` |
 | Register ownership, small build | bounded proof to depth 6, 6 cover points reached | `make formal` |
 | Unit and top-level tests | all pass | `make test` |
+| Top-level runs on the small build | 10 of 10 pass | `make test-top-small` |
+| Mutants (29 rows) | 7 unit-testbench rows killed, M01 waived as equivalent, 21 small-build rows not run yet | `make mutants-ci` |
+| CI wall time | not measured | `time bash .ci/run` |
 
 `make pnr` lays out the small build unit by unit (each unit a layout top, one
 config and SDC), because the small build maps to about 125,000 cells. The
