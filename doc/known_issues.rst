@@ -26,9 +26,10 @@ fails CI, and each stays until it is fixed or measured.
      - Bounded at depth 6 on the small build (``make formal``), which does
        not reach a commit or a restore. No unbounded proof.
    * - Mutants (``make mutants-ci``)
-     - Not run in full. Every row is in CI, but the 22 rows that name
-       ``make test-top-small`` have not been run against it yet (see
-       :doc:`verification`).
+     - Not run in full. Every row is in CI, but of the 22 rows that name
+       ``make test-top-small`` only M02, M03 and M04 have been run against
+       it (see :doc:`verification`). M03 survived and has neither a new test
+       nor a waiver, so ``make mutants-ci`` fails until it has one.
    * - Caps in the small build (``make test-top-small``)
      - Weakness. At the reset level every cap of the small build equals the
        structure size, so no small-build run holds a thread at a cap, and a

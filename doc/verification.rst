@@ -127,21 +127,21 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
      - ``if (append[t][b] && !live_after[t][b]) head_nxt[t][b] = append_row[t][b];``
      - ``if (append[t][b] && live_after[t][b]) head_nxt[t][b] = append_row[t][b];``
      - ``make test-top-small``
-     - killed by ``make test-top-smoke``, not run on the small build
+     - killed
    * - M03
      - ``gw_acct_share.sv`` 188
      - control
      - ``if (share_max[t] == count_t'(n)) begin``
      - ``if (share_max[t] != count_t'(n)) begin``
      - ``make test-top-small``
-     - not run on the small build
+     - survived, open
    * - M04
      - ``gw_rob.sv`` 200
      - control
      - ``o_head_valid[t] = live[t] != '0;``
      - ``o_head_valid[t] = live[t] == '0;``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M05
      - ``gw_acct.sv`` 290
      - control
@@ -319,20 +319,22 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
      - killed
 
 The results of the unit-testbench rows come from ``make mutants-ci`` on the
-tree before the top-level rows joined it. The rows that now name
-``make test-top-small`` have not yet been run against it. M02 was killed by
-the full-build ``make test-top-smoke`` before the change of test, and is
-marked so. M01 survived and is waived in ``dv/mutants/waived.tsv`` with its
-reason: the shift reads entry ``i + n`` only while ``i`` is below the count
-left after the take, so ``i + n < RQ_DEPTH`` always holds and the two
-comparisons select the same entries. It has not been proved equivalent by
-eqy. M22 gave two enumeration values the same encoding, did not build and
-has left the table.
+tree before the top-level rows joined it. Of the rows that name
+``make test-top-small``, M02 and M04 were killed (an RTL assertion of
+``gw_rob`` and a PARK flush naming a micro-op that is not the oldest) and M03
+survived all ten runs. The other 19 have not been run against it yet. M01
+survived earlier and is waived in ``dv/mutants/waived.tsv`` with its reason:
+the shift reads entry ``i + n`` only while ``i`` is below the count left
+after the take, so ``i + n < RQ_DEPTH`` always holds and the two comparisons
+select the same entries. It has not been proved equivalent by eqy. M22 gave
+two enumeration values the same encoding, did not build and has left the
+table.
 
 Note that at the reset cap level (40) every cap of the small build equals
 its structure size, so ``make test-top-small`` never holds a thread at a cap.
-A row whose fault only changes when caps apply (M29 is one) is expected to
-survive it until a small-build test lowers the level.
+M03, which changes the demand that a thread's share is checked against, only
+acts when a cap is below the structure size, and M29 is expected to behave
+the same way. Both need a small-build test that lowers the level.
 
 
 Coverage
