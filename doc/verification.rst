@@ -148,28 +148,28 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
      - ``commit_int[t]   = commit_int[t] + commit_cnt_t'(i_commit[c].dst_valid && !i_commit[c].dst_fp);``
      - ``commit_int[t]   = commit_int[t] + commit_cnt_t'(i_commit[c].dst_valid || !i_commit[c].dst_fp);``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M06
      - ``gw_acct.sv`` 355
      - control
      - ``occ_nxt[t][RES_SQ] = (sq_base - sq_release_nxt[t]) + ptr_t'(used[t][RES_SQ]);``
      - ``occ_nxt[t][RES_SQ] = (sq_base - sq_release_nxt[t]) - ptr_t'(used[t][RES_SQ]);``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M07
      - ``gw_acct.sv`` 422
      - control
      - ``o_thread_empty[t] = occ[t] == '0;``
      - ``o_thread_empty[t] = occ[t] != '0;``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M08
      - ``gw_acct_share.sv`` 367
      - control
      - ``if (in_second && first_banks[slot_bank]) begin``
      - ``if (in_second || first_banks[slot_bank]) begin``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M09
      - ``gw_sched.sv`` 559
      - control
@@ -190,7 +190,7 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
      - ``&& i_head_uop[t][k].dst.areg != '0;``
      - ``|| i_head_uop[t][k].dst.areg != '0;``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M12
      - ``gw_capctl.sv`` 48
      - control
@@ -320,13 +320,13 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
 
 The results of the unit-testbench rows come from ``make mutants-ci`` on the
 tree before the top-level rows joined it. Of the rows that name
-``make test-top-small``, M02 and M04 were killed (an RTL assertion of
-``gw_rob`` and a PARK flush naming a micro-op that is not the oldest) and M03
-survived all ten runs. The other 19 have not been run against it yet. M01
-survived earlier and is waived in ``dv/mutants/waived.tsv`` with its reason:
-the shift reads entry ``i + n`` only while ``i`` is below the count left
-after the take, so ``i + n < RQ_DEPTH`` always holds and the two comparisons
-select the same entries. It has not been proved equivalent by eqy. M22 gave
+``make test-top-small``, M02, M04, M05, M06, M07, M08 and M11 were killed
+(M04 by a PARK flush naming a micro-op that is not the oldest, the others
+mostly by RTL assertions), M03 survived all ten runs, and M01 survived again
+and stays waived with its reason: the shift reads entry ``i + n`` only while
+``i`` is below the count left after the take, so ``i + n < RQ_DEPTH`` always
+holds and the two comparisons select the same entries. The other 13 rows
+have not been run against it yet. It has not been proved equivalent by eqy. M22 gave
 two enumeration values the same encoding, did not build and has left the
 table.
 
