@@ -27,7 +27,7 @@ fails CI, and each stays until it is fixed or measured.
        not reach a commit or a restore. No unbounded proof.
    * - Mutants (``make mutants-ci``)
      - Not run in full. Every row is in CI, but of the 22 rows that name
-       ``make test-top-small`` only M01 to M08 and M11 have been run against
+       ``make test-top-small`` only M01 to M08, M11 and M15 have been run against
        it (see :doc:`verification`). M03 survived and has neither a new test
        nor a waiver, so ``make mutants-ci`` fails until it has one.
    * - Caps in the small build (``make test-top-small``)

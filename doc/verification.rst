@@ -320,13 +320,13 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
 
 The results of the unit-testbench rows come from ``make mutants-ci`` on the
 tree before the top-level rows joined it. Of the rows that name
-``make test-top-small``, M02, M04, M05, M06, M07, M08 and M11 were killed
+``make test-top-small``, M02, M04 to M08, M11 and M15 were killed
 (M04 and M07 by reference-model checks of park, the others by RTL
 assertions in ``gw_acct``, ``gw_rob`` and ``gw_freelist_file``), M03 survived all ten runs, and M01 survived again
 and stays waived with its reason: the shift reads entry ``i + n`` only while
 ``i`` is below the count left after the take, so ``i + n < RQ_DEPTH`` always
 holds and the two comparisons select the same entries. M01 has not been
-proved equivalent by eqy. The other 13 rows have not been run against the
+proved equivalent by eqy. The other 12 rows have not been run against the
 small build yet. M22 gave
 two enumeration values the same encoding, did not build and has left the
 table.

@@ -109,7 +109,7 @@ measured it, on seed 1 of the full build.
 | Register ownership, small build | bounded proof to depth 6, 6 cover points reached | `make formal` |
 | Unit and top-level tests | all pass | `make test` |
 | Top-level runs on the small build | 10 of 10 pass | `make test-top-small` |
-| Mutants (29 rows) | 14 killed (7 unit-testbench rows, M02, M04 to M08, M11), M01 waived as equivalent, M03 survived, 13 small-build rows not run yet | `make mutants-ci` |
+| Mutants (29 rows) | 15 killed (7 unit-testbench rows, M02, M04 to M08, M11, M15), M01 waived as equivalent, M03 survived, 12 small-build rows not run yet | `make mutants-ci` |
 | CI wall time | not measured | `time bash .ci/run` |
 
 `make pnr` lays out the small build unit by unit (each unit a layout top, one
