@@ -73,7 +73,7 @@ test-top-measure-known: top-build
 	  grep -qx "$$name" dv/harness/known_missed.txt || { echo "$$name missed its target"; exit 1; }; \
 	  echo "known issue: $$name missed its target"; \
 	done; \
-	test $$(ls $(BUILD)/top/logs/measure-*.log | wc -l) -eq 4
+	test $$(ls $(BUILD)/top/logs/measure-*.log | wc -l) -eq $(words $(TOP_MEASURE))
 
 # bounded proof of register ownership on the small build, and its cover points
 formal:

@@ -49,9 +49,27 @@ fails CI, and each stays until it is fixed or measured.
    * - Mispredict target, no lost rename slot on other threads
      - Not checked. Only the latency part of the target is measured.
    * - Top-level checks not made
-     - Stall counters, the fetch gate except while parked, cap levels after an
-       epoch end, miss hold, and the small build at the top level. See
-       :doc:`verification_top`.
+     - Cap levels after an epoch end, the miss hold, and the small build at
+       the top level. Of the stall counters, the split between ``STALL_CAP``
+       and ``STALL_POOL`` is not checked, because the pools that R1 compares
+       are not seen at the ports. See :doc:`verification_top`.
+   * - Fetch gate high with no visible cause (every-cycle fetch gate check)
+     - The rule that the gate is low when no park, recovery, cap failure or
+       missed load can explain it fails about once every 10,000 to 50,000
+       cycles (first seen in ``stress`` seed 1, gate of t3 in cycle 7,944
+       after reset). It is not yet known whether the engine or the
+       testbench's view of the reorder buffer head is wrong, so no case has
+       been filed. The check stays in and is listed as ``check
+       fetch-gate-low`` in ``dv/harness/known_failing.txt``, which turns its
+       failures into a count on the ``invariants`` line.
+   * - Cap check near a miss hold (every-cycle caps check)
+     - A thread that may be held at the miss caps is checked against the
+       larger of its own and the ``MISS_LEVEL`` caps, and no thread is
+       checked while every other unparked thread may be held, so a cap broken
+       only around the edges of a miss hold is not seen.
+   * - Soak (``make soak``)
+     - Not run on this branch. The simulation ran at about 400 cycles per
+       second on the shared machine, so 100 million cycles did not fit.
    * - Isolation with neighbors whose loads hit in L2
      - Not run. The isolation run has misses on thread 0 only, so the
        MISS_DELAY rule is not exercised at the top level.

@@ -4,10 +4,34 @@ Top-level verification
 The top-level testbench runs ``gw_top`` in Verilator against C++ models of
 every neighbor and one transaction-level reference model. The SystemVerilog
 wrapper ``dv/tb/gw_tb_top.sv`` flattens the packed ports of ``gw_top`` into
-plain vectors and brings out the R1 rename group (``r1_slot``) for the
-mispredict latency measurement. No other internal signal is read. The models
-and checks are in ``dv/harness`` and were written from :doc:`interface`
-alone.
+plain vectors and brings out a few signals of ``gw_top`` for the every-cycle
+checks, listed below. No other internal signal is read. The models and checks
+are in ``dv/harness`` and were written from :doc:`interface` alone.
+
+.. list-table:: Signals of ``gw_top`` read by the testbench
+   :header-rows: 1
+
+   * - Wrapper output
+     - Signal
+     - Use
+   * - ``o_r1_slot``
+     - ``r1_slot``, the rename group in R1
+     - allocation seen by the reference, mispredict latency, lost slots
+   * - ``o_int_free``, ``o_fp_free``
+     - free vectors of ``gw_freelist``
+     - register ownership
+   * - ``o_int_mapped``, ``o_fp_mapped``
+     - committed-map vectors of ``gw_rat``
+     - register ownership
+   * - ``o_occ``
+     - occupancy behind the ``OCC_*`` registers
+     - occupancy and isolation
+   * - ``o_level``
+     - level behind the ``LEVEL`` registers
+     - caps
+   * - ``o_stall``
+     - stall cause of the R1 cycle, behind the ``STALL_*`` counters
+     - stall counters, fetch gate
 
 Every test is a random or program-driven run with a fixed seed. It ends with
 PASS once every thread has committed its whole program, all stores are
@@ -42,9 +66,19 @@ Structure
      - ``tb_run.cc``
      - reset, cycle order, APB driver, occupancy bounds, watchdog,
        measurements
+   * - Every-cycle checks
+     - ``tb_invariants.h``, ``tb_invariants.cc``
+     - register ownership, occupancy, caps, isolation, completion count,
+       stall causes, fetch gate, lost slots
+   * - Stream length
+     - ``tb_length.h``, ``tb_length.cc``
+     - ends the programs after ``--run-cycles``
    * - Tests
      - ``tb_main.cc``
      - test settings and command line
+   * - Runner
+     - ``top_runs.py``, ``runs.mk``
+     - parallel runs, cycle totals, run lists, soak
 
 A cycle is run in a fixed order. The outputs of the cycle are read first,
 because every output except ``o_prdata``, ``o_pslverr`` and ``o_pready`` comes
@@ -330,6 +364,100 @@ every level stays at LEVEL_INIT because no epoch ends. The lower bound of
 every structure except the scheduler is then checked in every cycle against
 ``min(level * ratio / 8, size)``.
 
+Every-cycle invariants
+~~~~~~~~~~~~~~~~~~~~~~
+
+The reference sees every allocation through ``o_r1_slot``: the micro-op (by
+thread and fetch tag), its sequence number, reorder buffer entry and
+destination register, and the structures it takes. A micro-op is tracked from
+its R1 cycle until it commits or is killed. The checks below run in every
+cycle of every top-level test. A register, entry or checkpoint is counted as
+allocated at the end of its R1 cycle and as returned at the end of the cycle
+in which its commit, flush or store release is seen at the ports, which is
+when ``gw_acct`` and ``gw_freelist`` apply them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+     - How it is computed
+   * - R1 group
+     - every valid slot holds the next queued micro-op of its thread with the
+       expected sequence number and the structures its class needs, a reorder
+       buffer entry in bank ``seq mod 4`` that no tracked micro-op holds, and
+       a destination register that is free in that cycle
+     - decode transfers, ``o_r1_slot``, ``o_int_free`` and ``o_fp_free``
+   * - Register ownership
+     - every register of both files is exactly one of free, committed-mapped
+       or the destination of a live micro-op
+     - ``o_*_free`` and ``o_*_mapped`` against the destinations of the tracked
+       micro-ops, as both stood at the end of the previous cycle
+   * - Occupancy
+     - ``OCC_INT``, ``OCC_FP``, ``OCC_ROB``, ``OCC_LQ`` and ``OCC_SQ`` of
+       every thread equal the reference, and ``OCC_CKPT`` lies between the
+       reference less the checkpoints taken in the previous cycle and the
+       reference plus those freed in it
+     - ``o_occ`` against the tracked micro-ops, with committed stores counted
+       until released. A checkpoint is freed by a correct resolution, by the
+       restore of its own or an older branch, or by a full flush.
+   * - Caps
+     - after every group, a thread that allocated in a structure holds no more
+       of it than its cap
+     - the cap is ``min(level * ratio / 8, size)`` with the level of
+       ``o_level`` and the ratios as written over APB. The scheduler is
+       checked one cycle later against the micro-ops not yet issued, because
+       an entry can be released in the cycle its micro-op is selected.
+   * - Isolation
+     - a flush, trap or park of one thread leaves every other thread's
+       reference state unchanged, unless that thread committed or was flushed
+       in the same cycle
+     - a hash of the live micro-ops, both maps, the store queue and the
+       tracked destinations, taken at the start and the end of the cycle. At
+       the ports the same rule is covered by the exact occupancy check, the
+       ownership check and the source-tag and commit checks of every thread.
+   * - Completion count
+     - a committed micro-op has completed exactly once and has exactly one
+       issue that was neither cancelled nor lost to a bank conflict
+     - per reorder buffer entry and sequence number, issues on the issue
+       ports, issues dropped by ``o_spec_cancel`` or a conflict status, and
+       reports on the completion ports and late buses. A second completion
+       fails at once. Reports for a micro-op killed in the same cycle are not
+       counted, because the engine drops them.
+
+Caps are checked only while another thread has had ``i_park`` low for four
+cycles and is not possibly held at the miss caps. A thread is possibly held
+when its oldest micro-op has been a missed, incomplete load for
+``MISS_DELAY`` less four cycles, until ``MISS_HOLD`` plus four cycles after,
+and such a thread is checked against the larger of its own and the
+``MISS_LEVEL`` caps. These margins cover the registered held flag, so the
+check can miss a cap broken only near the edges of a miss hold.
+
+Stall counters and fetch gate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A thread stalls in a cycle in which it has micro-ops in its rename queue, has
+no recovery event registered (a flush in that cycle, or a mispredicting
+resolution in the previous one) and takes fewer than ``min(4, queued)`` in
+R1. The testbench compares this with ``o_stall`` in every cycle, except while
+the thread is parked and for three cycles after ``i_park`` was high. It also
+checks that at most one cause is given, that ``STALL_SLOT`` is given only when
+the thread took nothing or the group was full, that ``STALL_CAP`` is given
+only while two threads can be unparked, and that ``STALL_CKPT`` is given only
+when the next queued micro-op requests a checkpoint. The causes are counted
+from the last write of each counter, and at the end of every drained test the
+four ``STALL_*`` registers of every thread must read these counts. Whether a
+stall is charged to a cap or to a free pool is not checked, because the pools
+that R1 compares are not seen at the ports.
+
+The fetch gate of a thread must be high when ``i_park`` was high in the two
+previous cycles, and when ``GATE_MISS_EN`` is set and its oldest micro-op has
+been a missed load in each of the three previous cycles. It must be low when,
+in the current and the three previous cycles, ``i_park`` was low, the thread
+was not parked, had no flush and no mispredicting resolution, had no missed
+load at its head, and reported no stall in the two previous cycles, which
+covers a failed cap check.
+
 Tests
 -----
 
@@ -356,6 +484,9 @@ Tests
        reset, then a full run
    * - ``caps``
      - four threads with 100 to 300 cycle misses and the per-cycle cap check
+   * - ``parks``
+     - four threads with 10% mispredicts, each parked every 300 cycles on
+       average for 5 to 120 cycles after it reports parked
    * - ``iss``
      - four log programs with mispredicts, misses and conflicts
    * - ``measure-1t``, ``measure-4t``, ``measure-mispredict``,
@@ -363,7 +494,11 @@ Tests
      - the measurements below
 
 A test name with ``@rand`` runs with ``+verilator+rand+reset+2`` and a seed,
-so every flop starts at a random value before reset.
+so every flop starts at a random value before reset. A random run given a
+length in cycles (``--run-cycles``) ends each thread's program where its
+decode model stands at that cycle, drains and then makes its end-of-test
+checks, so it runs a few hundred cycles past the length. The cycles actually
+run are printed on the ``summary`` line and totalled by the runner.
 
 .. list-table:: Make targets (``make -f dv/harness/rules.mk`` from the repository root)
    :header-rows: 1
@@ -375,31 +510,45 @@ so every flop starts at a random value before reset.
      - ``idle`` 1, ``smoke`` 1 and 2
      - 2 s
    * - ``test-top-random``
-     - ``smoke`` 3 and 4, ``single`` 1 and 2, ``stress`` 1 to 3, ``reset``
-       1 and 2, ``caps`` 1, ``smoke@rand`` 11, ``stress@rand`` 12,
-       ``reset@rand`` 13
-     - 18 s
+     - the 22 runs of ``TOP_RANDOM`` in ``runs.mk``, each with its seed and
+       length (40,000 or 50,000 cycles), over every kind and 22 seeds
+     - see below
+   * - ``soak`` (outside CI)
+     - 100 runs of a million cycles, seeds 1001 to 1100, over every kind
+     - see below
    * - ``test-top-iss``
      - ``iss`` 1 and 2, after building the logs
      - 12 s
    * - ``test-top-measure``
-     - the four measurements
-     - 6 s
+     - the rate and mispredict measurements on seeds 1 to 3, isolation on
+       seed 1
+     - see below
 
 Run times are for the simulation alone. The Verilator build of the binary
 takes 8 minutes with two jobs, and a change to the harness sources alone
 recompiles them in about 10 seconds. Note that the Verilator step depends on
-``rules.mk`` itself, so an edit of that file runs the full build again.
+``rules.mk`` itself, so an edit of that file runs the full build again. The
+run lists are kept in ``runs.mk`` to avoid that.
 
-Each run prints one line with PASS or FAIL, the test, the seed and its run
-time, followed by the fields of its MEASURE line and, for a failure, the log
-and its first error. A target ends with a count of passed and failed runs and
-exits non-zero if any run failed or missed its target. The binary is
+The runs of a target are started by ``top_runs.py``, ``TOP_JOBS`` at a time
+(8 by default, ``SOAK_JOBS`` 4 for the soak). Each run prints one line with
+PASS, FAIL or MISSED, the test, the seed, the cycles it ran and its run time,
+followed by the fields of its MEASURE lines and, for a failure, the log and
+its first error. A run without its ``summary`` line counts as failed. A target
+ends with the counts of passed and failed runs and the cycles and seeds they
+total, and exits non-zero if any run failed or missed its target.
+``test-top-random`` also fails when its runs total fewer than a million
+cycles or twenty seeds or leave out a kind, and ``test-top-measure`` prints
+the worst value of each measurement over its seeds. A run listed in
+``dv/harness/known_failing.txt`` is reported as known failing and does not
+fail the target. Each such run must have its line in :doc:`known_issues`.
+``make soak`` writes the runs, the cycles, the failures and the commit to
+``build/top/soak/summary.txt``. The binary is
 ``build/top/obj/Vgw_tb_top``, and logs of the make targets are kept in
 ``build/top/logs``. A test stops at its first error unless
 ``--max-errors`` says otherwise. The options below change a test's settings,
 which is useful to reach past a known failure while it is being fixed. The
-make targets use none of them.
+make targets use only ``--run-cycles``.
 
 .. list-table:: Options
    :header-rows: 1
@@ -410,6 +559,8 @@ make targets use none of them.
      - test and seed
    * - ``--cycles=N``, ``--length=N``
      - cycle limit, micro-ops per thread
+   * - ``--run-cycles=N``
+     - random stream of N cycles, then drain (cycle limit N + 20,000)
    * - ``--max-errors=N``
      - errors before the run stops
    * - ``--verbose``
@@ -445,11 +596,14 @@ can be traced to checkpoints, caps, free pools or slots.
      - Target
    * - ``rename_1t``
      - thread 0 alone, threads 1 to 3 parked from reset, no mispredicts,
-       misses or backpressure, 65% ALU and branch, 18% loads, 8% stores,
-       3% MUL, 6% FPU. Transfers per cycle over cycles 500 to 2,500.
+       misses or backpressure, 30% ALU, 35% branch, 18% loads, 8% stores,
+       3% MUL, 6% FPU. About one group in eight holds three or four
+       checkpoint requests. Transfers per cycle over cycles 2,000 to
+       102,000.
      - at least 4.0
    * - ``rename_4t``
-     - the same mix on four threads
+     - four threads, 55% ALU, 10% branch, 18% loads, 8% stores, 3% MUL,
+       6% FPU, over cycles 2,000 to 102,000
      - at least 3.6
    * - ``mispredict_to_r1``
      - four threads on the ``rename_4t`` mix with 20% of the checkpointed
@@ -458,6 +612,11 @@ can be traced to checkpoints, caps, free pools or slots.
        micro-op of that thread transferred after the flush. The largest value
        is reported, with the mean.
      - at most 4 cycles
+   * - ``mispredict_lost_slots``
+     - the ``mispredict_to_r1`` run. In every cycle from a mispredicting
+       ``i_resolve`` to the first new-path micro-op of that thread in R1,
+       each other thread that lost a slot is counted (see below).
+     - 0
    * - ``isolation``
      - threads 1 to 3 on the ``rename_4t`` mix. Thread 0 runs a chain of
        loads, each taking its address from the previous one and missing for
@@ -490,7 +649,35 @@ can be traced to checkpoints, caps, free pools or slots.
      - 0.85
      - met
 
-In ``rename_1t`` the window counts 8 ``STALL_CKPT`` cycles. The groups before
+The rate and mispredict measurements run on seeds 1 to 3, and the worst value
+of each is the result. Every rate window is 100,000 cycles long and starts
+after 2,000 cycles of warm-up. Each run also prints how many four-entry queue
+heads held 0 to 4 checkpoint requests and how many R1 groups took 0 to 4
+checkpoints.
+
+A thread u other than the recovering one loses a slot in a cycle of the
+mispredict window when all of these hold:
+
+* u has micro-ops in its rename queue and takes fewer than ``min(4,
+  queued)`` of them, while the group has fewer than four valid slots,
+* u has no recovery event registered and has had ``i_park`` low for two
+  cycles,
+* u took at least one slot, or fewer than two threads are in the group,
+* the next queued micro-op of u fits with room to spare: u is not possibly
+  held at the miss caps, its holdings plus its share fit every cap (the
+  scheduler by its upper bound), each bank of each register file it writes
+  has two free registers, the group takes at most three registers of that
+  file and at most one other checkpoint, its reorder buffer bank is used at
+  most once by the group, and every shared structure keeps a margin of
+  eight reorder buffer entries, two scheduler entries and one entry of the
+  load or store queue beyond the group.
+
+The margins stand in for the pre-selected registers, rows and checkpoints,
+which are not seen at the ports, so a slot lost at the very edge of a pool or
+cap is not counted.
+
+In the former 2,000-cycle ``rename_1t`` window with 10% branches there were 8
+``STALL_CKPT`` cycles. The groups before
 them hold three checkpoint requests, and at most two checkpoints are taken per
 cycle. With branches removed from the mix (``--weights=65,0,3,0,18,8,6,0``)
 the rate is 3.998 with 5 ``STALL_POOL`` cycles, although the free lists hold
@@ -519,10 +706,10 @@ Not checked
 
 These parts of :doc:`interface` are not checked by the testbench:
 
-* the fetch gate, except that it is high while a thread is parked,
-* cap levels after an epoch ends, the level algorithms of every ``MODE``, the
-  miss hold and the stall counters, because no test runs past the first epoch
-  with a checked reference for them (the stall counters are only printed),
+* cap levels after an epoch ends, the level algorithms of every ``MODE`` and
+  the miss hold, because no test has a checked reference for them (the
+  every-cycle caps check takes the level from ``o_level``),
+* whether a stall is charged to a cap or to a free pool,
 * the upper side of the caps, that is, whether a thread is stopped when its
   share would exceed a cap,
 * APB writes other than the ``MISS_HOLD_EN`` write of the ``caps`` test,

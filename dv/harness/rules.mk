@@ -18,10 +18,11 @@ TOP_VFLAGS := --cc --exe -j 2 --assert --x-initial unique --x-assign unique \
 TOP_MAKEFLAGS := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 
 TOP_SMOKE := idle:1 smoke:1 smoke:2
-TOP_RANDOM := smoke:3 smoke:4 single:1 single:2 stress:1 stress:2 stress:3 reset:1 reset:2 caps:1 \
-  smoke@rand:11 stress@rand:12 reset@rand:13
-TOP_MEASURE := measure-1t:1 measure-4t:1 measure-mispredict:1 measure-isolation:1
 TOP_ISS := iss:1 iss:2
+TOP_JOBS ?= 8
+
+# random and measurement run lists, kept apart so that editing them does not run Verilator again
+include dv/harness/runs.mk
 
 .PHONY: top-build test-top-smoke test-top-random test-top-measure test-top-iss
 
@@ -43,33 +44,19 @@ $(TOP_BIN): $(TOP_OBJ)/Vgw_tb_top.mk $(TOP_HARNESS) $(TOP_ISS_SRCS) $(TOP_HEADER
 	$(MAKE) -s -C $(TOP_OBJ) -f Vgw_tb_top.mk -j 2 $(TOP_MAKEFLAGS) >$(TOP_OUT)/build.log 2>&1 \
 	  || (grep -E -m20 'error|Error' $(TOP_OUT)/build.log; exit 1)
 
-# each run is test:seed, with @rand for a random initial state, and prints one line
+# each run is test:seed or test:seed:cycles, with @rand for a random initial state, and prints one line
 define top_run
-	@mkdir -p $(TOP_LOGS); pass=0; fail=0; \
-	for run in $(1); do \
-	  name=$${run%%:*}; seed=$${run##*:}; test=$${name%%@*}; extra=""; \
-	  case $$name in *@rand) extra="+verilator+rand+reset+2 +verilator+seed+$$seed";; esac; \
-	  log=$(TOP_LOGS)/$$name-$$seed.log; start=$$(date +%s); \
-	  if $(TOP_BIN) --test=$$test --seed=$$seed $$extra >$$log 2>&1; then \
-	    pass=$$((pass+1)); result=PASS; detail=""; \
-	  else \
-	    fail=$$((fail+1)); result=FAIL; \
-	    detail="$$log: $$(grep -m1 -E '^(ERROR|%Error|MISSED)' $$log || tail -1 $$log)"; \
-	  fi; \
-	  measure=$$(grep -h '^MEASURE' $$log | sed 's/^MEASURE //'); \
-	  echo "$$result $$name seed $$seed $$(( $$(date +%s) - start ))s$${measure:+ $$measure}$${detail:+ $$detail}"; \
-	done; \
-	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	@python3 dv/harness/top_runs.py --bin $(TOP_BIN) --logs $(TOP_LOGS) --jobs $(TOP_JOBS) $(2) $(1)
 endef
 
 test-top-smoke: $(TOP_BIN)
 	$(call top_run,$(TOP_SMOKE))
 
 test-top-random: $(TOP_BIN)
-	$(call top_run,$(TOP_RANDOM))
+	$(call top_run,$(TOP_RANDOM),$(TOP_RANDOM_LIMITS))
 
 test-top-measure: $(TOP_BIN)
-	$(call top_run,$(TOP_MEASURE))
+	$(call top_run,$(TOP_MEASURE),--worst)
 
 test-top-iss: $(TOP_BIN)
 	$(MAKE) -s -f dv/iss/rules.mk iss-logs

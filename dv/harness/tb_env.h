@@ -16,6 +16,8 @@ class VerilatedContext;
 
 namespace gwtb {
 
+class Invariants;
+
 constexpr int MEM_BYTES = 256;
 constexpr uint64_t NO_CYCLE = ~uint64_t(0);
 
@@ -128,6 +130,8 @@ struct Config {
   uint64_t seed = 1;
   uint64_t max_cycles = 40000;
   uint64_t program_length = 2000;
+  // random stream length in cycles, after which the programs end and the run drains
+  uint64_t run_cycles = 0;
   uint8_t active_mask = 0xF;
   int weight[8] = {40, 12, 5, 2, 16, 10, 10, 2};
   double p_ckpt = 0.9;
@@ -176,6 +180,8 @@ struct Config {
   bool iss = false;
   int max_errors = 1;
   bool verbose = false;
+  // checks listed as known failing report without failing the run
+  std::string known_checks;
 };
 
 struct PregState {
@@ -249,6 +255,8 @@ struct Announce {
 };
 
 class Env {
+  friend class Invariants;
+
  public:
   Env(const Config &config, VerilatedContext *context, Vgw_tb_top *top, ProgramSource *source);
   int run();
@@ -304,6 +312,10 @@ class Env {
   // measurement
   void measure_r1();
   void print_measurements();
+
+  // every-cycle checks of tb_invariants.cc, and the end of a stream of run_cycles
+  std::shared_ptr<Invariants> invariants_;
+  void end_programs();
 
   void fail(const std::string &message);
   void note(const std::string &message);

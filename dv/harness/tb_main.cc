@@ -7,6 +7,7 @@
 #include "Vgw_tb_top.h"
 #include "tb_env.h"
 #include "tb_iss.h"
+#include "tb_length.h"
 #include "tb_program.h"
 #include "verilated.h"
 
@@ -59,6 +60,14 @@ bool configure(Config &cfg) {
     cfg.park_interval = 1500;
     cfg.reg_window = 12;
     cfg.watchdog = 4000;
+  } else if (test == "parks") {
+    cfg.program_length = 2500;
+    cfg.max_cycles = 120000;
+    cfg.p_mispredict = 0.1;
+    cfg.park_interval = 300;
+    cfg.park_hold_min = 5;
+    cfg.park_hold_max = 120;
+    cfg.watchdog = 4000;
   } else if (test == "reset") {
     cfg.program_length = 2000;
     cfg.max_cycles = 80000;
@@ -73,25 +82,28 @@ bool configure(Config &cfg) {
     cfg.miss_max = 300;
     cfg.watchdog = 4000;
   } else if (test == "measure-1t") {
+    // branches at 35% give groups of three and four checkpoint requests
     rate_mix(cfg);
+    const int weights[8] = {30, 35, 3, 0, 18, 8, 6, 0};
+    std::memcpy(cfg.weight, weights, sizeof weights);
     cfg.active_mask = 0x1;
     cfg.park_from_start = 0xE;
-    cfg.program_length = 12000;
-    cfg.max_cycles = 40000;
     cfg.measure_rename = true;
     cfg.measure_name = "rename_1t";
     cfg.rename_target = 4.0;
-    cfg.measure_from = 500;
-    cfg.measure_to = 2500;
+    cfg.measure_from = 2000;
+    cfg.measure_to = 102000;
+    cfg.run_cycles = cfg.measure_to;
+    cfg.max_cycles = cfg.run_cycles + 20000;
   } else if (test == "measure-4t") {
     rate_mix(cfg);
-    cfg.program_length = 4000;
-    cfg.max_cycles = 40000;
     cfg.measure_rename = true;
     cfg.measure_name = "rename_4t";
     cfg.rename_target = 3.6;
-    cfg.measure_from = 500;
-    cfg.measure_to = 2500;
+    cfg.measure_from = 2000;
+    cfg.measure_to = 102000;
+    cfg.run_cycles = cfg.measure_to;
+    cfg.max_cycles = cfg.run_cycles + 20000;
   } else if (test == "measure-mispredict") {
     rate_mix(cfg);
     cfg.program_length = 3000;
@@ -157,6 +169,10 @@ int main(int argc, char **argv) {
       return arg.compare(0, len, name) == 0 ? argv[i] + len : nullptr;
     };
     if (const char *v = value("--seed=")) cfg.seed = std::strtoull(v, nullptr, 0);
+    if (const char *v = value("--run-cycles=")) {
+      cfg.run_cycles = std::strtoull(v, nullptr, 0);
+      cfg.max_cycles = cfg.run_cycles + 20000;
+    }
     if (const char *v = value("--cycles=")) cfg.max_cycles = std::strtoull(v, nullptr, 0);
     if (const char *v = value("--length=")) cfg.program_length = std::strtoull(v, nullptr, 0);
     if (const char *v = value("--max-errors=")) cfg.max_errors = std::atoi(v);
@@ -173,8 +189,10 @@ int main(int argc, char **argv) {
     if (const char *v = value("--withhold=")) cfg.p_withhold = std::atof(v);
     if (const char *v = value("--threads=")) cfg.active_mask = uint8_t(std::strtoul(v, nullptr, 0));
     if (arg == "--verbose") cfg.verbose = true;
+    if (const char *v = value("--known-check=")) cfg.known_checks += std::string(v) + " ";
   }
   if (cfg.iss) choose_programs(cfg, iss_dir);
+  if (cfg.run_cycles) cfg.program_length = uint64_t(1) << 40;
   if (cfg.test == "reset") cfg.reset_at = 1500 + cfg.seed % 997;
 
   auto context = std::make_unique<VerilatedContext>();
@@ -194,7 +212,9 @@ int main(int argc, char **argv) {
                 static_cast<unsigned long long>(cfg.seed));
     return 1;
   }
-  Env env(cfg, context.get(), top.get(), program.get());
+  std::unique_ptr<LimitedProgram> limited;
+  if (cfg.run_cycles) limited = std::make_unique<LimitedProgram>(program.get());
+  Env env(cfg, context.get(), top.get(), limited ? static_cast<ProgramSource *>(limited.get()) : program.get());
   int status = env.run();
   top->final();
   if (status == 0 && env.target_missed()) status = 3;

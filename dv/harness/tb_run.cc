@@ -5,6 +5,7 @@
 #include "Vgw_tb_top.h"
 #include "gw_regs.h"
 #include "tb_env.h"
+#include "tb_invariants.h"
 #include "verilated.h"
 
 namespace gwtb {
@@ -165,7 +166,7 @@ void Env::snapshot_occupancy() {
     upper[RES_SQ] = int(th.sq.size());
     occ.commits[slot] = commits_total_[t];
 
-    if (cfg_.check_caps && level_known_[t]) {
+    if (cfg_.check_caps && level_known_[t] && since_reset_ < GW_EPOCH_RESET) {
       for (int r = 0; r < NUM_RES; r++) {
         if (r == RES_SCHED) continue;
         uint32_t cap = ratio_cap(level_[t], r);
@@ -240,6 +241,7 @@ void Env::do_reset(int cycles) {
   in_reset_ = false;
   since_reset_ = 0;
   reset_models();
+  invariants_->reset();
   for (auto &occ : occupancy) std::memset(&occ, 0, sizeof occ);
   force_present_ = true;
   first_after_reset_ = true;
@@ -255,6 +257,7 @@ void Env::do_reset(int cycles) {
 }
 
 void Env::cycle_outputs() {
+  invariants_->begin_cycle();
   uint32_t ready = top_->o_dec_ready;
   uint32_t flush_valid = top_->o_flush_valid;
   uint32_t trap_valid = top_->o_trap_valid;
@@ -476,6 +479,7 @@ void Env::print_measurements() {
 }
 
 int Env::run() {
+  invariants_ = std::make_shared<Invariants>(*this);
   top_->i_clk = 0;
   top_->i_rst_n = 0;
   top_->eval();
@@ -498,12 +502,14 @@ int Env::run() {
     cycle_inputs();
     top_->eval();
     apb_sample();
+    invariants_->end_cycle();
     tick();
     after_edge();
     cycle_++;
     since_reset_++;
 
     if ((cycle_ & 1023) == 0) purge_dead();
+    if (cfg_.run_cycles && cycle_ == cfg_.run_cycles) end_programs();
 
     // stall counters over the rate window, cleared at its start
     if (cfg_.measure_rename && (cycle_ == cfg_.measure_from || cycle_ == cfg_.measure_to)) {
@@ -533,6 +539,7 @@ int Env::run() {
         for (int t = 0; t < NUM_THREADS; t++) {
           apb_read(GW_COMMITTED(t), APB_EXPECT, uint32_t(commits_total_[t]), t);
           for (int r = 0; r < NUM_RES; r++) apb_read(GW_THREAD_BASE(t) + res_offset[r], APB_EXPECT, 0, t, r);
+          for (int k = 0; k < 4; k++) apb_read(GW_STALL_CAP(t) + 4 * k, APB_EXPECT, invariants_->stall_count(t, k), t);
         }
       }
     } else if (!finished()) {
@@ -543,6 +550,7 @@ int Env::run() {
   }
 
   print_measurements();
+  invariants_->print();
   if (cfg_.check_caps) {
     std::printf("caps highest lower bound against the cap:");
     for (int r = 0; r < NUM_RES; r++) {

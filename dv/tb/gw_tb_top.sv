@@ -56,7 +56,16 @@ module gw_tb_top
   output logic                                                  o_pslverr,
 
   // rename group in R1, read for the mispredict latency measurement
-  output logic [RENAME_WIDTH*$bits(r1_slot_t)-1:0]              o_r1_slot
+  output logic [RENAME_WIDTH*$bits(r1_slot_t)-1:0]              o_r1_slot,
+
+  // register ownership, occupancy, levels and stall causes for the every-cycle checks
+  output logic [INT_PREGS-1:0]                                  o_int_free,
+  output logic [FP_PREGS-1:0]                                   o_fp_free,
+  output logic [INT_PREGS-1:0]                                  o_int_mapped,
+  output logic [FP_PREGS-1:0]                                   o_fp_mapped,
+  output logic [NUM_THREADS*NUM_RES*OCC_W-1:0]                  o_occ,
+  output logic [NUM_THREADS*LEVEL_W-1:0]                        o_level,
+  output logic [NUM_THREADS*NUM_STALLS-1:0]                     o_stall
 );
 
   localparam int R1_SLOT_W = $bits(r1_slot_t);
@@ -108,5 +117,13 @@ module gw_tb_top
   for (genvar s = 0; s < RENAME_WIDTH; s++) begin : g_r1_slot
     assign o_r1_slot[s*R1_SLOT_W+:R1_SLOT_W] = u_top.r1_slot[s];
   end
+
+  assign o_int_free   = u_top.int_free;
+  assign o_fp_free    = u_top.fp_free;
+  assign o_int_mapped = u_top.int_mapped;
+  assign o_fp_mapped  = u_top.fp_mapped;
+  assign o_occ        = u_top.occ;
+  assign o_level      = u_top.level;
+  assign o_stall      = u_top.stall;
 
 endmodule

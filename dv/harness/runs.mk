@@ -1,0 +1,31 @@
+# random runs of make test, as test:seed:cycles
+TOP_RANDOM := \
+  smoke:3:50000 smoke:4:50000 smoke:5:50000 \
+  single:1:50000 single:2:50000 single:6:50000 \
+  stress:1:50000 stress:2:50000 stress:7:50000 \
+  reset:1:50000 reset:2:50000 \
+  caps:1:50000 caps:8:50000 caps:9:50000 \
+  parks:1:50000 parks:10:50000 parks:14:50000 \
+  smoke@rand:11:40000 stress@rand:12:40000 reset@rand:13:40000 parks@rand:15:40000 caps@rand:16:40000
+TOP_KINDS := smoke,single,stress,reset,caps,parks,rand
+TOP_RANDOM_LIMITS := --min-cycles 1000000 --min-seeds 20 --kinds $(TOP_KINDS)
+
+
+# each rate target on three seeds, the worst of them is reported
+TOP_MEASURE := measure-1t:1 measure-1t:2 measure-1t:3 measure-4t:1 measure-4t:2 measure-4t:3 \
+  measure-mispredict:1 measure-mispredict:2 measure-mispredict:3 measure-isolation:1
+
+# soak outside CI: 100 seeds of a million cycles each over every kind
+SOAK_KINDS := smoke single stress reset caps parks smoke@rand stress@rand parks@rand caps@rand
+SOAK_RUNS := 100
+SOAK_CYCLES := 1000000
+SOAK_JOBS ?= 4
+TOP_SOAK := $(shell awk -v kinds="$(SOAK_KINDS)" -v runs=$(SOAK_RUNS) -v cycles=$(SOAK_CYCLES) \
+  'BEGIN { n = split(kinds, k, " "); for (i = 0; i < runs; i++) printf "%s:%d:%d ", k[i % n + 1], 1001 + i, cycles }')
+
+.PHONY: soak
+
+soak: $(TOP_BIN)
+	nice python3 dv/harness/top_runs.py --bin $(TOP_BIN) --logs $(TOP_OUT)/soak --jobs $(SOAK_JOBS) \
+	  --min-cycles $$(( $(SOAK_RUNS) * $(SOAK_CYCLES) )) --min-seeds $(SOAK_RUNS) --kinds $(TOP_KINDS) \
+	  --summary $(TOP_OUT)/soak/summary.txt $(TOP_SOAK)

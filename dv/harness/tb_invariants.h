@@ -1,0 +1,174 @@
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "tb_env.h"
+
+namespace gwtb {
+
+// one slot of the R1 group as brought out by the wrapper
+struct R1View {
+  bool valid = false;
+  int thread = 0;
+  bool second = false;
+  int seq = 0;
+  uint16_t ftag = 0;
+  uint8_t cls = 0;
+  bool ckpt_request = false;
+  bool dec_exc = false;
+  bool int_dst = false;
+  bool fp_dst = false;
+  bool is_load = false;
+  bool is_store = false;
+  bool needs_sched = false;
+  bool takes_ckpt = false;
+  int ckpt = 0;
+  int preg = 0;
+  int rob = 0;
+};
+
+R1View unpack_r1_view(const uint32_t *words, int element);
+
+class Invariants {
+ public:
+  explicit Invariants(Env &env);
+
+  void reset();
+  void begin_cycle();
+  void end_cycle();
+  void print();
+
+  uint32_t stall_count(int thread, int cause) const { return stall_count_[thread][cause]; }
+
+ private:
+  enum { R_INT, R_FP, R_ROB, R_SCHED, R_LQ, R_SQ, R_CKPT, R_COUNT };
+
+  // a renamed micro-op, from R1 until it commits or is killed
+  struct Track {
+    UopPtr uop;
+    uint64_t r1_cycle = 0;
+    int seq = 0;
+    int rob = 0;
+    int preg = 0;
+    int ckpt = 0;
+    bool int_dst = false;
+    bool fp_dst = false;
+    bool is_load = false;
+    bool is_store = false;
+    bool needs_sched = false;
+    bool takes_ckpt = false;
+    uint64_t ckpt_free = NO_CYCLE;
+    bool missed = false;
+    int issues = 0;
+    int dropped = 0;
+    int completions = 0;
+  };
+
+  // an issue that is still in an execution unit
+  struct Instance {
+    int thread = 0;
+    int rob = 0;
+    int seq = 0;
+    int port = 0;
+    uint64_t cycle = 0;
+    uint16_t poison = 0;
+    bool load = false;
+  };
+
+  struct Counts {
+    int held[R_COUNT] = {};
+    int sched_upper = 0;
+  };
+
+  void fail(const std::string &message);
+  Track *find(int thread, int rob, int seq);
+  Counts count(int thread) const;
+  uint32_t reg(uint32_t addr) const;
+  uint32_t cap(int thread, int res, bool possibly_held) const;
+  bool possibly_held(int thread) const;
+  bool unparked_for_sure(int thread) const;
+  int queued(int thread) const;
+
+  void snoop_apb();
+  void read_r1();
+  void observe_units();
+  void sweep();
+  void check_ownership();
+  void check_occupancy();
+  void check_caps();
+  void check_stalls();
+  void check_fetch_gate();
+  void check_isolation_snapshot();
+  void measure_lost_slots();
+  uint64_t fingerprint(int thread) const;
+
+  Env &env_;
+  uint64_t now_ = 0;
+  std::vector<Track> tracked_[NUM_THREADS];
+  std::vector<Instance> units_;
+  int unreleased_[NUM_THREADS] = {};
+  R1View r1_[RENAME_WIDTH];
+  int took_[NUM_THREADS] = {};
+  int used_ = 0;
+
+  // register values seen by the block, from the APB writes of the test
+  uint32_t regs_[64] = {};
+
+  // per-cycle history, newest first
+  static constexpr int HISTORY = 8;
+
+  bool park_in_[HISTORY][NUM_THREADS] = {};
+  bool flushed_[HISTORY][NUM_THREADS] = {};
+  bool mispredict_in_[HISTORY][NUM_THREADS] = {};
+  bool stalled_[HISTORY][NUM_THREADS] = {};
+  bool head_missed_[HISTORY][NUM_THREADS] = {};
+  bool alloc_sched_prev_[NUM_THREADS] = {};
+  uint32_t sched_cap_prev_[NUM_THREADS] = {};
+  bool sched_cap_checked_prev_[NUM_THREADS] = {};
+  int miss_run_[NUM_THREADS] = {};
+  uint64_t hold_candidate_[NUM_THREADS] = {};
+  int ckpt_alloc_[NUM_THREADS] = {};
+  int ckpt_freed_[NUM_THREADS] = {};
+  int ckpt_expect_[NUM_THREADS] = {};
+  int occ_rtl_[NUM_THREADS][R_COUNT] = {};
+  bool occ_sampled_ = false;
+  uint64_t since_reset_ = 0;
+  uint32_t gate_prev_ = 0;
+  uint32_t parked_prev_ = 0;
+  uint64_t print_[NUM_THREADS] = {};
+  uint64_t begin_print_[NUM_THREADS] = {};
+
+  // stall pulses since the counter was last cleared
+  uint32_t stall_count_[NUM_THREADS][4] = {};
+
+  // mispredict windows for the lost-slot measurement
+  struct Window {
+    int thread = 0;
+    uint64_t start = 0;
+    bool flushed = false;
+  };
+  std::vector<Window> windows_;
+
+  // statistics
+  uint64_t checked_cycles_ = 0;
+  uint64_t cap_checks_ = 0;
+  uint64_t cap_skips_ = 0;
+  uint64_t completions_ = 0;
+  uint64_t replays_ = 0;
+  uint64_t stall_compares_ = 0;
+  uint64_t stall_skips_ = 0;
+  uint64_t gate_must_ = 0;
+  uint64_t gate_must_not_ = 0;
+  uint64_t known_gate_ = 0;
+  uint64_t branch_groups_[5] = {};
+  uint64_t head_branches_[5] = {};
+  uint64_t lost_slots_ = 0;
+  uint64_t window_cycles_ = 0;
+  uint64_t flush_snapshots_ = 0;
+  std::string first_lost_;
+  int reported_ = 0;
+};
+
+}  // namespace gwtb
