@@ -11,13 +11,13 @@ fails CI, and each stays until it is fixed or measured.
 
    * - Item
      - Reason
-   * - One-thread rename rate 3.995 against 4 per cycle (``make
-       test-top-measure``, measure-1t)
-     - Missed. At most two checkpoints are taken per cycle, so a group of
-       the random mix with three branches renames fewer than four. The
-       free-list pre-selection offers one register per bank of four and can
-       offer fewer than four while more are free, which gives a few pool
-       stalls with no branches in the mix.
+   * - One-thread rename rate 3.846 against 4 per cycle (``make
+       test-top-measure``, measure-1t, worst of seeds 1 and 2)
+     - Missed. At most two checkpoints are taken per cycle, so a group with
+       three or four checkpoint requests, which about one queue head in nine
+       of the measurement mix holds, renames fewer than four. The free-list
+       pre-selection offers one register per bank of four and gives a few
+       pool stalls as well.
    * - Per-thread mode within 3% of the best fixed cap on 8 of 10 mixes
      - Not measured. No level sweep and no team-built mixes have been run.
    * - Coverage (90% of lines and branches, test-plan cover points)
@@ -46,8 +46,6 @@ fails CI, and each stays until it is fixed or measured.
        ``o_r1`` straight through the unit, because the one SDC gives each
        side a quarter cycle. Inside the whole engine the path runs from flop
        to flop and does not fail before placement.
-   * - Mispredict target, no lost rename slot on other threads
-     - Not checked. Only the latency part of the target is measured.
    * - Top-level checks not made
      - Cap levels after an epoch end, the miss hold, and the small build at
        the top level. Of the stall counters, the split between ``STALL_CAP``

@@ -543,7 +543,14 @@ the worst value of each measurement over its seeds. A run listed in
 ``dv/harness/known_failing.txt`` is reported as known failing and does not
 fail the target. Each such run must have its line in :doc:`known_issues`.
 ``make soak`` writes the runs, the cycles, the failures and the commit to
-``build/top/soak/summary.txt``. The binary is
+``build/top/soak/summary.txt``.
+
+On this branch ``test-top-random`` passed its 22 runs with 1,055,790 cycles
+in all, at four runs at a time on the shared machine, before its seeds were
+made distinct. The runs whose seeds changed were then run on their own (see
+the run table of ``runs.mk``). Each run took 60 to 125 s at about 500 cycles
+per second, so the whole list takes about 5 minutes at eight runs at a time
+on an idle machine of that speed. The soak has not been run yet. The binary is
 ``build/top/obj/Vgw_tb_top``, and logs of the make targets are kept in
 ``build/top/logs``. A test stops at its first error unless
 ``--max-errors`` says otherwise. The options below change a test's settings,
@@ -625,29 +632,43 @@ can be traced to checkpoints, caps, free pools or slots.
        over cycles 6,000 to 10,000, and the smallest ratio is reported.
      - at least 0.85
 
-.. list-table:: Results (``make -f dv/harness/rules.mk test-top-measure``, seed 1)
+.. list-table:: Results (``make -f dv/harness/rules.mk test-top-measure``)
    :header-rows: 1
 
    * - Name
+     - Seeds run
      - Value
      - Target
      - Result
    * - ``rename_1t``
-     - 3.995 micro-ops per cycle
+     - 1 and 2
+     - 3.846 micro-ops per cycle at worst (seed 2), 3.848 (seed 1)
      - 4.0
      - missed
    * - ``rename_4t``
-     - 3.999 micro-ops per cycle
+     - 1 and 2
+     - 3.998 micro-ops per cycle (seed 1), 3.998 (seed 2)
      - 3.6
      - met
    * - ``mispredict_to_r1``
-     - 5 cycles at most, 3.06 on average, 227 of 230 within 4
+     - 1
+     - 4 cycles at most, 3.01 on average, 208 of 208 within 4
      - 4
-     - missed
+     - met
+   * - ``mispredict_lost_slots``
+     - 1
+     - 0 slots over 598 window cycles
+     - 0
+     - met
    * - ``isolation``
-     - 0.999
+     - not run on this branch
+     - 0.999 in the former run
      - 0.85
      - met
+
+Seed 3 of the rate targets and seeds 2 and 3 of the mispredict target were not
+run on this branch because of the time the simulation took on the shared
+machine. The make target runs all of them.
 
 The rate and mispredict measurements run on seeds 1 to 3, and the worst value
 of each is the result. Every rate window is 100,000 cycles long and starts
@@ -676,14 +697,11 @@ The margins stand in for the pre-selected registers, rows and checkpoints,
 which are not seen at the ports, so a slot lost at the very edge of a pool or
 cap is not counted.
 
-In the former 2,000-cycle ``rename_1t`` window with 10% branches there were 8
-``STALL_CKPT`` cycles. The groups before
-them hold three checkpoint requests, and at most two checkpoints are taken per
-cycle. With branches removed from the mix (``--weights=65,0,3,0,18,8,6,0``)
-the rate is 3.998 with 5 ``STALL_POOL`` cycles, although the free lists hold
-far more registers than the thread uses. In the ``mispredict_to_r1`` cases
-of 5 cycles the recovering thread has a full group in its rename queue in the
-cycle after the flush, and R1 is given to other threads for two more cycles.
+In ``rename_1t`` about 11% of the four-entry queue heads hold three or four
+checkpoint requests (seed 1: 9,977 with three and 1,265 with four), and no R1
+group takes more than two checkpoints. The window counts about 11,100
+``STALL_CKPT`` cycles and 4 to 6 ``STALL_POOL`` cycles. In ``rename_4t`` the
+stalls are nearly all ``STALL_SLOT``, because four threads share four slots.
 
 Readings of the specification
 -----------------------------

@@ -1,11 +1,11 @@
 # random runs of make test, as test:seed:cycles
 TOP_RANDOM := \
   smoke:3:50000 smoke:4:50000 smoke:5:50000 \
-  single:1:50000 single:2:50000 single:6:50000 \
-  stress:1:50000 stress:2:50000 stress:7:50000 \
-  reset:1:50000 reset:2:50000 \
-  caps:1:50000 caps:8:50000 caps:9:50000 \
-  parks:1:50000 parks:10:50000 parks:14:50000 \
+  single:1:50000 single:17:50000 single:6:50000 \
+  stress:2:50000 stress:18:50000 stress:7:50000 \
+  reset:19:50000 reset:20:50000 \
+  caps:21:50000 caps:8:50000 caps:9:50000 \
+  parks:22:50000 parks:10:50000 parks:14:50000 \
   smoke@rand:11:40000 stress@rand:12:40000 reset@rand:13:40000 parks@rand:15:40000 caps@rand:16:40000
 TOP_KINDS := smoke,single,stress,reset,caps,parks,rand
 TOP_RANDOM_LIMITS := --min-cycles 1000000 --min-seeds 20 --kinds $(TOP_KINDS)

@@ -688,11 +688,14 @@ void Invariants::check_stalls() {
 void Invariants::check_fetch_gate() {
   uint32_t gate = gate_prev_;
   gate_prev_ = env_.top_->o_fetch_gate;
+  uint32_t parked = parked_prev_;
+  parked_prev_ = env_.parked_;
+  if (since_reset_ <= HISTORY + 1) return;
   bool gate_miss = reg(GW_CTRL) & GW_CTRL_GATE_MISS_EN;
   for (int t = 0; t < NUM_THREADS; t++) {
     bool high = (gate >> t) & 1;
     bool must = false;
-    bool may = ((parked_prev_ >> t) & 1) != 0;
+    bool may = ((parked >> t) & 1) != 0;
     for (int k = 0; k < 5; k++) {
       may = may || park_in_[k][t] || flushed_[k][t] || mispredict_in_[k][t] || (gate_miss && head_missed_[k][t]);
       if (k >= 2 && k <= 3) may = may || stalled_[k][t];
@@ -715,7 +718,6 @@ void Invariants::check_fetch_gate() {
       }
     }
   }
-  parked_prev_ = env_.parked_;
 }
 
 // another thread with micro-ops and free resources is not given a slot during a mispredict

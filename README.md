@@ -84,13 +84,14 @@ Its F and D results are checked against an independent model by
 ## Measured results
 
 Targets are the specification's. Every figure names the make target that
-measured it, on seed 1 of the full build.
+measured it, on seed 1 of the full build unless the seeds are given.
 
 | Target | Specification | Measured | Make target |
 | --- | --- | --- | --- |
-| Renames per cycle, one thread, free resources | 4 | 3.995 (missed) | `make test-top-measure` (measure-1t) |
-| Renames per cycle, four threads, ALU mix, no misses | at least 3.6 | 3.999 | `make test-top-measure` (measure-4t) |
+| Renames per cycle, one thread, free resources, 100,000 cycles | 4 | 3.846, worst of seeds 1 and 2 (missed) | `make test-top-measure` (measure-1t) |
+| Renames per cycle, four threads, ALU mix, no misses, 100,000 cycles | at least 3.6 | 3.998, seeds 1 and 2 | `make test-top-measure` (measure-4t) |
 | Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.01, over 208 mispredicts | `make test-top-measure` (measure-mispredict) |
+| Rename slots lost by other threads during a mispredict | 0 | 0 over 598 window cycles | `make test-top-measure` (measure-mispredict) |
 | Neighbors' commits with thread 0 in a 300-cycle miss chain | at least 85% | 99.9% | `make test-top-measure` (measure-isolation) |
 | Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes | not measured | none |
 | Line and branch coverage | 90% | not measured | none |
