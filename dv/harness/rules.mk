@@ -59,10 +59,11 @@ SMALL_LOGS := $(SMALL_OUT)/logs
 $(eval $(call top_model,small,$(SMALL_OUT)))
 
 TOP_SMOKE := idle:1 smoke:1 smoke:2
-TOP_RANDOM := smoke:3 smoke:4 single:1 single:2 stress:1 stress:2 stress:3 reset:1 reset:2 caps:1 \
-  smoke@rand:11 stress@rand:12 reset@rand:13
-TOP_MEASURE := measure-1t:1 measure-4t:1 measure-mispredict:1 measure-isolation:1
 TOP_ISS := iss:1 iss:2
+TOP_JOBS ?= 8
+
+# random and measurement run lists, kept apart so that editing them does not run Verilator again
+include dv/harness/runs.mk
 
 # the small build (two threads, 24 registers per file) runs the same reference model
 TOP_SMALL := idle:1 smoke:1 smoke:2 single:1 stress:1 park:1 park:2 reset:1 caps:1 stress@rand:12
@@ -73,38 +74,24 @@ top-build: $(TOP_BIN)
 
 top-small-build: $(SMALL_BIN)
 
-# each run is test:seed, with @rand for a random initial state, and prints one line.
-# arguments: runs, then the binary and log folder of a build other than the full one
+# each run is test:seed or test:seed:cycles, with @rand for a random initial state, and prints one line.
+# arguments: runs, runner options, then the binary and log folder of a build other than the full one
 define top_run
-	@mkdir -p $(or $(3),$(TOP_LOGS)); pass=0; fail=0; \
-	for run in $(1); do \
-	  name=$${run%%:*}; seed=$${run##*:}; test=$${name%%@*}; extra=""; \
-	  case $$name in *@rand) extra="+verilator+rand+reset+2 +verilator+seed+$$seed";; esac; \
-	  log=$(or $(3),$(TOP_LOGS))/$$name-$$seed.log; start=$$(date +%s); \
-	  if $(or $(2),$(TOP_BIN)) --test=$$test --seed=$$seed $$extra >$$log 2>&1; then \
-	    pass=$$((pass+1)); result=PASS; detail=""; \
-	  else \
-	    fail=$$((fail+1)); result=FAIL; \
-	    detail="$$log: $$(grep -m1 -E '^(ERROR|%Error|MISSED)' $$log || tail -1 $$log)"; \
-	  fi; \
-	  measure=$$(grep -h '^MEASURE' $$log | sed 's/^MEASURE //'); \
-	  echo "$$result $$name seed $$seed $$(( $$(date +%s) - start ))s$${measure:+ $$measure}$${detail:+ $$detail}"; \
-	done; \
-	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	@python3 dv/harness/top_runs.py --bin $(or $(3),$(TOP_BIN)) --logs $(or $(4),$(TOP_LOGS)) --jobs $(TOP_JOBS) $(2) $(1)
 endef
 
 test-top-smoke: $(TOP_BIN)
 	$(call top_run,$(TOP_SMOKE))
 
 test-top-random: $(TOP_BIN)
-	$(call top_run,$(TOP_RANDOM))
+	$(call top_run,$(TOP_RANDOM),$(TOP_RANDOM_LIMITS))
 
 test-top-measure: $(TOP_BIN)
-	$(call top_run,$(TOP_MEASURE))
+	$(call top_run,$(TOP_MEASURE),--worst)
 
 test-top-iss: $(TOP_BIN)
 	$(MAKE) -s -f dv/iss/rules.mk iss-logs
 	$(call top_run,$(TOP_ISS))
 
 test-top-small: $(SMALL_BIN)
-	$(call top_run,$(TOP_SMALL),$(SMALL_BIN),$(SMALL_LOGS))
+	$(call top_run,$(TOP_SMALL),,$(SMALL_BIN),$(SMALL_LOGS))
