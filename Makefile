@@ -25,7 +25,7 @@ include dv/harness/rules.mk
 include syn/rules.mk
 
 TEST_TARGETS := iss-check test-capctl test-csr test-rename test-sched test-top-smoke test-top-random \
-  test-top-iss test-top-measure-known
+  test-top-iss test-top-measure-known test-top-directed
 
 test: $(TEST_TARGETS)
 

@@ -26,7 +26,7 @@ the cases R2-1 to R2-5.
        sequence numbers and recomputed after every commit and restore. An
        append to an empty chain writes the head. A link written in a cycle is
        bypassed to a commit in that cycle.
-     - ``make test-top-random`` (stress runs: mispredicts while older micro-ops of the thread commit and other threads allocate), with the chain assertions of gw_rob. No directed top-level case.
+     - ``make test-top-directed`` (dr01-late-restore), ``make test-top-random`` (stress runs: mispredicts while older micro-ops of the thread commit and other threads allocate), with the chain assertions of gw_rob.
    * - DR-02
      - Checkpoints k1 and k2 of one thread resolve in either order. A pointer
        difference counts one of the orders wrong, and the thread deadlocks on
@@ -56,7 +56,7 @@ the cases R2-1 to R2-5.
        stale fetch tag as restart point and the faulting micro-op runs again.
      - data corruption
      - The flush carries a redirect flag, clear when the thread held nothing.
-     - ``make test-top-random`` (traps and parks; the harness checks every PARK flush's redirect and fetch tag). No directed case of a trap and a park in one cycle.
+     - ``make test-top-directed`` (dr05-trap-park), ``make test-top-random`` (traps and parks; the harness checks every PARK flush's redirect and fetch tag).
    * - DR-06
      - Decode ready depended on decode valid through about 25 gate levels.
      - timing
@@ -107,7 +107,7 @@ the cases R2-1 to R2-5.
      - data corruption
      - A full flush is computed from the state after that cycle's commits, and
        commit decisions of the thread are blocked in the flush cycle.
-     - ``make test-rename`` (full flushes with commits in the flush cycle), ``make test-top-random`` (parks under traffic).
+     - ``make test-rename`` (full flushes with commits in the flush cycle), ``make test-top-directed`` (dr13-park-commit), ``make test-top-random`` (parks under traffic).
    * - DR-14
      - A load selected in the cycle of its producer's status carries a stale
        slot bit in its delay line.
@@ -137,7 +137,7 @@ the cases R2-1 to R2-5.
      - Ready falls in the cycle after the park input rises, the flush follows a
        cycle later, and the restart point is the reorder buffer head or else
        the rename queue head.
-     - ``make test-top-random`` (parks under traffic; the harness fails a PARK flush with redirect clear while a micro-op of the thread is live or queued).
+     - ``make test-top-directed`` (r2-2-park-queue), ``make test-top-random`` (parks under traffic; the harness fails a PARK flush with redirect clear while a micro-op of the thread is live or queued).
    * - R2-3
      - A long-latency micro-op carries the bit of a load that hit. The slot is
        reused by a load that misses, and the cancel drops the micro-op, which
@@ -151,7 +151,7 @@ the cases R2-1 to R2-5.
      - starvation of a thread
      - DIV and FDIV complete on late bus 1, which carries completion as well
        as wakeup. Missed loads complete on late bus 0.
-     - Every top-level run completes DIV and FDIV on late bus 1 while P2 and P5 are busy. No directed starvation case.
+     - ``make test-top-directed`` (r2-4-div-bound), and every top-level run completes DIV and FDIV on late bus 1.
    * - R2-5
      - A neighbor's loads that hit in L2 are reported as misses, so the
        neighbor is held at MISS_LEVEL and isolation fails.

@@ -385,6 +385,9 @@ so every flop starts at a random value before reset.
    * - ``test-top-measure``
      - the four measurements
      - 6 s
+   * - ``test-top-directed``
+     - the eleven directed tests on seed 1, with the known failing list
+     - 
 
 Run times are for the simulation alone. The Verilator build of the binary
 takes 8 minutes with two jobs, and a change to the harness sources alone
@@ -424,6 +427,170 @@ make targets use none of them.
      - probability of a random busy cycle of the DIV and FDIV units
    * - ``--iss-dir=DIR``
      - folder of the commit logs and ELF files (``build/iss``)
+
+Directed tests
+--------------
+
+A directed test writes its own program for each thread and steers the
+neighbor models through hooks of the harness (``tb_directed.h``,
+``tb_directed.cc``). It chooses which branch mispredicts, which load misses or
+conflicts, when a held fill or a held DIV or FDIV result is released, when
+decode presents a thread's next micro-ops, when ``i_park`` rises and which
+registers are written over APB. The reference model and every check of the
+random tests run unchanged. Each test adds the checks of its own rule and ends
+with FAIL if the case it aims at was never reached, so a test that drifts away
+from its case does not pass silently.
+
+Where a case needs events of several threads in one cycle, the test repeats it
+in rounds and sweeps the release times of the held results over a few cycles,
+and it counts the rounds in which the events met. The sweep does not depend on
+the engine's pipeline depth, which makes the tests hold when the depth
+changes.
+
+Every directed test also runs these checks in every cycle:
+
+* A micro-op appears in the R1 group (``r1_slot``) at most once, and never in
+  its transfer cycle.
+* No two live branches that have not resolved carry the same ``ckpt`` in their
+  issue bundles, and every ``ckpt`` is below 16.
+* When all 16 checkpoints are held at the end of a cycle and one is freed at
+  that edge by a correct resolution, a restore or a full flush, and another
+  thread has waited with a checkpoint request at its queue head since the
+  previous cycle, the R1 group of the next cycle takes a checkpoint.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 55
+
+   * - Test
+     - Case
+     - Stimulus and checks
+   * - ``corner-meet``
+     - requirement corner case 1, the meeting of a mispredict, commits and a
+       trap in :doc:`interface`
+     - Thread A runs a missed load, a held DIV and a mispredicted branch on
+       the DIV result. Thread B runs two ALU micro-ops and an FDIV that
+       raises an exception. C and D run a stream of ALU, MUL, load, store and
+       FPU micro-ops. The load's fill and the FDIV result are released 0 to 3
+       and 0 to 4 cycles after the DIV result, over 40 rounds. In a cycle with
+       A's MISPREDICT flush, a commit of A and B's trap, the flush names the
+       branch with its target, A restarts at the index after the branch, B's
+       trap names the FDIV with its cause and B has committed exactly the
+       micro-ops before it. In the cycle of every flush of A or B and the
+       next one, C and D together rename ``min(4, qC + qD)`` micro-ops, with
+       q their queued micro-ops.
+   * - ``corner-ckpt-full``
+     - requirement corner case 2
+     - Thread 0 renames a held missed load and 20 branches that wait on it
+       while threads 1 to 3 run streams without branches, then each thread
+       holds a load and four branches. All caps are lifted (fixed mode,
+       level 128). With every checkpoint held, a thread with a branch at its
+       queue head renames nothing, and the threads without one together
+       rename as many micro-ops as their two largest shares offer.
+       ``OCC_CKPT`` reads 16 for the one thread and 4 for each of the four.
+       The held loads are then released one at a time, so that the
+       checkpoints are freed by correct resolutions, by a restore (a
+       mispredicted branch of thread 2) and by a full flush (a trap of
+       thread 3). The per-cycle resume check must fire for each of the three.
+   * - ``corner-cap-lower``
+     - requirement corner case 3, a cap lowered while a share is checked
+     - Threads 1 and 2 run streams and thread 3 is idle and unparked, so
+       caps apply. In fixed mode thread 0 renames a held missed load and
+       52 ALU micro-ops at level 40. Once it holds 30 entries,
+       FIXED_LEVEL[0] is written to 16, with the write landing 1 to 3
+       cycles later over six rounds. The thread must never be flushed. From
+       the third cycle after the write, every group of the thread must fit
+       its integer, reorder buffer and load queue caps at level 16 on top of
+       what it holds, and once it holds less than those caps with micro-ops
+       queued it must rename within 20 cycles (``STARVE_LIMIT`` plus the
+       pipeline). The test needs a write landing with the thread in R1 and a
+       write below its holdings.
+   * - ``corner-replay-flush``
+     - requirement corner case 4
+     - Thread A runs two loads that miss with held fills and three
+       dependents, behind a mispredicted branch on a held DIV (three rounds)
+       or without it (three rounds, parked). Thread B runs loads that miss
+       for 10 to 40 cycles or conflict once, each with a dependent. When
+       both threads have cancelled micro-ops waiting to be issued again, the
+       DIV result is released or A is parked. The flush must kill waiting
+       dependents of A, and every replay of B in flight at the flush must
+       commit. A then runs 300 loads that hit, each with a dependent, and
+       their issue bundles must carry every one of the ten shadow slot bits.
+       The slot announcement check of every cycle covers the loads of the
+       killed rounds.
+   * - ``corner-park-release``
+     - requirement corner case 5
+     - Thread 0 fills its reorder buffer share at level 40 behind a held
+       missed load: dependents waiting in the scheduler, five branches on
+       checkpoints, loads, stores, FPU micro-ops and ALU micro-ops without a
+       destination. Threads 1 to 3 run streams. Thread 0 is then parked. The
+       flush must restart it at the held load, no other thread may be
+       flushed, every micro-op the other threads held at the flush must
+       commit, and their seven ``OCC_*`` registers must stay within the
+       reference bounds. Once it is parked, thread 0 reads zero in all seven
+       ``OCC_*`` registers. With threads 1 to 3 parked, thread 0 then renames
+       a held missed load and 140 integer destinations, and later 70 FP
+       destinations, and ``OCC_INT`` must read exactly 131 and ``OCC_FP``
+       exactly 64, the whole free lists of the full build.
+   * - ``dr01-late-restore``
+     - DR-01
+     - Thread A runs a held missed load, a held DIV, eight ALU micro-ops on
+       the DIV result and a mispredicted branch on the load. Threads 1 and 2
+       run streams. The DIV result is released 4 cycles before to 3 cycles
+       after the fill, over 16 rounds, so that A's restore falls in cycles in
+       which its older micro-ops commit. The test needs such a cycle and a
+       reorder buffer entry freed by those commits that another thread is
+       then issued with. The ROB chain assertions of gw_rob run in the
+       Verilator build.
+   * - ``dr05-trap-park``
+     - DR-05
+     - Thread 0 runs a held DIV that raises an exception, and ``i_park`` rises
+       0 to 4 cycles after the cycle in which the result is released. When
+       the TRAP flush falls in the cycle after ``i_park`` rose, the PARK flush
+       must follow in the next cycle with ``redirect`` clear, and the first
+       commit after the unpark is the handler. Thread 3 holds nothing and is
+       parked twice, and thread 0 is parked between rounds while it holds
+       nothing. Each such flush must carry ``redirect`` clear.
+   * - ``dr13-park-commit``
+     - DR-13
+     - Thread 0 runs a held missed load and 12 ALU micro-ops that complete
+       behind it. The fill is released and ``i_park`` rises 2 to 7 cycles
+       later. A PARK flush in a cycle with commits of the thread must name
+       the micro-op after the last one committed.
+   * - ``r2-2-park-queue``
+     - R2-2
+     - Thread 0 traps on a held DIV, and ``i_park`` rises 2 to 5 cycles after
+       the release, while the handler is in the rename queue and the reorder
+       buffer is empty. In every third round ``i_park`` rises in the cycle in
+       which decode presents the round's first group. A PARK flush while the
+       thread has nothing in the reorder buffer must carry ``redirect`` and
+       the fetch tag of a micro-op that never reached R1. The test needs such
+       a flush and one that names a micro-op transferred in the cycle in
+       which ``i_park`` rose.
+   * - ``r2-4-div-bound``
+     - R2-4
+     - Threads 1 to 3 run streams of MUL and FPU micro-ops. From cycle 300
+       thread 0 presents a DIV and an FDIV every 150 cycles, with unit
+       latencies of 12 and 14 cycles. Each must report on late bus 1 at most
+       80 cycles after its R1 cycle: four cycles to the first select, at
+       most 63 older scheduler entries that P2 or P5 picks first (the
+       pickers are oldest first and the scheduler holds 64 entries), the
+       unit latency of at most 12 cycles for the DIV, and one cycle of late
+       bus arbitration between the two units. P2 and P5 must issue in at
+       least 95% of the cycles from cycle 300 until the last FDIV completes.
+   * - ``branch4-1t``
+     - the directed test of four branches per group for a lone thread
+     - Thread 0 alone, threads 1 to 3 parked from reset. The program is 4,000
+       branches with checkpoints in aligned groups of four, and half of the
+       groups have one mispredicted branch on a random slot. Wrong-path
+       micro-ops are branches too. Decode ends a group after a restart at the
+       next group boundary. Every slot must see at least 20 mispredicts. The
+       number of R1 groups that take four checkpoints is printed.
+
+The directed tests run on seed 1 in ``make test-top-directed``. A directed test
+that fails while its case is open with a designer is listed by name in
+``dv/harness/known_failing.txt``, and the target then prints it as a known
+issue instead of failing. Any other failing run fails the target.
 
 Measurements
 ------------
@@ -533,5 +700,8 @@ These parts of :doc:`interface` are not checked by the testbench:
   port but not compared with any reference,
 * the small build, which this testbench does not run.
 
-The ``requests that meet`` cases of :doc:`interface` are reached only by the
-random tests, and no test aims at a particular one.
+The directed tests aim at four of the ``requests that meet`` cases of
+:doc:`interface` (a mispredict with commits and a trap on another thread, a
+trap and a park, a park with commits, a park with micro-ops only in the
+rename queue) and at a cap lowered while a share is checked. The others are
+reached only by the random tests.

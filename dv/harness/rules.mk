@@ -22,8 +22,11 @@ TOP_RANDOM := smoke:3 smoke:4 single:1 single:2 stress:1 stress:2 stress:3 reset
   smoke@rand:11 stress@rand:12 reset@rand:13
 TOP_MEASURE := measure-1t:1 measure-4t:1 measure-mispredict:1 measure-isolation:1
 TOP_ISS := iss:1 iss:2
+TOP_DIRECTED := corner-meet:1 corner-ckpt-full:1 corner-cap-lower:1 corner-replay-flush:1 corner-park-release:1 \
+  dr01-late-restore:1 dr05-trap-park:1 dr13-park-commit:1 r2-2-park-queue:1 r2-4-div-bound:1 branch4-1t:1
+TOP_KNOWN_FAILING := dv/harness/known_failing.txt
 
-.PHONY: top-build test-top-smoke test-top-random test-top-measure test-top-iss
+.PHONY: top-build test-top-smoke test-top-random test-top-measure test-top-iss test-top-directed
 
 top-build: $(TOP_BIN)
 
@@ -74,3 +77,21 @@ test-top-measure: $(TOP_BIN)
 test-top-iss: $(TOP_BIN)
 	$(MAKE) -s -f dv/iss/rules.mk iss-logs
 	$(call top_run,$(TOP_ISS))
+
+# A directed run that fails is a known issue only when its name is in known_failing.txt.
+test-top-directed: $(TOP_BIN)
+	@$(MAKE) --no-print-directory -f dv/harness/rules.mk top-directed-runs > $(TOP_OUT)/directed.out 2>&1; \
+	cat $(TOP_OUT)/directed.out; status=0; \
+	for name in $$(grep -oE '^FAIL [a-z0-9-]+' $(TOP_OUT)/directed.out | cut -d' ' -f2); do \
+	  if grep -qx "$$name" $(TOP_KNOWN_FAILING); then echo "known issue: $$name fails"; \
+	  else echo "$$name failed"; status=1; fi; \
+	done; \
+	for name in $$(grep -oE '^PASS [a-z0-9-]+' $(TOP_OUT)/directed.out | cut -d' ' -f2); do \
+	  grep -qx "$$name" $(TOP_KNOWN_FAILING) && echo "note: $$name passes and can leave $(TOP_KNOWN_FAILING)"; \
+	done; \
+	test $$(grep -cE '^(PASS|FAIL) ' $(TOP_OUT)/directed.out) -eq $(words $(TOP_DIRECTED)) || status=1; \
+	exit $$status
+
+.PHONY: top-directed-runs
+top-directed-runs: $(TOP_BIN)
+	$(call top_run,$(TOP_DIRECTED))

@@ -7,6 +7,7 @@
 
 #include "Vgw_tb_top.h"
 #include "gw_regs.h"
+#include "tb_directed.h"
 #include "tb_program.h"
 #include "verilated.h"
 
@@ -633,6 +634,7 @@ void Env::issue_to_unit(int port, const Issue &iss, const UopPtr &uop) {
   }
   uop->in_unit = true;
   inflight_.push_back(exec);
+  if (directed_) directed_->scheduled(*exec);
 }
 
 void Env::observe_issues() {
@@ -842,6 +844,7 @@ void Env::observe_issues() {
                  (lport == 1 && load_this_cycle[0] && rng_exec_.chance(cfg_.p_pair_conflict))) {
         status = LSU_CONFLICT;
       }
+      if (directed_) status = directed_->load_status(*uop, status);
       exec->status = status;
       statuses_.push_back({cycle_ + 3, lport, status, exec});
     }
@@ -946,6 +949,7 @@ void Env::drive_results() {
     if (event.status == LSU_MISS) {
       stat_misses_++;
       exec.due = cycle_ + rng_exec_.range(cfg_.miss_min, cfg_.miss_max);
+      if (directed_) directed_->scheduled(exec);
       auto it = std::find_if(inflight_.begin(), inflight_.end(), [&](const ExecPtr &e) { return e.get() == &exec; });
       if (it != inflight_.end()) {
         fills_.push_back(*it);
@@ -1149,6 +1153,7 @@ UopPtr Env::make_correct(int thread, int64_t index) {
   uop->key = uint64_t(index);
   uop->mispredict = uop->op.ckpt && !uop->op.dec_exc && rng_decode_.chance(cfg_.p_mispredict);
   uop->target = mix64(uop->id ^ 0x7A7A000000000000ull);
+  if (directed_) directed_->made(*uop);
   return uop;
 }
 
@@ -1166,6 +1171,7 @@ UopPtr Env::make_junk(int thread) {
   uop->key = uop->id | (uint64_t(1) << 63);
   uop->mispredict = uop->op.ckpt && !uop->op.dec_exc && rng_decode_.chance(cfg_.p_mispredict);
   uop->target = mix64(uop->id ^ 0x7A7A000000000000ull);
+  if (directed_) directed_->made(*uop);
   return uop;
 }
 
@@ -1203,6 +1209,7 @@ void Env::drive_decode() {
     } else if (count > 1 && rng_decode_.chance(cfg_.p_short_group)) {
       count = rng_decode_.range(1, count);
     }
+    if (directed_) count = directed_->present(t, count);
     for (int s = 0; s < count; s++) {
       const Uop &uop = *th.pending[s];
       DecUop dec;
@@ -1238,6 +1245,7 @@ void Env::drive_park() {
         want = false;
       }
     }
+    if (directed_) want = directed_->park(t, want);
     if (want != th.park) th.park_change = cycle_;
     if (want && !th.park) th.park_due = cycle_ + 1;
     if (!want) th.park_flushed = false;

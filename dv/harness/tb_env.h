@@ -16,6 +16,8 @@ class VerilatedContext;
 
 namespace gwtb {
 
+class Directed;
+
 constexpr int MEM_BYTES = 256;
 constexpr uint64_t NO_CYCLE = ~uint64_t(0);
 
@@ -255,8 +257,12 @@ class Env {
 
   uint64_t errors() const { return errors_; }
   bool target_missed() const { return target_missed_; }
+  void attach(Directed *directed) { directed_ = directed; }
 
  private:
+  friend class Directed;
+  Directed *directed_ = nullptr;
+
   // cycle phases
   void reset_models();
   void cycle_outputs();

@@ -5,6 +5,7 @@
 #include <string>
 
 #include "Vgw_tb_top.h"
+#include "tb_directed.h"
 #include "tb_env.h"
 #include "tb_iss.h"
 #include "tb_program.h"
@@ -118,7 +119,7 @@ bool configure(Config &cfg) {
     cfg.p_miss = 0.05;
     cfg.p_conflict = 0.05;
     cfg.watchdog = 4000;
-  } else {
+  } else if (!configure_directed(cfg)) {
     return false;
   }
   return true;
@@ -182,8 +183,11 @@ int main(int argc, char **argv) {
   context->fatalOnError(false);
   auto top = std::make_unique<Vgw_tb_top>(context.get());
   std::unique_ptr<ProgramSource> program;
+  std::unique_ptr<Directed> scenario = make_directed(cfg);
   try {
-    if (cfg.iss) {
+    if (scenario) {
+      // the scenario writes its own programs
+    } else if (cfg.iss) {
       program = std::make_unique<IssProgram>(cfg);
       for (int t = 0; t < NUM_THREADS; t++) std::printf("t%d runs %s\n", t, cfg.iss_logs[t].c_str());
     } else {
@@ -194,7 +198,11 @@ int main(int argc, char **argv) {
                 static_cast<unsigned long long>(cfg.seed));
     return 1;
   }
-  Env env(cfg, context.get(), top.get(), program.get());
+  Env env(cfg, context.get(), top.get(), scenario ? scenario.get() : program.get());
+  if (scenario) {
+    scenario->bind(&env);
+    env.attach(scenario.get());
+  }
   int status = env.run();
   top->final();
   if (status == 0 && env.target_missed()) status = 3;

@@ -4,6 +4,7 @@
 
 #include "Vgw_tb_top.h"
 #include "gw_regs.h"
+#include "tb_directed.h"
 #include "tb_env.h"
 #include "verilated.h"
 
@@ -300,6 +301,7 @@ void Env::cycle_outputs() {
   observe_parked();
   measure_r1();
   snapshot_occupancy();
+  if (directed_) directed_->observe();
 }
 
 void Env::trace_outputs() {
@@ -542,6 +544,7 @@ int Env::run() {
     if (cfg_.stop_at && since_reset_ >= cfg_.stop_at) done_ = true;
   }
 
+  if (directed_) directed_->finish();
   print_measurements();
   if (cfg_.check_caps) {
     std::printf("caps highest lower bound against the cap:");
