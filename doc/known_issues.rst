@@ -73,8 +73,9 @@ fails CI, and each stays until it is fixed or measured.
        ``dv/harness/known_failing.txt``. ``corner-meet`` stops at its
        neighbor check (C and D rename 3 with 12 queued), which may ask for
        more than the free pools of R1 (two reorder buffer rows per bank)
-       allow. ``corner-ckpt-full`` stops at a check that counts the group of
-       the same cycle as held. ``corner-park-release`` and
+       allow. ``corner-ckpt-full`` ends at the watchdog. The trace shows
+       thread 0 with its load and 16 branches in flight and its queue full,
+       so the scenario's own step that releases the load is not reached. ``corner-park-release`` and
        ``corner-replay-flush`` end at the watchdog, and the three park tests
        at the cycle limit, which points at the scenario state machines
        rather than the engine. No case file has been written for any of

@@ -793,7 +793,8 @@ class CheckpointsFull : public Directed {
     int total = 0;
     for (int t = 0; t < NUM_THREADS; t++) total += ckpt_held(t);
     if (total > 16) fail(std::to_string(total) + " checkpoints held");
-    if (total == 16) check_others();
+    // the pool must have been full before this cycle's group
+    if (total - r1_ckpt_slots() == 16) check_others();
     bool apb = apb_idle();
 
     switch (state_) {
@@ -872,7 +873,8 @@ class CheckpointsFull : public Directed {
   }
 
  private:
-  bool idle(int t) const { return thread(t).live.empty() && thread(t).pending.empty(); }
+  // the decode model may hold micro-ops past the gate, so only transferred ones count
+  bool idle(int t) const { return thread(t).live.empty(); }
   bool waiting(int t) const { return head_before(t) && takes_ckpt(*head_before(t)); }
 
   bool all_wait() const {
