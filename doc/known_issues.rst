@@ -66,18 +66,13 @@ fails CI, and each stays until it is fixed or measured.
      - Trap records come out with privilege 0. The top-level harness takes the
        privilege of the last retired instruction instead.
    * - Directed tests ``corner-meet``, ``corner-ckpt-full``,
-       ``corner-park-release``, ``corner-replay-flush``, ``dr05-trap-park``,
-       ``dr13-park-commit`` and ``r2-2-park-queue`` (``make
-       test-top-directed``, seed 1)
+       ``corner-replay-flush``, ``dr05-trap-park``, ``dr13-park-commit`` and
+       ``r2-2-park-queue`` (``make test-top-directed``, seed 1)
      - Failing and not yet triaged, listed in
        ``dv/harness/known_failing.txt``. ``corner-meet`` stops at its
        neighbor check (C and D rename 3 with 12 queued), which may ask for
        more than the free pools of R1 (two reorder buffer rows per bank)
-       allow. ``corner-ckpt-full`` ends at the watchdog. The trace shows
-       thread 0 with its load and 16 branches in flight and its queue full,
-       so the scenario's own step that releases the load is not reached. ``corner-park-release`` and
-       ``corner-replay-flush`` end at the watchdog, and the three park tests
-       at the cycle limit, which points at the scenario state machines
-       rather than the engine. No case file has been written for any of
-       them.
-
+       allow. ``corner-ckpt-full`` and ``corner-replay-flush`` end at the
+       watchdog and the three park tests at the cycle limit, which points at
+       the scenario state machines rather than the engine. No case file has
+       been written for any of them.

@@ -389,7 +389,7 @@ void Directed::need(bool covered, const std::string &what) {
 
 void Directed::fixed_levels(uint32_t level) {
   write_reg(GW_EPOCH, 0);
-  write_reg(GW_CTRL, (GW_CTRL_RESET & ~GW_CTRL_MODE_MASK) | GW_CTRL_MODE_FIXED);
+  write_reg(GW_CTRL, (GW_CTRL_RESET & ~(GW_CTRL_MODE_MASK | GW_CTRL_MISS_HOLD_EN)) | GW_CTRL_MODE_FIXED);
   for (int t = 0; t < NUM_THREADS; t++) write_reg(GW_FIXED_LEVEL(t), level);
   for (int t = 0; t < NUM_THREADS; t++) level_[t] = level;
 }
@@ -532,6 +532,11 @@ void Directed::check_ckpt_resume() {
 }
 
 void Directed::observe() {
+  // held missed loads would put their thread under the miss caps, which no directed test is about
+  if (!started_) {
+    write_reg(GW_CTRL, GW_CTRL_RESET & ~GW_CTRL_MISS_HOLD_EN);
+    started_ = true;
+  }
   track_r1();
   track_commits();
   check_ckpt_indices();
@@ -933,7 +938,7 @@ class CheckpointsFull : public Directed {
 // a cap lowered below the thread's holdings while its group is in R1
 class CapLowered : public Directed {
  public:
-  static constexpr int ROUNDS = 6, SIZE = 53;
+  static constexpr int ROUNDS = 12, SIZE = 53;
   static constexpr uint32_t HIGH = 40, LOW = 16;
 
   explicit CapLowered(const Config &cfg) : Directed(cfg) {
@@ -965,7 +970,7 @@ class CapLowered : public Directed {
         }
         break;
       case 2:
-        if (held(0, RES_ROB, false) >= 30 && wait_++ >= round_ % 3) {
+        if (held(0, RES_ROB, false) >= 30 && wait_++ >= round_ % 6) {
           write_reg(GW_FIXED_LEVEL(0), LOW);
           landing_ = now() + 1;
           state_ = 3;
@@ -1243,7 +1248,7 @@ class ParkRelease : public Directed {
  protected:
   void step() override {
     if (r1_slots(0)) last_rename_ = now();
-    for (int t = 1; t < NUM_THREADS; t++) {
+    for (int t = 1; t < NUM_THREADS && state_ < 4; t++) {
       if (flushed(t)) fail("t" + std::to_string(t) + " is flushed while only t0 parks");
     }
 

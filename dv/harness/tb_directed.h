@@ -119,6 +119,7 @@ class Directed : public ProgramSource {
   int64_t limit_[NUM_THREADS];
   bool park_req_[NUM_THREADS] = {};
   bool check_park_rename_ = false;
+  bool started_ = false;
   uint64_t park_rise_[NUM_THREADS] = {};
   uint32_t level_[NUM_THREADS] = {40, 40, 40, 40};
   int64_t last_commit_index_[NUM_THREADS] = {-1, -1, -1, -1};
