@@ -447,7 +447,9 @@ and it counts the rounds in which the events met. The sweep does not depend on
 the engine's pipeline depth, which makes the tests hold when the depth
 changes.
 
-Every directed test also runs these checks in every cycle:
+Every directed test clears MISS_HOLD_EN after reset, because the held
+missed loads of several tests would otherwise bring in the miss caps, which
+no directed test is about. It also runs these checks in every cycle:
 
 * A micro-op appears in the R1 group (``r1_slot``) at most once, and never in
   its transfer cycle.
@@ -497,8 +499,8 @@ Every directed test also runs these checks in every cycle:
      - Threads 1 and 2 run streams and thread 3 is idle and unparked, so
        caps apply. In fixed mode thread 0 renames a held missed load and
        52 ALU micro-ops at level 40. Once it holds 30 entries,
-       FIXED_LEVEL[0] is written to 16, with the write landing 1 to 3
-       cycles later over six rounds. The thread must never be flushed. From
+       FIXED_LEVEL[0] is written to 16, with the write landing 1 to 6
+       cycles later over twelve rounds. The thread must never be flushed. From
        the third cycle after the write, every group of the thread must fit
        its integer, reorder buffer and load queue caps at level 16 on top of
        what it holds, and once it holds less than those caps with micro-ops
