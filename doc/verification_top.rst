@@ -387,7 +387,7 @@ so every flop starts at a random value before reset.
      - 6 s
    * - ``test-top-directed``
      - the eleven directed tests on seed 1, with the known failing list
-     - not measured
+     - 100 s
 
 Run times are for the simulation alone. The Verilator build of the binary
 takes 8 minutes with two jobs, and a change to the harness sources alone
