@@ -8,6 +8,7 @@
 
 #include "Vgw_tb_top.h"
 #include "gw_regs.h"
+#include "tb_directed.h"
 #include "tb_program.h"
 #include "verilated.h"
 
@@ -655,6 +656,7 @@ void Env::issue_to_unit(int port, const Issue &iss, const UopPtr &uop) {
   }
   uop->in_unit = true;
   inflight_.push_back(exec);
+  if (directed_) directed_->scheduled(*exec);
 }
 
 void Env::observe_issues() {
@@ -865,6 +867,7 @@ void Env::observe_issues() {
                  (lport == 1 && load_this_cycle[0] && rng_exec_.chance(cfg_.p_pair_conflict))) {
         status = LSU_CONFLICT;
       }
+      if (directed_) status = directed_->load_status(*uop, status);
       exec->status = status;
       statuses_.push_back({cycle_ + 3, lport, status, exec});
     }
@@ -969,6 +972,7 @@ void Env::drive_results() {
     if (event.status == LSU_MISS) {
       stat_misses_++;
       exec.due = cycle_ + rng_exec_.range(cfg_.miss_min, cfg_.miss_max);
+      if (directed_) directed_->scheduled(exec);
       auto it = std::find_if(inflight_.begin(), inflight_.end(), [&](const ExecPtr &e) { return e.get() == &exec; });
       if (it != inflight_.end()) {
         fills_.push_back(*it);
@@ -1172,6 +1176,7 @@ UopPtr Env::make_correct(int thread, int64_t index) {
   uop->key = uint64_t(index);
   uop->mispredict = uop->op.ckpt && !uop->op.dec_exc && rng_decode_.chance(cfg_.p_mispredict);
   uop->target = mix64(uop->id ^ 0x7A7A000000000000ull);
+  if (directed_) directed_->made(*uop);
   return uop;
 }
 
@@ -1189,6 +1194,7 @@ UopPtr Env::make_junk(int thread) {
   uop->key = uop->id | (uint64_t(1) << 63);
   uop->mispredict = uop->op.ckpt && !uop->op.dec_exc && rng_decode_.chance(cfg_.p_mispredict);
   uop->target = mix64(uop->id ^ 0x7A7A000000000000ull);
+  if (directed_) directed_->made(*uop);
   return uop;
 }
 
@@ -1226,6 +1232,7 @@ void Env::drive_decode() {
     } else if (count > 1 && rng_decode_.chance(cfg_.p_short_group)) {
       count = rng_decode_.range(1, count);
     }
+    if (directed_) count = directed_->present(t, count);
     for (int s = 0; s < count; s++) {
       const Uop &uop = *th.pending[s];
       DecUop dec;
@@ -1261,6 +1268,7 @@ void Env::drive_park() {
         want = false;
       }
     }
+    if (directed_) want = directed_->park(t, want);
     if (want != th.park) th.park_change = cycle_;
     if (want && !th.park) th.park_due = cycle_ + 1;
     if (!want) th.park_flushed = false;
