@@ -22,10 +22,11 @@ include dv/caps/rules.mk
 include dv/rename/rules.mk
 include dv/sched/rules.mk
 include dv/harness/rules.mk
+include dv/caps/measure.mk
 include syn/rules.mk
 
 TEST_TARGETS := iss-check test-capctl test-csr test-rename test-sched test-top-smoke test-top-random \
-  test-top-iss test-top-measure-known
+  test-top-iss test-top-measure-known test-top-caps
 
 test: $(TEST_TARGETS)
 

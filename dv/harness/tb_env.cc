@@ -7,6 +7,7 @@
 
 #include "Vgw_tb_top.h"
 #include "gw_regs.h"
+#include "tb_caps.h"
 #include "tb_program.h"
 #include "verilated.h"
 
@@ -36,7 +37,10 @@ Env::Env(const Config &config, VerilatedContext *context, Vgw_tb_top *top, Progr
       source_(source),
       rng_decode_(mix64(config.seed * 3 + 1)),
       rng_exec_(mix64(config.seed * 5 + 2)),
-      rng_test_(mix64(config.seed * 7 + 3)) {}
+      rng_test_(mix64(config.seed * 7 + 3)) {
+  for (int t = 0; t < NUM_THREADS; t++) tcfg_[t] = thread_config(cfg_, t);
+  if (cfg_.caps) caps_ = std::make_shared<CapsMonitor>(*this);
+}
 
 std::string Env::describe(const Uop &uop) const {
   std::ostringstream out;
@@ -834,12 +838,13 @@ void Env::observe_issues() {
       exec->slot = slot;
       slot_issue_[slot] = cycle_;
       int status = LSU_HIT;
-      if ((cfg_.chain_mask >> uop->thread) & 1) {
+      const Config &local = tcfg_[uop->thread];
+      if (uop->op.chain) {
         status = LSU_MISS;
-      } else if (rng_exec_.chance(cfg_.p_miss)) {
+      } else if (rng_exec_.chance(local.p_miss)) {
         status = LSU_MISS;
-      } else if (rng_exec_.chance(cfg_.p_conflict) ||
-                 (lport == 1 && load_this_cycle[0] && rng_exec_.chance(cfg_.p_pair_conflict))) {
+      } else if (rng_exec_.chance(local.p_conflict) ||
+                 (lport == 1 && load_this_cycle[0] && rng_exec_.chance(local.p_pair_conflict))) {
         status = LSU_CONFLICT;
       }
       exec->status = status;
@@ -945,7 +950,8 @@ void Env::drive_results() {
     if (exec.dropped || killed) continue;
     if (event.status == LSU_MISS) {
       stat_misses_++;
-      exec.due = cycle_ + rng_exec_.range(cfg_.miss_min, cfg_.miss_max);
+      uop.miss_cycle = since_reset_;
+      exec.due = cycle_ + rng_exec_.range(tcfg_[uop.thread].miss_min, tcfg_[uop.thread].miss_max);
       auto it = std::find_if(inflight_.begin(), inflight_.end(), [&](const ExecPtr &e) { return e.get() == &exec; });
       if (it != inflight_.end()) {
         fills_.push_back(*it);
@@ -1147,7 +1153,7 @@ UopPtr Env::make_correct(int thread, int64_t index) {
   uop->ftag = th.next_ftag++;
   source_->fetch(thread, index, uop->op);
   uop->key = uint64_t(index);
-  uop->mispredict = uop->op.ckpt && !uop->op.dec_exc && rng_decode_.chance(cfg_.p_mispredict);
+  uop->mispredict = uop->op.ckpt && !uop->op.dec_exc && rng_decode_.chance(tcfg_[thread].p_mispredict);
   uop->target = mix64(uop->id ^ 0x7A7A000000000000ull);
   return uop;
 }
@@ -1160,11 +1166,11 @@ UopPtr Env::make_junk(int thread) {
   uop->thread = thread;
   uop->wrong = true;
   uop->ftag = th.next_ftag++;
-  random_op(rng_decode_, cfg_, uop->op, true);
+  random_op(rng_decode_, tcfg_[thread], uop->op, true);
   uop->op.index = -1;
   uop->op.check_src = false;
   uop->key = uop->id | (uint64_t(1) << 63);
-  uop->mispredict = uop->op.ckpt && !uop->op.dec_exc && rng_decode_.chance(cfg_.p_mispredict);
+  uop->mispredict = uop->op.ckpt && !uop->op.dec_exc && rng_decode_.chance(tcfg_[thread].p_mispredict);
   uop->target = mix64(uop->id ^ 0x7A7A000000000000ull);
   return uop;
 }
@@ -1195,12 +1201,13 @@ void Env::drive_decode() {
     if (!((cfg_.active_mask >> t) & 1)) continue;
     ThreadState &th = th_[t];
     fill_pending(t);
-    int count = std::min(int(th.pending.size()), cfg_.max_group);
+    const Config &local = tcfg_[t];
+    int count = std::min(int(th.pending.size()), local.max_group);
     if (force_present_) {
       // every lane presents in the first cycle after reset
-    } else if (rng_decode_.chance(cfg_.p_withhold)) {
+    } else if (rng_decode_.chance(local.p_withhold)) {
       count = 0;
-    } else if (count > 1 && rng_decode_.chance(cfg_.p_short_group)) {
+    } else if (count > 1 && rng_decode_.chance(local.p_short_group)) {
       count = rng_decode_.range(1, count);
     }
     for (int s = 0; s < count; s++) {

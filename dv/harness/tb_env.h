@@ -16,6 +16,9 @@ class VerilatedContext;
 
 namespace gwtb {
 
+struct CapsPlan;
+class CapsMonitor;
+
 constexpr int MEM_BYTES = 256;
 constexpr uint64_t NO_CYCLE = ~uint64_t(0);
 
@@ -55,6 +58,7 @@ struct ProgOp {
   uint64_t exp_result = 0;
   bool check_result = true;
   bool check_src = true;
+  bool chain = false;
 };
 
 bool has_dst(const AReg &dst);
@@ -92,6 +96,8 @@ struct Uop {
   uint64_t commit_cycle = NO_CYCLE;
   uint64_t kill_cycle = NO_CYCLE;
   bool resolved = false;
+  uint64_t r1_cycle = NO_CYCLE;
+  uint64_t miss_cycle = NO_CYCLE;
 
   bool st_issued = false;
   uint64_t st_issue_cycle = NO_CYCLE;
@@ -159,6 +165,7 @@ struct Config {
   uint64_t park_release = 0;
   uint64_t stop_at = 0;
   uint8_t chain_mask = 0;
+  int chain_every = 1;
   bool measure_isolation = false;
   uint64_t isolation_window = 4000;
   uint64_t reset_at = 0;
@@ -176,6 +183,7 @@ struct Config {
   bool iss = false;
   int max_errors = 1;
   bool verbose = false;
+  std::shared_ptr<CapsPlan> caps;
 };
 
 struct PregState {
@@ -309,7 +317,11 @@ class Env {
   void note(const std::string &message);
   std::string describe(const Uop &uop) const;
 
+  friend class CapsMonitor;
+
   Config cfg_;
+  Config tcfg_[NUM_THREADS];
+  std::shared_ptr<CapsMonitor> caps_;
   VerilatedContext *context_;
   Vgw_tb_top *top_;
   ProgramSource *source_;

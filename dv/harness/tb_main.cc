@@ -5,6 +5,7 @@
 #include <string>
 
 #include "Vgw_tb_top.h"
+#include "tb_caps.h"
 #include "tb_env.h"
 #include "tb_iss.h"
 #include "tb_program.h"
@@ -146,8 +147,9 @@ int main(int argc, char **argv) {
     };
     if (const char *v = value("--test=")) cfg.test = v;
   }
-  if (!configure(cfg)) {
-    std::fprintf(stderr, "unknown test %s\n", cfg.test.c_str());
+  std::string caps_error;
+  if (!configure(cfg) && !configure_caps(cfg, argc, argv, caps_error)) {
+    std::fprintf(stderr, "%s\n", caps_error.empty() ? ("unknown test " + cfg.test).c_str() : caps_error.c_str());
     return 2;
   }
   for (int i = 1; i < argc; i++) {

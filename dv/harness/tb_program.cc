@@ -1,5 +1,7 @@
 #include "tb_program.h"
 
+#include "tb_caps.h"
+
 namespace gwtb {
 
 uint64_t mix64(uint64_t value) {
@@ -111,7 +113,10 @@ void random_op(Rng &rng, const Config &cfg, ProgOp &op, bool junk) {
   op.cause = (op.dec_exc || op.exec_exc) ? rng.range(1, 15) : 0;
 }
 
-RandomProgram::RandomProgram(const Config &cfg) : cfg_(cfg) { reset(); }
+RandomProgram::RandomProgram(const Config &cfg) : cfg_(cfg) {
+  for (int t = 0; t < NUM_THREADS; t++) tcfg_[t] = thread_config(cfg, t);
+  reset();
+}
 
 void RandomProgram::reset() {
   generation_++;
@@ -129,8 +134,8 @@ void RandomProgram::reset() {
 void RandomProgram::generate(int thread) {
   ProgOp op;
   op.index = int64_t(ops_[thread].size());
-  random_op(rng_[thread], cfg_, op, false);
-  if ((cfg_.chain_mask >> thread) & 1) {
+  random_op(rng_[thread], tcfg_[thread], op, false);
+  if (((cfg_.chain_mask >> thread) & 1) && op.index % tcfg_[thread].chain_every == 0) {
     // each load's address comes from the previous load
     op = ProgOp();
     op.index = int64_t(ops_[thread].size());
@@ -138,6 +143,7 @@ void RandomProgram::generate(int thread) {
     op.src[0] = {true, false, 5};
     op.dst = {true, false, 5};
     op.imm = rng_[thread].next();
+    op.chain = true;
   }
 
   auto &arch = arch_[thread];

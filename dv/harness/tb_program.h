@@ -25,6 +25,7 @@ class RandomProgram : public ProgramSource {
   void generate(int thread);
 
   Config cfg_;
+  Config tcfg_[NUM_THREADS];
   uint64_t generation_ = 0;
   Rng rng_[NUM_THREADS];
   std::vector<ProgOp> ops_[NUM_THREADS];

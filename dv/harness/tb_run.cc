@@ -4,6 +4,7 @@
 
 #include "Vgw_tb_top.h"
 #include "gw_regs.h"
+#include "tb_caps.h"
 #include "tb_env.h"
 #include "verilated.h"
 
@@ -77,6 +78,11 @@ void Env::apb_sample() {
   char addr[16];
   std::snprintf(addr, sizeof addr, "0x%03x", apb_op_.addr);
   if (!top_->o_pready) fail(std::string("PREADY low in the access phase to ") + addr);
+  if (caps_ && apb_op_.kind >= APB_CAPS_WRITE) {
+    if (error) fail(std::string("PSLVERR on an access to ") + addr);
+    caps_->on_apb(apb_op_.addr, apb_op_.write, data, apb_op_.thread);
+    return;
+  }
   switch (apb_op_.kind) {
     case APB_WRITE:
       if (error) fail(std::string("PSLVERR on a write to ") + addr);
@@ -252,6 +258,7 @@ void Env::do_reset(int cycles) {
   for (int t = 0; t < NUM_THREADS; t++) apb_read(GW_LEVEL(t), APB_LEVEL, 0, t);
   apb_read(0x0F0, APB_ERROR);
   apb_read(GW_RATIO0, APB_EXPECT, GW_RATIO0_RESET);
+  if (caps_) caps_->on_reset();
 }
 
 void Env::cycle_outputs() {
@@ -300,6 +307,7 @@ void Env::cycle_outputs() {
   observe_parked();
   measure_r1();
   snapshot_occupancy();
+  if (caps_) caps_->on_cycle();
 }
 
 void Env::trace_outputs() {
@@ -543,6 +551,7 @@ int Env::run() {
   }
 
   print_measurements();
+  if (caps_) caps_->report();
   if (cfg_.check_caps) {
     std::printf("caps highest lower bound against the cap:");
     for (int r = 0; r < NUM_RES; r++) {

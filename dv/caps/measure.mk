@@ -1,0 +1,35 @@
+CAPS_OUT := build/caps
+CAPS_LOGS := $(CAPS_OUT)/logs
+CAPS_KNOWN := dv/caps/known_failing.txt
+
+# directed cap runs at the top level, each test:seed
+TOP_CAPS := caps-trace:1 caps-hold:1 caps-uncapped:1
+CAPS_ISOLATION_CI := --kinds alu l2 fp two --seeds 1
+
+.PHONY: test-top-caps measure-caps measure-isolation
+
+# a run listed in $(CAPS_KNOWN) may fail without failing the target
+test-top-caps: $(TOP_BIN)
+	@mkdir -p $(CAPS_LOGS); pass=0; fail=0; known=0; \
+	for run in $(TOP_CAPS); do \
+	  test=$${run%%:*}; seed=$${run##*:}; log=$(CAPS_LOGS)/$$test-$$seed.log; start=$$(date +%s); \
+	  if $(TOP_BIN) --test=$$test --seed=$$seed >$$log 2>&1; then \
+	    pass=$$((pass+1)); result=PASS; \
+	  elif grep -qx "$$run" $(CAPS_KNOWN); then \
+	    known=$$((known+1)); result="FAIL (known issue)"; \
+	  else \
+	    fail=$$((fail+1)); result=FAIL; \
+	  fi; \
+	  echo "$$result $$test seed $$seed $$(( $$(date +%s) - start ))s $$(grep -m1 '^CAPS' $$log | cut -d' ' -f2-)"; \
+	  case $$result in PASS) ;; *) grep -m1 -E '^(ERROR|%Error)' $$log || tail -1 $$log;; esac; \
+	done; \
+	echo "$$pass passed, $$known known failures, $$fail failed"; test $$fail -eq 0
+	python3 dv/caps/measure_caps.py isolation --binary $(TOP_BIN) --logs $(CAPS_LOGS) --jobs 2 $(CAPS_ISOLATION_CI)
+
+# outside CI: the level sweep of every mix, and isolation on three seeds
+measure-caps: $(TOP_BIN)
+	python3 dv/caps/measure_caps.py sweep --binary $(TOP_BIN) --logs $(CAPS_LOGS) --jobs 6 \
+	  --report $(CAPS_OUT)/measure-caps.txt
+
+measure-isolation: $(TOP_BIN)
+	python3 dv/caps/measure_caps.py isolation --binary $(TOP_BIN) --logs $(CAPS_LOGS) --jobs 6

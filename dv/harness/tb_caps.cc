@@ -1,0 +1,738 @@
+#include "tb_caps.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <sstream>
+
+#include "Vgw_tb_top.h"
+#include "gw_regs.h"
+
+namespace gwtb {
+
+namespace {
+
+enum Res { RES_INT, RES_FP, RES_ROB, RES_SCHED, RES_LQ, RES_SQ, RES_CKPT, NUM_RES };
+const char *res_name[NUM_RES] = {"INT", "FP", "ROB", "SCHED", "LQ", "SQ", "CKPT"};
+const int res_size[NUM_RES] = {131, 64, 192, 64, 64, 48, 16};
+
+// the caps are registered twice after an epoch end or a register write before gw_acct uses them
+constexpr uint64_t SETTLE = 4;
+// a margin for the head, miss and hold flags, which are registered on their way to gw_acct
+constexpr uint64_t HOLD_MARGIN = 4;
+
+template <class W>
+const uint32_t *words(const W &wide) {
+  return wide.data();
+}
+
+bool parse_int(const std::string &text, long &value) {
+  char *end = nullptr;
+  value = std::strtol(text.c_str(), &end, 0);
+  return !text.empty() && *end == '\0';
+}
+
+bool parse_real(const std::string &text, double &value) {
+  char *end = nullptr;
+  value = std::strtod(text.c_str(), &end);
+  return !text.empty() && *end == '\0' && value >= 0.0;
+}
+
+}  // namespace
+
+// register map
+
+int CapRegs::cap(int level, int res) const {
+  uint32_t word = res < RES_LQ ? ratio0 : ratio1;
+  int shift = 8 * (res < RES_LQ ? res : res - RES_LQ);
+  int ratio = int((word >> shift) & 0xFF);
+  return std::min(level * ratio / 8, res_size[res]);
+}
+
+bool CapRegs::write(uint32_t addr, uint32_t data) {
+  switch (addr) {
+    case GW_CTRL:
+      mode = (data & GW_CTRL_MODE_MASK) >= 2 ? CAP_THREAD : int(data & GW_CTRL_MODE_MASK);
+      miss_hold_en = (data & GW_CTRL_MISS_HOLD_EN) != 0;
+      return true;
+    case GW_LEVEL_LOW: low = int(data & GW_LEVEL_MASK); return true;
+    case GW_LEVEL_HIGH: high = int(data & GW_LEVEL_MASK); return true;
+    case GW_LEVEL_STEP: step = int(data & GW_LEVEL_MASK); return true;
+    case GW_LEVEL_INIT: init = int(data & GW_LEVEL_MASK); return true;
+    case GW_EPOCH: epoch = data; return true;
+    case GW_THRESHOLD: threshold = data; return true;
+    case GW_GRACE: grace = int(data & 0xFF); return true;
+    case GW_MISS_LEVEL: miss_level = int(data & GW_LEVEL_MASK); return true;
+    case GW_MISS_HOLD: miss_hold = int(data & 0xFFFF); return true;
+    case GW_MISS_DELAY: miss_delay = int(data & 0xFFFF); return true;
+    case GW_RATIO0: ratio0 = data; return true;
+    case GW_RATIO1: ratio1 = data & 0xFFFFFF; return true;
+    default: break;
+  }
+  for (int t = 0; t < NUM_THREADS; t++) {
+    if (addr == GW_FIXED_LEVEL(t)) {
+      fixed[t] = int(data & GW_LEVEL_MASK);
+      return true;
+    }
+  }
+  return false;
+}
+
+// reference climber
+
+void Climber::start(int mode, const CapRegs &regs) {
+  mode_ = mode;
+  first_ = true;
+  stored_ = 0;
+  global_level_ = regs.init;
+  global_up_ = true;
+  global_grace_ = 0;
+  for (int t = 0; t < NUM_THREADS; t++) {
+    accepted_[t] = regs.init;
+    up_[t] = true;
+    grace_[t] = 0;
+  }
+  trial_ = false;
+}
+
+void Climber::reset(const CapRegs &regs) {
+  start(regs.mode, regs);
+  last_tried_ = NUM_THREADS - 1;
+}
+
+// a step that ends on or past a bound lands on it and turns
+void Climber::step(int level, bool up, const CapRegs &regs, int &new_level, bool &new_up) const {
+  int low = std::min(regs.low, regs.high);
+  int high = std::max(regs.low, regs.high);
+  new_level = level;
+  new_up = up;
+  if (regs.step == 0) return;
+  if (up) {
+    int target = level + regs.step;
+    if (target >= high) {
+      new_level = high;
+      new_up = false;
+    } else {
+      new_level = std::max(target, low);
+    }
+  } else {
+    int target = level - regs.step;
+    if (target <= low) {
+      new_level = low;
+      new_up = true;
+    } else {
+      new_level = std::min(target, high);
+    }
+  }
+}
+
+void Climber::epoch_end(uint64_t total, const CapRegs &regs, const bool parked[NUM_THREADS]) {
+  if (regs.mode != mode_) {
+    start(regs.mode, regs);
+    return;
+  }
+  bool improved = total > stored_ + regs.threshold;
+  if (mode_ == CAP_GLOBAL) {
+    if (global_grace_ > 0) {
+      if (--global_grace_ == 0) first_ = true;
+    } else if (first_ || improved) {
+      bool was_up = global_up_;
+      stored_ = total;
+      first_ = false;
+      step(global_level_, global_up_, regs, global_level_, global_up_);
+      steps++;
+      turns += was_up != global_up_;
+    } else {
+      drops++;
+      below_threshold += total > stored_;
+      global_grace_ = regs.grace;
+      if (global_grace_ == 0) first_ = true;
+    }
+    return;
+  }
+  if (mode_ != CAP_THREAD) return;
+
+  if (trial_) {
+    if (improved) {
+      accepted_[trial_thread_] = trial_level_;
+      up_[trial_thread_] = trial_up_;
+      stored_ = total;
+    } else {
+      up_[trial_thread_] = !up_[trial_thread_];
+      grace_[trial_thread_] = regs.grace;
+    }
+  } else {
+    stored_ = total;
+  }
+  trial_ = false;
+
+  for (int k = 1; k <= NUM_THREADS; k++) {
+    int t = (last_tried_ + k) % NUM_THREADS;
+    if (parked[t]) continue;
+    if (grace_[t] > 0) {
+      grace_[t]--;
+      continue;
+    }
+    trial_ = true;
+    trial_thread_ = t;
+    last_tried_ = t;
+    step(accepted_[t], up_[t], regs, trial_level_, trial_up_);
+    break;
+  }
+}
+
+int Climber::level(int thread, const CapRegs &regs) const {
+  if (mode_ == CAP_FIXED) return regs.fixed[thread];
+  if (mode_ == CAP_GLOBAL) return global_level_;
+  return trial_ && trial_thread_ == thread ? trial_level_ : accepted_[thread];
+}
+
+std::string Climber::describe() const {
+  std::ostringstream out;
+  if (mode_ == CAP_GLOBAL) {
+    out << "global " << global_level_ << (global_up_ ? " up" : " down") << " grace " << global_grace_;
+  } else if (mode_ == CAP_THREAD) {
+    out << "per-thread";
+    for (int t = 0; t < NUM_THREADS; t++) out << " " << accepted_[t] << (up_[t] ? "+" : "-") << grace_[t];
+    if (trial_) out << " trial t" << trial_thread_ << " " << trial_level_;
+  } else {
+    out << "fixed";
+  }
+  out << " stored " << stored_;
+  return out.str();
+}
+
+// mixes
+
+bool apply_knob(Config &cfg, const std::string &key, const std::string &value) {
+  long number = 0;
+  double real = 0.0;
+  if (key == "weights") {
+    std::istringstream in(value);
+    std::string item;
+    int k = 0;
+    while (std::getline(in, item, ',')) {
+      if (k == 8 || !parse_int(item, number) || number < 0) return false;
+      cfg.weight[k++] = int(number);
+    }
+    return k == 8;
+  }
+  if (key == "latency") {
+    size_t dash = value.find('-');
+    long low = 0;
+    long high = 0;
+    if (dash == std::string::npos) {
+      if (!parse_int(value, low)) return false;
+      high = low;
+    } else if (!parse_int(value.substr(0, dash), low) || !parse_int(value.substr(dash + 1), high)) {
+      return false;
+    }
+    if (low < 1 || high < low) return false;
+    cfg.miss_min = int(low);
+    cfg.miss_max = int(high);
+    return true;
+  }
+  if (key == "chain" || key == "regs" || key == "group") {
+    if (!parse_int(value, number) || number < 1) return false;
+    if (key == "chain") cfg.chain_every = int(number);
+    if (key == "regs") cfg.reg_window = int(std::min<long>(number, 31));
+    if (key == "group") cfg.max_group = int(std::min<long>(number, RENAME_WIDTH));
+    return true;
+  }
+  if (!parse_real(value, real) || real > 1.0) return false;
+  if (key == "miss") {
+    cfg.p_miss = real;
+  } else if (key == "conflict") {
+    cfg.p_conflict = real;
+  } else if (key == "withhold") {
+    cfg.p_withhold = real;
+  } else if (key == "short") {
+    cfg.p_short_group = real;
+  } else if (key == "mispredict") {
+    cfg.p_mispredict = real;
+  } else if (key == "fpint") {
+    cfg.p_fp_dst_int = real;
+  } else {
+    return false;
+  }
+  return true;
+}
+
+Config thread_config(const Config &cfg, int thread) {
+  Config local = cfg;
+  if (cfg.caps) {
+    for (auto &knob : cfg.caps->knobs[thread]) apply_knob(local, knob.first, knob.second);
+  }
+  return local;
+}
+
+// a mix is a "mix NAME" line followed by one line per thread: "tN key=value ..."
+bool load_mix(const std::string &file, const std::string &name, CapsPlan &plan, Config &cfg, std::string &error) {
+  std::ifstream in(file);
+  if (!in) {
+    error = "cannot read " + file;
+    return false;
+  }
+  std::string line;
+  std::string current;
+  bool found = false;
+  int number = 0;
+  while (std::getline(in, line)) {
+    number++;
+    std::string where = file + ":" + std::to_string(number);
+    size_t hash = line.find('#');
+    if (hash != std::string::npos) line.erase(hash);
+    std::istringstream words_in(line);
+    std::string head;
+    if (!(words_in >> head)) continue;
+    if (head == "mix") {
+      if (!(words_in >> current)) {
+        error = where + ": mix without a name";
+        return false;
+      }
+      found = found || current == name;
+      continue;
+    }
+    if (head.size() != 2 || head[0] != 't' || head[1] < '0' || head[1] >= '0' + NUM_THREADS || current.empty()) {
+      error = where + ": expected \"mix NAME\" or \"tN key=value ...\"";
+      return false;
+    }
+    int thread = head[1] - '0';
+    std::string item;
+    while (words_in >> item) {
+      size_t equal = item.find('=');
+      Config probe = cfg;
+      if (equal == std::string::npos || !apply_knob(probe, item.substr(0, equal), item.substr(equal + 1))) {
+        error = where + ": bad setting " + item;
+        return false;
+      }
+      if (current != name) continue;
+      std::string key = item.substr(0, equal);
+      if (key == "chain") cfg.chain_mask |= uint8_t(1u << thread);
+      plan.knobs[thread].emplace_back(key, item.substr(equal + 1));
+    }
+  }
+  if (!found) error = "no mix " + name + " in " + file;
+  plan.mix = name;
+  return found;
+}
+
+// monitor
+
+CapsMonitor::CapsMonitor(Env &env) : env_(env), plan_(*env.cfg_.caps) {}
+
+void CapsMonitor::on_reset() {
+  regs_ = CapRegs();
+  pending_ = CapRegs();
+  climber_.reset(regs_);
+  next_write_ = 0;
+  epoch_count_ = 0;
+  epoch_index_ = 0;
+  seen_levels_.clear();
+  epoch_start_ = 0;
+  commits_ = 0;
+  last_write_ = 0;
+  for (int t = 0; t < NUM_THREADS; t++) {
+    window_[t] = 0;
+    head_[t] = nullptr;
+    head_since_[t] = 0;
+    last_maybe_[t] = NO_CYCLE;
+    last_sure_[t] = NO_CYCLE;
+    parked_prev_[t] = false;
+  }
+  queue_writes();
+}
+
+void CapsMonitor::queue_writes() {
+  while (next_write_ < plan_.writes.size() && plan_.writes[next_write_].cycle <= env_.since_reset_) {
+    const TimedWrite &write = plan_.writes[next_write_++];
+    env_.apb_write(write.addr, write.data);
+    Env::ApbOp &op = env_.apb_queue_.back();
+    op.kind = APB_CAPS_WRITE;
+  }
+}
+
+void CapsMonitor::on_apb(uint32_t addr, bool write, uint32_t data, int thread) {
+  if (write) {
+    if (!regs_.write(addr, data)) env_.fail("caps: write to an address the monitor does not model");
+    last_write_ = env_.since_reset_;
+    return;
+  }
+  levels_checked_++;
+  if (seen_levels_.size() <= epoch_index_) seen_levels_.resize(epoch_index_ + 1, {-1, -1, -1, -1});
+  seen_levels_[epoch_index_][thread] = int(data);
+  if (data == expected_level_[thread]) return;
+  level_errors_++;
+  std::string message = "LEVEL of t" + std::to_string(thread) + " reads " + std::to_string(data) + " in epoch " +
+                        std::to_string(epoch_index_) + ", reference " + std::to_string(expected_level_[thread]) +
+                        " (" + climber_.describe() + ")";
+  if (plan_.trace) {
+    env_.fail(message);
+  } else if (level_errors_ <= 4) {
+    env_.note(message);
+  }
+}
+
+void CapsMonitor::sample_levels() {
+  for (int t = 0; t < NUM_THREADS; t++) {
+    expected_level_[t] = uint64_t(climber_.level(t, regs_));
+    env_.apb_read(GW_LEVEL(t), APB_CAPS_READ, 0, t);
+  }
+}
+
+int CapsMonitor::held_state(int thread) const {
+  if (!regs_.miss_hold_en) return 0;
+  uint64_t now = env_.since_reset_;
+  uint64_t hold = uint64_t(std::max(regs_.miss_hold, 1));
+  if (last_sure_[thread] != NO_CYCLE && now + HOLD_MARGIN <= last_sure_[thread] + hold) return 1;
+  if (last_maybe_[thread] == NO_CYCLE || now > last_maybe_[thread] + hold + HOLD_MARGIN) return 0;
+  return -1;
+}
+
+// how long the head has been a missed load, from the load's status or from the cycle it became the head
+void CapsMonitor::track_hold(int thread) {
+  ThreadState &th = env_.th_[thread];
+  uint64_t now = env_.since_reset_;
+  Uop *head = th.live.empty() ? nullptr : th.live.front().get();
+  if (head != head_[thread]) {
+    head_[thread] = head;
+    head_since_[thread] = now;
+  }
+  missed_run_[thread] = NO_CYCLE;
+  if (!head || head->op.cls != LOAD || head->miss_cycle == NO_CYCLE || head->complete_cycle != NO_CYCLE) return;
+  uint64_t since = std::max(head->miss_cycle, head_since_[thread]);
+  uint64_t run = now - since;
+  missed_run_[thread] = run;
+  if (run + HOLD_MARGIN >= uint64_t(regs_.miss_delay)) last_maybe_[thread] = now;
+  if (run >= uint64_t(regs_.miss_delay) + HOLD_MARGIN) last_sure_[thread] = now;
+}
+
+void CapsMonitor::check_bounds() {
+  uint64_t now = env_.since_reset_;
+  int renamed[NUM_THREADS] = {};
+  int demand[NUM_THREADS][NUM_RES] = {};
+  for (int s = 0; s < RENAME_WIDTH; s++) {
+    R1Slot slot = unpack_r1_slot(words(env_.top_->o_r1_slot), s);
+    if (!slot.valid) continue;
+    ThreadState &th = env_.th_[slot.thread];
+    auto found = th.by_ftag.find(slot.ftag);
+    if (found == th.by_ftag.end()) continue;
+    Uop &uop = *found->second;
+    if (uop.r1_cycle != NO_CYCLE) {
+      env_.fail("caps: " + env_.describe(uop) + " in R1 a second time");
+      continue;
+    }
+    uop.r1_cycle = now;
+    int *need = demand[slot.thread];
+    renamed[slot.thread]++;
+    need[RES_ROB]++;
+    if (uop.op.dec_exc) continue;
+    if (has_dst(uop.op.dst)) need[uop.op.dst.fp ? RES_FP : RES_INT]++;
+    if (uop.op.cls == LOAD) need[RES_LQ]++;
+    if (uop.op.cls == STORE) need[RES_SQ]++;
+  }
+
+  int unparked = 0;
+  for (int t = 0; t < NUM_THREADS; t++) unparked += !env_.th_[t].park_prev;
+  if (unparked < 2 || now < last_write_ + SETTLE || now < epoch_start_ + SETTLE) return;
+
+  int state[NUM_THREADS];
+  for (int t = 0; t < NUM_THREADS; t++) state[t] = env_.th_[t].park_prev ? 2 : held_state(t);
+  for (int t = 0; t < NUM_THREADS; t++) {
+    if (state[t] == 1 && renamed[t]) held_cycles_++;
+    if (!renamed[t] || state[t] < 0 || state[t] == 2) continue;
+
+    // occupancy after this cycle's commits, kills and releases, which is no more than the engine's
+    ThreadState &th = env_.th_[t];
+    int held[NUM_RES] = {};
+    for (auto &uop : th.live) {
+      if (uop->r1_cycle >= now) continue;
+      held[RES_ROB]++;
+      if (uop->op.dec_exc) continue;
+      if (has_dst(uop->op.dst)) held[uop->op.dst.fp ? RES_FP : RES_INT]++;
+      if (uop->op.cls == LOAD) held[RES_LQ]++;
+    }
+    for (auto &store : th.sq) held[RES_SQ] += store->r1_cycle < now;
+
+    bool others_held = true;
+    bool others_known = true;
+    for (int u = 0; u < NUM_THREADS; u++) {
+      if (u == t || state[u] == 2) continue;
+      others_held = others_held && state[u] == 1;
+      others_known = others_known && state[u] >= 0;
+    }
+    int level = state[t] == 1 ? regs_.miss_level : climber_.level(t, regs_);
+    bool over = false;
+    std::string detail;
+    for (int r : {RES_INT, RES_FP, RES_ROB, RES_LQ, RES_SQ}) {
+      int cap = regs_.cap(level, r);
+      if (held[r] + demand[t][r] <= cap) continue;
+      over = true;
+      detail += std::string(" ") + res_name[r] + " " + std::to_string(held[r]) + "+" +
+                std::to_string(demand[t][r]) + ">" + std::to_string(cap);
+    }
+
+    if (state[t] == 0 && others_held) {
+      uncapped_cycles_ += over;
+      continue;
+    }
+    if (state[t] == 0 && !others_known) continue;
+    bound_checks_++;
+    if (over) {
+      env_.fail("caps: t" + std::to_string(t) + (state[t] == 1 ? " under miss hold" : "") + " renamed " +
+                std::to_string(renamed[t]) + " past its caps at level " + std::to_string(level) + ":" + detail);
+    }
+    if (t == plan_.watch_thread && state[t] == 0 && missed_run_[t] != NO_CYCLE &&
+        missed_run_[t] + HOLD_MARGIN <= uint64_t(regs_.miss_delay)) {
+      for (int r : {RES_INT, RES_FP, RES_ROB, RES_LQ, RES_SQ}) {
+        if (held[r] + demand[t][r] > regs_.cap(regs_.miss_level, r)) {
+          early_renames_++;
+          break;
+        }
+      }
+    }
+  }
+}
+
+void CapsMonitor::on_cycle() {
+  uint64_t now = env_.since_reset_;
+  int commits = 0;
+  bool counted = now >= plan_.count_from && (plan_.count_to == 0 || now < plan_.count_to);
+  for (int c = 0; c < COMMIT_WIDTH; c++) {
+    if (!env_.cmt_valid_[c]) continue;
+    commits++;
+    if (counted) window_[env_.cmt_[c].thread]++;
+  }
+  if (counted) commits_ += uint64_t(commits);
+
+  for (int t = 0; t < NUM_THREADS; t++) track_hold(t);
+  if (plan_.check_bounds) check_bounds();
+
+  // epoch end: the count includes the commits of its last cycle and the registers before any write in it
+  epoch_count_ += uint64_t(commits);
+  if (regs_.epoch == 0) {
+    epoch_count_ = 0;
+    epoch_start_ = now + 1;
+  } else if (now + 1 >= epoch_start_ + regs_.epoch) {
+    bool parked[NUM_THREADS];
+    for (int t = 0; t < NUM_THREADS; t++) parked[t] = env_.th_[t].park_prev;
+    int mode = climber_.mode();
+    climber_.epoch_end(epoch_count_, regs_, parked);
+    if (plan_.trace) {
+      std::ostringstream line;
+      line << "epoch " << epoch_index_ << " count " << epoch_count_ << (mode != climber_.mode() ? " mode change" : "")
+           << " levels";
+      for (int t = 0; t < NUM_THREADS; t++) line << " " << climber_.level(t, regs_);
+      line << " (" << climber_.describe() << ")";
+      trace_.push_back(line.str());
+    }
+    epoch_index_++;
+    epoch_count_ = 0;
+    epoch_start_ = now + 1;
+  }
+  if (regs_.epoch > 2 * SETTLE && now == epoch_start_ + regs_.epoch / 2) sample_levels();
+  queue_writes();
+}
+
+void CapsMonitor::report() {
+  if (plan_.trace) {
+    for (auto &line : trace_) std::printf("%s\n", line.c_str());
+  }
+  if (plan_.print_levels) {
+    for (size_t e = 0; e < seen_levels_.size(); e++) {
+      const auto &seen = seen_levels_[e];
+      if (seen[0] >= 0) std::printf("LEVELS epoch %zu: %d %d %d %d\n", e, seen[0], seen[1], seen[2], seen[3]);
+    }
+  }
+  std::printf("CAPS mix=%s commits=%llu", plan_.mix.c_str(), static_cast<unsigned long long>(commits_));
+  for (int t = 0; t < NUM_THREADS; t++) std::printf(" t%d=%llu", t, static_cast<unsigned long long>(window_[t]));
+  std::printf(" from=%llu to=%llu epochs=%llu levels_checked=%llu level_errors=%llu",
+              static_cast<unsigned long long>(plan_.count_from),
+              static_cast<unsigned long long>(plan_.count_to ? plan_.count_to : env_.since_reset_),
+              static_cast<unsigned long long>(epoch_index_), static_cast<unsigned long long>(levels_checked_),
+              static_cast<unsigned long long>(level_errors_));
+  if (plan_.check_bounds) {
+    std::printf(" bound_checks=%llu held_rename_cycles=%llu uncapped_cycles=%llu early_renames=%llu",
+                static_cast<unsigned long long>(bound_checks_), static_cast<unsigned long long>(held_cycles_),
+                static_cast<unsigned long long>(uncapped_cycles_), static_cast<unsigned long long>(early_renames_));
+  }
+  std::printf("\n");
+  if (plan_.trace) {
+    std::printf("global climber: %d steps, %d turns at a bound, %d drops into grace, %d of them below THRESHOLD\n",
+                climber_.steps, climber_.turns, climber_.drops, climber_.below_threshold);
+    if (levels_checked_ == 0) env_.fail("caps: no level was read");
+    if (climber_.turns < 2 || climber_.drops < 1) {
+      env_.fail("caps: the global trace did not turn at both bounds and drop into grace");
+    }
+  }
+  if (plan_.expect_uncapped && uncapped_cycles_ == 0) {
+    env_.fail("caps: the one thread not under miss hold never renamed past its own caps");
+  }
+  if (plan_.expect_late_hold && early_renames_ == 0) {
+    env_.fail("caps: no rename past the miss caps was seen before MISS_DELAY");
+  }
+  if (plan_.check_bounds && bound_checks_ == 0) env_.fail("caps: no rename was checked against a cap");
+}
+
+// tests
+
+namespace {
+
+std::string option(int argc, char **argv, const std::string &name, const std::string &fallback) {
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.compare(0, name.size() + 3, "--" + name + "=") == 0) return arg.substr(name.size() + 3);
+  }
+  return fallback;
+}
+
+// no exceptions, mispredicts, misses or backpressure unless a mix asks for them
+void quiet_base(Config &cfg) {
+  const int weights[8] = {55, 10, 3, 0, 18, 8, 6, 0};
+  std::copy(weights, weights + 8, cfg.weight);
+  cfg.p_mispredict = 0;
+  cfg.p_dec_exc = 0;
+  cfg.p_exec_exc = 0;
+  cfg.p_miss = 0;
+  cfg.p_conflict = 0;
+  cfg.p_pair_conflict = 0;
+  cfg.p_withhold = 0;
+  cfg.p_short_group = 0;
+  cfg.p_unit_busy = 0;
+  cfg.p_release = 1.0;
+  cfg.release_delay = 1;
+  cfg.apb_interval = 0;
+  cfg.program_length = 100000000;
+  cfg.watchdog = 4000;
+}
+
+void knob(CapsPlan &plan, Config &cfg, int thread, const std::string &key, const std::string &value) {
+  plan.knobs[thread].emplace_back(key, value);
+  if (key == "chain") cfg.chain_mask |= uint8_t(1u << thread);
+}
+
+void write_all_fixed(CapsPlan &plan, uint64_t cycle, int level) {
+  for (int t = 0; t < NUM_THREADS; t++) plan.writes.push_back({cycle, GW_FIXED_LEVEL(t), uint32_t(level)});
+}
+
+constexpr uint32_t CTRL_HOLD = GW_CTRL_GATE_MISS_EN | GW_CTRL_MISS_HOLD_EN;
+
+}  // namespace
+
+bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
+  const std::string &test = cfg.test;
+  auto plan = std::make_shared<CapsPlan>();
+  std::string file = option(argc, argv, "mix-file", "dv/tests/cases/caps_mixes.txt");
+  quiet_base(cfg);
+
+  if (test == "caps-mix") {
+    std::string mode = option(argc, argv, "cap-mode", "thread");
+    uint64_t epoch = std::strtoull(option(argc, argv, "epoch", "2048").c_str(), nullptr, 0);
+    uint64_t epochs = std::strtoull(option(argc, argv, "epochs", "64").c_str(), nullptr, 0);
+    int level = std::atoi(option(argc, argv, "level", "40").c_str());
+    if (!load_mix(file, option(argc, argv, "mix", ""), *plan, cfg, error)) return false;
+    if (epoch < 64 || epochs < 2) {
+      error = "caps-mix needs --epoch of 64 or more and two epochs or more";
+      return false;
+    }
+    uint32_t ctrl = CTRL_HOLD;
+    if (mode == "fixed") {
+      ctrl |= GW_CTRL_MODE_FIXED;
+      write_all_fixed(*plan, 0, level);
+    } else if (mode == "global") {
+      ctrl |= GW_CTRL_MODE_GLOBAL;
+    } else if (mode == "thread") {
+      ctrl |= GW_CTRL_MODE_THREAD;
+    } else {
+      error = "unknown --cap-mode " + mode;
+      return false;
+    }
+    // the threshold keeps the reset value's rate of 0.01 per cycle
+    plan->writes.push_back({0, GW_EPOCH, uint32_t(epoch)});
+    plan->writes.push_back({0, GW_THRESHOLD, uint32_t((655 * epoch + 32768) / 65536)});
+    plan->writes.push_back({0, GW_CTRL, ctrl});
+    plan->count_from = epoch;
+    plan->print_levels = option(argc, argv, "print-levels", "0") == "1";
+    cfg.stop_at = epoch * epochs;
+    cfg.max_cycles = cfg.stop_at + 1000;
+    cfg.max_errors = 20;
+  } else if (test == "caps-trace") {
+    const uint64_t epoch = 1500;
+    if (!load_mix(file, option(argc, argv, "mix", "fp_alu_split"), *plan, cfg, error)) return false;
+    plan->writes = {{0, GW_LEVEL_LOW, 16},     {0, GW_LEVEL_HIGH, 64}, {0, GW_LEVEL_STEP, 12},
+                    {0, GW_LEVEL_INIT, 28},    {0, GW_EPOCH, epoch},   {0, GW_THRESHOLD, 30},
+                    {0, GW_GRACE, 2},          {700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_GLOBAL},
+                    {14 * epoch + 700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_THREAD},
+                    {18 * epoch + 700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_GLOBAL}};
+    plan->trace = true;
+    plan->check_bounds = true;
+    cfg.stop_at = 40 * epoch;
+    cfg.max_cycles = cfg.stop_at + 1000;
+  } else if (test == "caps-hold") {
+    plan->mix = "hold";
+    for (auto &[key, value] : std::vector<std::pair<std::string, std::string>>{
+             {"chain", "256"}, {"latency", "300"}, {"withhold", "0.3"}, {"group", "2"}}) {
+      knob(*plan, cfg, 0, key, value);
+    }
+    // a shorter epoch, so that the mode write takes effect early
+    plan->writes.push_back({0, GW_EPOCH, 512});
+    plan->writes.push_back({0, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_FIXED});
+    write_all_fixed(*plan, 0, 64);
+    plan->check_bounds = true;
+    plan->expect_late_hold = true;
+    plan->watch_thread = 0;
+    cfg.stop_at = 40000;
+    cfg.max_cycles = cfg.stop_at + 1000;
+  } else if (test == "caps-uncapped") {
+    plan->mix = "uncapped";
+    knob(*plan, cfg, 0, "miss", "0.5");
+    knob(*plan, cfg, 0, "latency", "40");
+    for (int t = 1; t < NUM_THREADS; t++) {
+      knob(*plan, cfg, t, "chain", "1");
+      knob(*plan, cfg, t, "latency", "300");
+    }
+    plan->writes.push_back({0, GW_EPOCH, 512});
+    plan->writes.push_back({0, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_FIXED});
+    write_all_fixed(*plan, 0, 16);
+    plan->check_bounds = true;
+    plan->expect_uncapped = true;
+    cfg.stop_at = 30000;
+    cfg.max_cycles = cfg.stop_at + 1000;
+  } else if (test.compare(0, 10, "isolation-") == 0) {
+    // thread 0 runs a chain of 300-cycle misses, or stays parked for the baseline
+    std::string kind = test.substr(10);
+    bool baseline = option(argc, argv, "baseline", "0") == "1";
+    plan->mix = test;
+    knob(*plan, cfg, 0, "chain", "1");
+    knob(*plan, cfg, 0, "latency", "300");
+    int neighbors = kind == "two" ? 2 : 3;
+    for (int t = 1; t <= neighbors; t++) {
+      if (kind == "l2") {
+        knob(*plan, cfg, t, "miss", "1");
+        knob(*plan, cfg, t, "latency", "40");
+      } else if (kind == "fp") {
+        knob(*plan, cfg, t, "weights", "30,8,0,0,14,6,42,0");
+        knob(*plan, cfg, t, "fpint", "0");
+      } else if (kind != "alu" && kind != "two") {
+        error = "unknown isolation kind " + kind;
+        return false;
+      }
+    }
+    if (neighbors == 2) {
+      cfg.active_mask = 0x7;
+      cfg.park_from_start |= 0x8;
+    }
+    if (baseline) cfg.park_from_start |= 0x1;
+    plan->count_from = 2000;
+    plan->count_to = 34000;
+    cfg.stop_at = 34000;
+    cfg.max_cycles = cfg.stop_at + 1000;
+  } else {
+    return false;
+  }
+  cfg.caps = plan;
+  return true;
+}
+
+}  // namespace gwtb
