@@ -41,9 +41,10 @@ def usable(result):
 
 def sweep(options):
     names = mix_names(options.mixes)
-    levels = list(range(options.low, options.high + 1, options.step))
+    levels = list(range(options.low, options.high, options.step)) + [options.high]
     common = ["--test=caps-mix", "--mix-file=" + options.mixes, "--epoch=%d" % options.epoch,
-              "--epochs=%d" % options.epochs, "--seed=%d" % options.seed]
+              "--epochs=%d" % options.epochs, "--seed=%d" % options.seed, "--low=%d" % options.low,
+              "--high=%d" % options.high, "--step=%d" % options.step, "--init=%d" % options.init]
     runs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for name in names:
@@ -161,6 +162,7 @@ def main():
     parser.add_argument("--low", type=int, default=8)
     parser.add_argument("--high", type=int, default=128)
     parser.add_argument("--step", type=int, default=8)
+    parser.add_argument("--init", type=int, default=40)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--report")
     parser.add_argument("--kinds", nargs="+", default=["alu", "l2", "fp", "two"])

@@ -648,6 +648,15 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
       error = "unknown --cap-mode " + mode;
       return false;
     }
+    for (const char *name : {"low", "high", "step", "init"}) {
+      std::string value = option(argc, argv, name, "");
+      uint32_t addr = std::string(name) == "low"    ? GW_LEVEL_LOW
+                      : std::string(name) == "high" ? GW_LEVEL_HIGH
+                      : std::string(name) == "step" ? GW_LEVEL_STEP
+                                                    : GW_LEVEL_INIT;
+      if (!value.empty()) plan->writes.push_back({0, addr, uint32_t(std::strtoul(value.c_str(), nullptr, 0))});
+    }
+
     // the threshold keeps the reset value's rate of 0.01 per cycle
     plan->writes.push_back({0, GW_EPOCH, uint32_t(epoch)});
     plan->writes.push_back({0, GW_THRESHOLD, uint32_t((655 * epoch + 32768) / 65536)});

@@ -80,7 +80,7 @@ void Env::apb_sample() {
   if (!top_->o_pready) fail(std::string("PREADY low in the access phase to ") + addr);
   if (caps_ && apb_op_.kind >= APB_CAPS_WRITE) {
     if (error) fail(std::string("PSLVERR on an access to ") + addr);
-    caps_->on_apb(apb_op_.addr, apb_op_.write, data, apb_op_.thread);
+    caps_->on_apb(apb_op_.addr, apb_op_.write, apb_op_.write ? apb_op_.data : data, apb_op_.thread);
     return;
   }
   switch (apb_op_.kind) {
