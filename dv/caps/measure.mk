@@ -29,7 +29,7 @@ test-top-caps: $(TOP_BIN)
 # outside CI: the level sweep of every mix, and isolation on three seeds
 measure-caps: $(TOP_BIN)
 	python3 dv/caps/measure_caps.py sweep --binary $(TOP_BIN) --logs $(CAPS_LOGS) --jobs 6 --epoch 512 --epochs 40 \
-	  --report $(CAPS_OUT)/measure-caps.txt
+	  --low 8 --high 128 --step 40 --init 48 --report $(CAPS_OUT)/measure-caps.txt
 
 measure-isolation: $(TOP_BIN)
 	python3 dv/caps/measure_caps.py isolation --binary $(TOP_BIN) --logs $(CAPS_LOGS) --jobs 6
