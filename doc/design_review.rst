@@ -158,4 +158,4 @@ the cases R2-1 to R2-5.
      - missed target
      - The hold starts only after the head has waited MISS_DELAY cycles, and
        the one thread not held runs uncapped.
-     - ``make test-top-measure`` (measure-isolation, with loads that miss only on thread 0). Not run with neighbors whose loads hit in L2.
+     - ``make measure-isolation`` (neighbors whose loads are filled from L2 after 40 cycles, FP neighbors, two neighbors), and ``make test-top-caps`` (``caps-hold``, ``caps-uncapped`` and the isolation variants on seed 1).

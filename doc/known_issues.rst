@@ -19,7 +19,10 @@ fails CI, and each stays until it is fixed or measured.
        offer fewer than four while more are free, which gives a few pool
        stalls with no branches in the mix.
    * - Per-thread mode within 3% of the best fixed cap on 8 of 10 mixes
-     - Not measured. No level sweep and no team-built mixes have been run.
+     - Met at 10 of 10 mixes (``make measure-caps``), but measured only with
+       a sweep in STEP 40 over 40 epochs of 512 cycles on one seed, far
+       coarser and shorter than the reset settings. The sweep at the reset
+       STEP of 8 was started and not completed.
    * - Coverage (90% of lines and branches, test-plan cover points)
      - Not measured. No coverage build of the RTL exists yet.
    * - Formal proof of register ownership
@@ -49,12 +52,14 @@ fails CI, and each stays until it is fixed or measured.
    * - Mispredict target, no lost rename slot on other threads
      - Not checked. Only the latency part of the target is measured.
    * - Top-level checks not made
-     - Stall counters, the fetch gate except while parked, cap levels after an
-       epoch end, miss hold, and the small build at the top level. See
-       :doc:`verification_top`.
-   * - Isolation with neighbors whose loads hit in L2
-     - Not run. The isolation run has misses on thread 0 only, so the
-       MISS_DELAY rule is not exercised at the top level.
+     - Stall counters, the fetch gate except while parked, the upper side of
+       the scheduler and checkpoint caps, and the small build at the top
+       level. See :doc:`verification_top`.
+   * - Isolation against realistic neighbors (``make measure-isolation``)
+     - Met for every variant on seeds 1 to 3 (lowest ratio 0.996), but only
+       in per-thread mode at reset settings, where no epoch ends within the
+       34,000-cycle runs, so the levels stay at LEVEL_INIT and only the miss
+       hold acts.
    * - Poison invariant
      - The rule that every poison bit names a held, live shadow slot is
        checked by the Murphi models but is not an RTL assertion over the

@@ -37,6 +37,14 @@ and its expected values come from its own model.
    * - ``test-top-measure``
      - the four measured targets of the specification
      - yes, a missed target is reported as a known issue
+   * - ``test-top-caps``
+     - cap level trace against the reference climber, miss hold, the
+       uncapped thread, isolation variants on seed 1
+     - yes, a run in ``dv/caps/known_failing.txt`` or a missed isolation
+       target in ``dv/harness/known_missed.txt`` is reported as a known issue
+   * - ``measure-caps``, ``measure-isolation``
+     - level sweep of the ten mixes, isolation variants on three seeds
+     - no
    * - ``model``
      - Murphi models of the replay protocol
      - no

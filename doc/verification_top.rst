@@ -361,6 +361,10 @@ Tests
    * - ``measure-1t``, ``measure-4t``, ``measure-mispredict``,
        ``measure-isolation``
      - the measurements below
+   * - ``caps-trace``, ``caps-hold``, ``caps-uncapped``, ``caps-mix``,
+       ``isolation-alu``, ``isolation-l2``, ``isolation-fp``,
+       ``isolation-two``
+     - cap controller runs, described in :doc:`verification_caps`
 
 A test name with ``@rand`` runs with ``+verilator+rand+reset+2`` and a seed,
 so every flop starts at a random value before reset.
@@ -385,6 +389,10 @@ so every flop starts at a random value before reset.
    * - ``test-top-measure``
      - the four measurements
      - 6 s
+   * - ``test-top-caps`` (``dv/caps/measure.mk``)
+     - ``caps-trace``, ``caps-hold`` and ``caps-uncapped`` on seed 1, and
+       the four isolation runs on seed 1
+     - not timed as a whole, 11 runs of 30,000 to 60,000 cycles
 
 Run times are for the simulation alone. The Verilator build of the binary
 takes 8 minutes with two jobs, and a change to the harness sources alone
@@ -520,13 +528,13 @@ Not checked
 These parts of :doc:`interface` are not checked by the testbench:
 
 * the fetch gate, except that it is high while a thread is parked,
-* cap levels after an epoch ends, the level algorithms of every ``MODE``, the
-  miss hold and the stall counters, because no test runs past the first epoch
-  with a checked reference for them (the stall counters are only printed),
-* the upper side of the caps, that is, whether a thread is stopped when its
-  share would exceed a cap,
-* APB writes other than the ``MISS_HOLD_EN`` write of the ``caps`` test,
-  ``i_pstrb`` and writes to counters,
+* the stall counters, which are only printed,
+* the upper side of the scheduler and checkpoint caps. Cap levels after an
+  epoch end, the miss hold and the upper side of the other caps are checked
+  by the cap runs of :doc:`verification_caps` only,
+* APB writes other than the ``MISS_HOLD_EN`` write of the ``caps`` test and
+  the cap controller settings of the cap runs, ``i_pstrb`` and writes to
+  counters,
 * the announcement for a load whose thread is flushed in its status cycle and
   which survives the flush,
 * the ``ckpt`` field of an issue bundle, which is returned on the resolution

@@ -92,7 +92,8 @@ measured it, on seed 1 of the full build.
 | Renames per cycle, four threads, ALU mix, no misses | at least 3.6 | 3.999 | `make test-top-measure` (measure-4t) |
 | Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.01, over 208 mispredicts | `make test-top-measure` (measure-mispredict) |
 | Neighbors' commits with thread 0 in a 300-cycle miss chain | at least 85% | 99.9% | `make test-top-measure` (measure-isolation) |
-| Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes | not measured | none |
+| Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes | 10 of 10 mixes | `make measure-caps` (sweep in STEP 40, 40 epochs of 512 cycles) |
+| Neighbors' commits, thread 0 in a 300-cycle miss chain, per-thread mode at reset settings, ALU, L2-hit, FP and two neighbors | at least 85% | lowest 0.996 (ALU), 0.997 (L2), 1.000 (FP), 0.999 (two), seeds 1 to 3 | `make measure-isolation` |
 | Line and branch coverage | 90% | not measured | none |
 
 | Check | Result | Make target |
@@ -101,6 +102,7 @@ measured it, on seed 1 of the full build.
 | Murphi, cycle model | 322,980 states, no error | `make model` |
 | Register ownership, small build | bounded proof to depth 6, 6 cover points reached | `make formal` |
 | Unit and top-level tests | all pass | `make test` |
+| Global level trace over 40 epochs, miss hold after MISS_DELAY, uncapped thread | pass | `make test-top-caps` |
 
 `make pnr` lays out the small build unit by unit (each unit a layout top, one
 config and SDC), because the small build maps to about 125,000 cells. The
