@@ -392,7 +392,7 @@ so every flop starts at a random value before reset.
    * - ``test-top-caps`` (``dv/caps/measure.mk``)
      - ``caps-trace``, ``caps-hold`` and ``caps-uncapped`` on seed 1, and
        the four isolation runs on seed 1
-     - not timed as a whole, 11 runs of 30,000 to 60,000 cycles
+     - 8 min on a loaded machine (11 runs of 30,000 to 60,000 cycles)
 
 Run times are for the simulation alone. The Verilator build of the binary
 takes 8 minutes with two jobs, and a change to the harness sources alone
