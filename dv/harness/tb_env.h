@@ -18,6 +18,8 @@ namespace gwtb {
 
 class Directed;
 class Invariants;
+struct CapsPlan;
+class CapsMonitor;
 
 constexpr int MEM_BYTES = 256;
 constexpr uint64_t NO_CYCLE = ~uint64_t(0);
@@ -58,6 +60,7 @@ struct ProgOp {
   uint64_t exp_result = 0;
   bool check_result = true;
   bool check_src = true;
+  bool chain = false;
 };
 
 bool has_dst(const AReg &dst);
@@ -95,6 +98,8 @@ struct Uop {
   uint64_t commit_cycle = NO_CYCLE;
   uint64_t kill_cycle = NO_CYCLE;
   bool resolved = false;
+  uint64_t r1_cycle = NO_CYCLE;
+  uint64_t miss_cycle = NO_CYCLE;
 
   bool st_issued = false;
   uint64_t st_issue_cycle = NO_CYCLE;
@@ -164,6 +169,7 @@ struct Config {
   uint64_t park_release = 0;
   uint64_t stop_at = 0;
   uint8_t chain_mask = 0;
+  int chain_every = 1;
   bool measure_isolation = false;
   uint64_t isolation_window = 4000;
   uint64_t reset_at = 0;
@@ -183,6 +189,7 @@ struct Config {
   bool verbose = false;
   // checks listed as known failing report without failing the run
   std::string known_checks;
+  std::shared_ptr<CapsPlan> caps;
 };
 
 struct PregState {
@@ -326,7 +333,11 @@ class Env {
   void note(const std::string &message);
   std::string describe(const Uop &uop) const;
 
+  friend class CapsMonitor;
+
   Config cfg_;
+  Config tcfg_[NUM_THREADS];
+  std::shared_ptr<CapsMonitor> caps_;
   VerilatedContext *context_;
   Vgw_tb_top *top_;
   ProgramSource *source_;

@@ -100,7 +100,8 @@ measured it, on seed 1 of the full build unless the seeds are given.
 | Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.01, over 208 mispredicts | `make test-top-measure` (measure-mispredict) |
 | Rename slots lost by other threads during a mispredict | 0 | 0 over 598 window cycles | `make test-top-measure` (measure-mispredict) |
 | Neighbors' commits with thread 0 in a 300-cycle miss chain | at least 85% | 99.9% | `make test-top-measure` (measure-isolation) |
-| Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes | not measured | none |
+| Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes | 10 of 10 mixes | `make measure-caps` (sweep in STEP 40, 40 epochs of 512 cycles) |
+| Neighbors' commits, thread 0 in a 300-cycle miss chain, per-thread mode at reset settings, ALU, L2-hit, FP and two neighbors | at least 85% | lowest 0.996 (ALU), 0.997 (L2), 1.000 (FP), 0.999 (two), seeds 1 to 3 | `make measure-isolation` |
 | Line and branch coverage | 90% | not measured | none |
 
 | Check | Result | Make target |
@@ -112,6 +113,7 @@ measured it, on seed 1 of the full build unless the seeds are given.
 | Top-level runs on the small build | 10 of 10 pass | `make test-top-small` |
 | Mutants (29 rows) | 15 killed (7 unit-testbench rows, M02, M04 to M08, M11, M15), M01 waived as equivalent, M03 survived, 12 small-build rows not run yet | `make mutants-ci` |
 | CI wall time | not measured | `time bash .ci/run` |
+| Global level trace over 40 epochs, miss hold after MISS_DELAY, uncapped thread | pass | `make test-top-caps` |
 
 `make pnr` lays out the small build unit by unit (each unit a layout top, one
 config and SDC), because the small build maps to about 125,000 cells. The
