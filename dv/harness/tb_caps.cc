@@ -22,11 +22,6 @@ constexpr uint64_t SETTLE = 4;
 // a margin for the head, miss and hold flags, which are registered on their way to gw_acct
 constexpr uint64_t HOLD_MARGIN = 4;
 
-template <class W>
-const uint32_t *words(const W &wide) {
-  return wide.data();
-}
-
 bool parse_int(const std::string &text, long &value) {
   char *end = nullptr;
   value = std::strtol(text.c_str(), &end, 0);
@@ -360,7 +355,7 @@ void CapsMonitor::on_apb(uint32_t addr, bool write, uint32_t data, int thread) {
     return;
   }
   levels_checked_++;
-  if (seen_levels_.size() <= epoch_index_) seen_levels_.resize(epoch_index_ + 1, {-1, -1, -1, -1});
+  if (seen_levels_.size() <= epoch_index_) seen_levels_.resize(epoch_index_ + 1, filled(-1));
   seen_levels_[epoch_index_][thread] = int(data);
   if (data == expected_level_[thread]) return;
   level_errors_++;

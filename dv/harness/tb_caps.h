@@ -32,7 +32,7 @@ struct CapRegs {
   bool miss_hold_en = true;
   uint32_t ratio0 = 0x040C0408;
   uint32_t ratio1 = 0x00010304;
-  int fixed[NUM_THREADS] = {40, 40, 40, 40};
+  std::array<int, NUM_THREADS> fixed = filled(40);
 
   int cap(int level, int res) const;
   bool write(uint32_t addr, uint32_t data);

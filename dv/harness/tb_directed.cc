@@ -411,9 +411,9 @@ void Directed::track_r1() {
     }
   }
   r1_ckpt_now_ = 0;
-  const uint32_t *words = env_->top_->o_r1_slot.data();
+  const uint32_t *slot_words = gwtb::words(env_->top_->o_r1_slot);
   for (int s = 0; s < RENAME_WIDTH; s++) {
-    R1Slot slot = unpack_r1_slot(words, s);
+    R1Slot slot = unpack_r1_slot(slot_words, s);
     if (!slot.valid) continue;
     auto found = env_->th_[slot.thread].by_ftag.find(slot.ftag);
     if (found == env_->th_[slot.thread].by_ftag.end()) {
@@ -778,7 +778,7 @@ class CheckpointsFull : public Directed {
     for (int t = 0; t < NUM_THREADS; t++) first_[t] = length(t);
 
     // four threads hold four each
-    const int extra[NUM_THREADS] = {8, 3, 3, 3};
+    const int extra[4] = {8, 3, 3, 3};
     for (int t = 0; t < NUM_THREADS; t++) {
       ProgOp head = load(5, 1);
       if (t == 3) head = with_exc(head);

@@ -121,8 +121,8 @@ class Directed : public ProgramSource {
   bool check_park_rename_ = false;
   bool started_ = false;
   uint64_t park_rise_[NUM_THREADS] = {};
-  uint32_t level_[NUM_THREADS] = {40, 40, 40, 40};
-  int64_t last_commit_index_[NUM_THREADS] = {-1, -1, -1, -1};
+  std::array<uint32_t, NUM_THREADS> level_ = filled(uint32_t(40));
+  std::array<int64_t, NUM_THREADS> last_commit_index_ = filled(int64_t(-1));
   uint64_t last_commit_cycle_[NUM_THREADS] = {};
   int resumed_[3] = {};
 

@@ -32,17 +32,6 @@ static_assert(port_words<decltype(Vgw_tb_top::o_cmt)>() == words_of(COMMIT_WIDTH
 static_assert(port_words<decltype(Vgw_tb_top::o_flush)>() == words_of(NUM_THREADS * FLUSH_PORT_W));
 static_assert(port_words<decltype(Vgw_tb_top::o_r1_slot)>() == words_of(RENAME_WIDTH * R1_SLOT_W));
 
-// a packed port of 33 to 64 bits is a plain integer in the small build
-template <class W>
-uint32_t *words(W &wide) {
-  if constexpr (std::is_integral_v<W>) {
-    static_assert(sizeof(W) % sizeof(uint32_t) == 0);
-    return reinterpret_cast<uint32_t *>(&wide);
-  } else {
-    return wide.data();
-  }
-}
-
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));

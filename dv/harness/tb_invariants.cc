@@ -297,7 +297,7 @@ void Invariants::read_r1() {
   std::fill(std::begin(took_), std::end(took_), 0);
   int branches = 0;
   for (int s = 0; s < RENAME_WIDTH; s++) {
-    r1_[s] = unpack_r1_view(env_.top_->o_r1_slot.data(), s);
+    r1_[s] = unpack_r1_view(words(env_.top_->o_r1_slot), s);
     if (!r1_[s].valid) continue;
     used_++;
     took_[r1_[s].thread]++;
@@ -387,7 +387,7 @@ void Invariants::observe_units() {
   };
   for (int p = 0; p < NUM_PORTS; p++) {
     if (!((top.i_cmp_valid >> p) & 1)) continue;
-    Unpacker u(top.i_cmp.data(), p, COMPLETE_W);
+    Unpacker u(words(top.i_cmp), p, COMPLETE_W);
     int thread = int(u.take(THREAD_W));
     int rob = int(u.take(ROB_W));
     int seq = int(u.take(SEQ_W));
@@ -395,7 +395,7 @@ void Invariants::observe_units() {
   }
   for (int k = 0; k < NUM_LATE; k++) {
     if (!((top.i_late_valid >> k) & 1)) continue;
-    Unpacker u(top.i_late.data(), k, LATE_W);
+    Unpacker u(words(top.i_late), k, LATE_W);
     int thread = int(u.take(THREAD_W));
     int rob = int(u.take(ROB_W));
     int seq = int(u.take(SEQ_W));
@@ -405,7 +405,7 @@ void Invariants::observe_units() {
   // correct resolutions free their checkpoints at the end of this cycle
   for (int b = 0; b < NUM_RESOLVE; b++) {
     if (!((top.i_resolve_valid >> b) & 1)) continue;
-    Unpacker u(top.i_resolve.data(), b, RESOLVE_W);
+    Unpacker u(words(top.i_resolve), b, RESOLVE_W);
     int thread = int(u.take(THREAD_W));
     int rob = int(u.take(ROB_W));
     int seq = int(u.take(SEQ_W));

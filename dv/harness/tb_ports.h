@@ -1,6 +1,8 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
+#include <type_traits>
 
 #include "gw_cfg.h"
 
@@ -39,6 +41,35 @@ constexpr int SEQ_MASK = (1 << SEQ_W) - 1;
 constexpr int RQ_DEPTH = 8;
 constexpr int PREG_MAX = INT_PREGS > FP_PREGS ? INT_PREGS : FP_PREGS;
 constexpr int ALL_THREADS = (1 << NUM_THREADS) - 1;
+
+// a packed port of 33 to 64 bits is a plain integer in the small build, a wider one a word array
+template <class W>
+uint32_t *words(W &wide) {
+  if constexpr (std::is_integral_v<W>) {
+    static_assert(sizeof(W) % sizeof(uint32_t) == 0);
+    return reinterpret_cast<uint32_t *>(&wide);
+  } else {
+    return wide.data();
+  }
+}
+
+template <class W>
+const uint32_t *words(const W &wide) {
+  if constexpr (std::is_integral_v<W>) {
+    static_assert(sizeof(W) % sizeof(uint32_t) == 0);
+    return reinterpret_cast<const uint32_t *>(&wide);
+  } else {
+    return wide.data();
+  }
+}
+
+// one value for every thread, whatever the build's thread count
+template <typename T>
+constexpr std::array<T, NUM_THREADS> filled(T value) {
+  std::array<T, NUM_THREADS> out{};
+  for (auto &item : out) item = value;
+  return out;
+}
 constexpr int ALL_LANES = (1 << (NUM_THREADS * RENAME_WIDTH)) - 1;
 
 constexpr int PORT_LOAD0 = 3;

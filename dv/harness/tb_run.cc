@@ -32,16 +32,6 @@ struct Occupancy {
 };
 Occupancy occupancy[NUM_THREADS];
 
-template <class W>
-const uint32_t *words(const W &wide) {
-  if constexpr (std::is_integral_v<W>) {
-    static_assert(sizeof(W) % sizeof(uint32_t) == 0);
-    return reinterpret_cast<const uint32_t *>(&wide);
-  } else {
-    return wide.data();
-  }
-}
-
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
