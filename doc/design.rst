@@ -139,7 +139,9 @@ The free pools compared in R1 are the number of valid pre-selected integer
 and FP registers (at most four each), the valid pre-selected rows of each
 reorder buffer bank (at most two per bank), the free scheduler credits, the
 free load and store queue entries, and the free pre-selected checkpoints (at
-most two). Caps apply only while two or more threads are unparked.
+most four, one per slot, so a group of four branches renames in one cycle
+while four checkpoints are free). Caps apply only while two or more threads
+are unparked.
 
 Rename stages R2 and DS
 -----------------------

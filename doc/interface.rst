@@ -248,7 +248,12 @@ cycle. From the cycle after a flush decode presents only micro-ops of the new
 path of that thread.
 
 Every micro-op with ``ckpt`` set and no decode exception takes a checkpoint
-and must later be resolved exactly once on a branch resolution port. A
+of its own and must later be resolved exactly once on a branch resolution
+port. Its ``ckpt`` field on the issue port names that checkpoint, and the
+resolution must carry it back. A group renames up to four checkpoint-taking
+micro-ops in one cycle, from one thread or two, while that many of the 16
+checkpoints are free and each thread's checkpoint cap allows.
+A checkpoint freed by a resolution in cycle c can be taken in c+1. A
 micro-op with ``exc`` set is never executed. It is reported as a precise trap
 when it becomes the oldest micro-op of its thread.
 
@@ -613,7 +618,8 @@ without an error. Bits not listed read as zero and ignore writes.
    * - 0x04 to 0x1C
      - OCC_INT, OCC_FP, OCC_ROB, OCC_SCHED, OCC_LQ, OCC_SQ, OCC_CKPT
      - RO
-     - current occupancy
+     - current occupancy (OCC_CKPT counts the thread's live checkpoints, one
+       per unresolved checkpoint-taking micro-op)
    * - 0x20
      - COMMITTED
      - RW, a write clears

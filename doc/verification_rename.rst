@@ -15,8 +15,13 @@ testbench stands in for the three neighbors that drive these signals:
 * ``gw_flush`` drives ``flush_ctl_t`` per thread and the two ``restore_t``
   ports in the flush cycle.
 
+A second instance, of ``gw_acct`` alone, is driven by its own stimulus for
+the checkpoint allocation tests. Its reference is a checkpoint pool model in
+the same package, which gives the share each cycle should take from the
+thread's head entries, the free checkpoints and the thread's checkpoint cap.
+
 The reference model and the tests were written from :doc:`design` and
-:doc:`interface`, without the RTL of the two units. The testbench is in
+:doc:`interface`, without the RTL of the units. The testbench is in
 ``dv/rename``.
 
 .. list-table:: Files
@@ -66,7 +71,7 @@ Neighbor timing
    * - R1 group
      - up to four slots from at most two threads, a prefix of each share,
        integer and FP destinations limited to the count of valid pre-selected
-       registers, at most two checkpoints taken from those not live in the
+       registers, at most four checkpoints taken from those not live in the
        cycle
    * - Commit
      - decided one cycle before it is applied, at least four cycles after the
@@ -161,6 +166,24 @@ micro-ops.
        restored first and the oldest later with younger ones live
    * - ``ckpt_exhaustion``
      - all checkpoints held, a branch refused, then restores
+   * - ``four_branch_groups``
+     - groups of four branches on one thread in back-to-back cycles, each
+       branch writing a register that the next one reads, until every
+       checkpoint is held
+   * - ``four_branch_restores``
+     - a group of four branches followed by a younger group, then a restore
+       of slot 0, 1, 2 or 3 of the first group, and with eight or more
+       checkpoints the same on two threads with both restores in one cycle
+   * - ``acct_ckpt_exhaustion``
+     - ``gw_acct`` with one uncapped thread of branch groups: four taken per
+       cycle until all checkpoints are held, none while held, one and then
+       two taken in the cycle after one and two are freed, then 400 cycles
+       of 60% branches with random correct resolutions. Every cycle checks
+       the take, the checkpoint occupancy, the checkpoint stall and that
+       every taken checkpoint was free and is distinct in the group
+   * - ``acct_ckpt_cap``
+     - the same with caps on and a checkpoint cap of three eighths of the
+       checkpoints, lowered to one below the holdings halfway
    * - ``reset_first_cycle``
      - reset in random traffic with idle inputs, a two-thread group in the
        first cycle after reset, then probes

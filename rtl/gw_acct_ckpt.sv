@@ -63,10 +63,8 @@ module gw_acct_ckpt
   logic      [       NUM_THREADS-1:0][CKPT_CNT_W-1:0] live_nxt;
   logic      [MAX_CKPT_PER_CYCLE-1:0]                 pre_valid_nxt;
   ckpt_idx_t [MAX_CKPT_PER_CYCLE-1:0]                 pre_nxt;
-  ckpt_idx_t                                          low;
-  ckpt_idx_t                                          high;
-  logic                                               low_valid;
-  logic                                               high_valid;
+  logic      [MAX_CKPT_PER_CYCLE-1:0]                 fill_valid;
+  ckpt_idx_t [MAX_CKPT_PER_CYCLE-1:0]                 fill;
 
   // frees
   always_comb begin
@@ -115,15 +113,16 @@ module gw_acct_ckpt
   end
 
   // next pre-selection
-  // unused pre-selected entries stay in front, and the rest come from the lowest and highest free
-  // entries outside the current pair, so the search never waits for the group
+  // Unused entries move to the front, and the rest are filled from the two lowest and the two
+  // highest free entries outside the current set. The search never waits for this cycle's group.
   always_comb begin
-    logic      used_one;
-    logic      used_two;
-    logic      keep0_valid;
-    logic      keep1_valid;
-    ckpt_idx_t keep0;
-    ckpt_idx_t keep1;
+    logic      [NUM_CHECKPOINTS-1:0] rest;
+    logic      [     SLOT_CNT_W-1:0] used;
+    logic      [     SLOT_CNT_W-1:0] kept_count;
+    ckpt_idx_t [                1:0] low;
+    ckpt_idx_t [                1:0] high;
+    logic      [                1:0] low_valid;
+    logic      [                1:0] high_valid;
 
     candidate = ~kept;
     for (int j = 0; j < MAX_CKPT_PER_CYCLE; j++) begin
@@ -132,68 +131,79 @@ module gw_acct_ckpt
       end
     end
 
-    low       = '0;
-    low_valid = 1'b0;
-    for (int i = NUM_CHECKPOINTS - 1; i >= 0; i--) begin
-      if (candidate[i]) begin
-        low       = ckpt_idx_t'(i);
-        low_valid = 1'b1;
+    // lowest two and highest two candidates
+    rest = candidate;
+    for (int n = 0; n < 2; n++) begin
+      low[n]       = '0;
+      low_valid[n] = 1'b0;
+      for (int i = NUM_CHECKPOINTS - 1; i >= 0; i--) begin
+        if (rest[i]) begin
+          low[n]       = ckpt_idx_t'(i);
+          low_valid[n] = 1'b1;
+        end
       end
+      if (low_valid[n]) rest[low[n]] = 1'b0;
     end
-    high = '0;
-    for (int i = 0; i < NUM_CHECKPOINTS; i++) begin
-      if (candidate[i]) begin
-        high = ckpt_idx_t'(i);
+    rest = candidate;
+    for (int n = 0; n < 2; n++) begin
+      high[n]       = '0;
+      high_valid[n] = 1'b0;
+      for (int i = 0; i < NUM_CHECKPOINTS; i++) begin
+        if (rest[i]) begin
+          high[n]       = ckpt_idx_t'(i);
+          high_valid[n] = 1'b1;
+        end
       end
-    end
-    high_valid = low_valid && high != low;
-
-    used_one   = i_wr_valid[0] && !i_wr_valid[1];
-    used_two   = i_wr_valid[1];
-    if (used_two) begin
-      keep0_valid = 1'b0;
-      keep0       = pre_r[0];
-      keep1_valid = 1'b0;
-      keep1       = pre_r[1];
-    end else if (used_one) begin
-      keep0_valid = pre_valid_r[1];
-      keep0       = pre_r[1];
-      keep1_valid = 1'b0;
-      keep1       = pre_r[1];
-    end else begin
-      keep0_valid = pre_valid_r[0];
-      keep0       = pre_r[0];
-      keep1_valid = pre_valid_r[1];
-      keep1       = pre_r[1];
+      if (high_valid[n]) rest[high[n]] = 1'b0;
     end
 
-    if (keep0_valid) begin
-      pre_valid_nxt[0] = 1'b1;
-      pre_nxt[0]       = keep0;
-    end else begin
-      pre_valid_nxt[0] = low_valid;
-      pre_nxt[0]       = low;
+    // distinct fill order, valid up to the number of candidates
+    fill[0]       = low[0];
+    fill_valid[0] = low_valid[0];
+    fill[1]       = high[0];
+    fill_valid[1] = low_valid[1];
+    fill[2]       = low[1];
+    fill_valid[2] = low_valid[1] && high[0] != low[1];
+    fill[3]       = high[1];
+    fill_valid[3] = fill_valid[2] && high[1] != low[0] && high[1] != low[1];
+
+    used          = '0;
+    for (int j = 0; j < MAX_CKPT_PER_CYCLE; j++) begin
+      used = used + SLOT_CNT_W'(i_wr_valid[j]);
     end
-    if (keep1_valid) begin
-      pre_valid_nxt[1] = 1'b1;
-      pre_nxt[1]       = keep1;
-    end else if (keep0_valid) begin
-      pre_valid_nxt[1] = low_valid;
-      pre_nxt[1]       = low;
-    end else begin
-      pre_valid_nxt[1] = high_valid;
-      pre_nxt[1]       = high;
+    kept_count = '0;
+    for (int j = 0; j < MAX_CKPT_PER_CYCLE; j++) begin
+      if (32'(used) + j < MAX_CKPT_PER_CYCLE && pre_valid_r[32'(used)+j]) begin
+        kept_count = kept_count + 1'b1;
+      end
+    end
+
+    for (int j = 0; j < MAX_CKPT_PER_CYCLE; j++) begin
+      pre_valid_nxt[j] = 1'b0;
+      pre_nxt[j]       = '0;
+      if (32'(used) + j < MAX_CKPT_PER_CYCLE && pre_valid_r[32'(used)+j]) begin
+        pre_valid_nxt[j] = 1'b1;
+        pre_nxt[j]       = pre_r[32'(used)+j];
+      end else begin
+        for (int n = 0; n < MAX_CKPT_PER_CYCLE; n++) begin
+          if (32'(kept_count) + n == j) begin
+            pre_valid_nxt[j] = fill_valid[n];
+            pre_nxt[j]       = fill[n];
+          end
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r     <= '0;
-      owner_r     <= '0;
-      live_r      <= '0;
-      pre_valid_r <= '1;
-      pre_r[0]    <= '0;
-      pre_r[1]    <= ckpt_idx_t'(NUM_CHECKPOINTS - 1);
+      valid_r <= '0;
+      owner_r <= '0;
+      live_r  <= '0;
+      for (int j = 0; j < MAX_CKPT_PER_CYCLE; j++) begin
+        pre_valid_r[j] <= j < NUM_CHECKPOINTS;
+        pre_r[j]       <= ckpt_idx_t'(j);
+      end
     end else begin
       valid_r     <= kept | written;
       live_r      <= live_nxt;
@@ -267,15 +277,29 @@ module gw_acct_ckpt
 
   a_pre_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pre_valid_r[1] |-> pre_valid_r[0] && pre_r[0] != pre_r[1]);
+    ((pre_valid_r + 1'b1) & pre_valid_r) == '0);
 
   a_write_prefix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid[1] |-> i_wr_valid[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((i_wr_valid + 1'b1) & i_wr_valid) == '0);
 
+  // every free entry is offered, up to one per slot
   a_pre_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pre_valid_r[1] |-> $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      pre_valid_r
+  ) == (($countones(
       ~valid_r
-  ) == 32'(pre_valid_r[0]));
+  ) < MAX_CKPT_PER_CYCLE) ? $countones(
+      ~valid_r
+  ) : MAX_CKPT_PER_CYCLE));
+
+  for (genvar j = 0; j < MAX_CKPT_PER_CYCLE; j++) begin : g_pre_pair
+    for (genvar n = j + 1; n < MAX_CKPT_PER_CYCLE; n++) begin : g_other
+      a_pre_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pre_valid_r[n] |-> pre_r[j] != pre_r[n]);
+    end
+  end
 `endif
 
 endmodule

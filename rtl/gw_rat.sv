@@ -7,9 +7,9 @@ module gw_rat
     input  r1_slot_t [RENAME_WIDTH-1:0] i_r1,
     output ds_slot_t [RENAME_WIDTH-1:0] o_ds,
 
-    input commit_t    [      COMMIT_WIDTH-1:0] i_commit,
-    input flush_ctl_t [       NUM_THREADS-1:0] i_flush,
-    input restore_t   [MAX_CKPT_PER_CYCLE-1:0] i_restore,
+    input commit_t    [COMMIT_WIDTH-1:0] i_commit,
+    input flush_ctl_t [ NUM_THREADS-1:0] i_flush,
+    input restore_t   [ NUM_RESTORE-1:0] i_restore,
 
     output logic [NUM_THREADS-1:0][SLOT_CNT_W:0] o_ds_kill,
     output logic [  INT_PREGS-1:0]               o_int_mapped,
@@ -49,39 +49,36 @@ module gw_rat
     return (dst.areg == areg) && ((fp && dst.fp_dst) || (!fp && dst.int_dst && areg != '0));
   endfunction
 
-  maps_t     [       NUM_THREADS-1:0]                 spec_r;
-  maps_t     [       NUM_THREADS-1:0]                 spec_nxt;
-  maps_t     [       NUM_THREADS-1:0]                 cmt_r;
-  maps_t     [       NUM_THREADS-1:0]                 cmt_nxt;
+  maps_t     [ NUM_THREADS-1:0]               spec_r;
+  maps_t     [ NUM_THREADS-1:0]               spec_nxt;
+  maps_t     [ NUM_THREADS-1:0]               cmt_r;
+  maps_t     [ NUM_THREADS-1:0]               cmt_nxt;
 
   // the decode payload and the share bookkeeping ride along unused here
   /* verilator lint_off UNUSEDSIGNAL */
-  r1_slot_t  [      RENAME_WIDTH-1:0]                 r2_slot_r;
+  r1_slot_t  [RENAME_WIDTH-1:0]               r2_slot_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [      RENAME_WIDTH-1:0]                 r2_valid_r;
-  dst_t      [      RENAME_WIDTH-1:0]                 r2_dst;
-  preg_t     [      RENAME_WIDTH-1:0][  NUM_SRCS-1:0] r2_src_preg_r;
-  preg_t     [      RENAME_WIDTH-1:0]                 r2_old_preg_r;
-  logic      [      RENAME_WIDTH-1:0]                 r2_kill;
-  logic      [      RENAME_WIDTH-1:0]                 r2_live;
+  logic      [RENAME_WIDTH-1:0]               r2_valid_r;
+  dst_t      [RENAME_WIDTH-1:0]               r2_dst;
+  preg_t     [RENAME_WIDTH-1:0][NUM_SRCS-1:0] r2_src_preg_r;
+  preg_t     [RENAME_WIDTH-1:0]               r2_old_preg_r;
+  logic      [RENAME_WIDTH-1:0]               r2_kill;
+  logic      [RENAME_WIDTH-1:0]               r2_live;
 
-  preg_t     [      RENAME_WIDTH-1:0][  NUM_SRCS-1:0] r1_src_preg;
-  preg_t     [      RENAME_WIDTH-1:0]                 r1_old_preg;
+  preg_t     [RENAME_WIDTH-1:0][NUM_SRCS-1:0] r1_src_preg;
+  preg_t     [RENAME_WIDTH-1:0]               r1_old_preg;
 
-  ds_slot_t  [      RENAME_WIDTH-1:0]                 ds_nxt;
-  ds_slot_t  [      RENAME_WIDTH-1:0]                 ds_slot_r;
-  logic      [      RENAME_WIDTH-1:0]                 ds_valid_r;
+  ds_slot_t  [RENAME_WIDTH-1:0]               ds_nxt;
+  ds_slot_t  [RENAME_WIDTH-1:0]               ds_slot_r;
+  logic      [RENAME_WIDTH-1:0]               ds_valid_r;
 
-  logic      [MAX_CKPT_PER_CYCLE-1:0]                 snap_en;
-  logic      [MAX_CKPT_PER_CYCLE-1:0][SLOT_IDX_W-1:0] snap_slot;
-  logic                                               snap_over;
-  thread_t   [MAX_CKPT_PER_CYCLE-1:0]                 snap_thread;
-  ckpt_idx_t [MAX_CKPT_PER_CYCLE-1:0]                 snap_idx;
-  maps_t     [MAX_CKPT_PER_CYCLE-1:0]                 snap_maps;
-  ckpt_idx_t [MAX_CKPT_PER_CYCLE-1:0]                 restore_idx;
-  maps_t     [MAX_CKPT_PER_CYCLE-1:0]                 restore_maps;
-  maps_t     [       NUM_THREADS-1:0]                 thread_restore;
-  logic      [       NUM_THREADS-1:0]                 thread_restore_hit;
+  logic      [RENAME_WIDTH-1:0]               snap_en;
+  ckpt_idx_t [RENAME_WIDTH-1:0]               snap_idx;
+  maps_t     [RENAME_WIDTH-1:0]               snap_maps;
+  ckpt_idx_t [ NUM_RESTORE-1:0]               restore_idx;
+  maps_t     [ NUM_RESTORE-1:0]               restore_maps;
+  maps_t     [ NUM_THREADS-1:0]               thread_restore;
+  logic      [ NUM_THREADS-1:0]               thread_restore_hit;
 
   // map read in R1
   always_comb begin
@@ -230,57 +227,56 @@ module gw_rat
     end
   end
 
-  // snapshot ports, in slot order
+  // snapshot chain, the maps after each slot
+  // A group is at most two shares of consecutive slots, so each slot starts from the previous
+  // slot's maps or, at the start of a share, from its thread's maps. Only two thread reads are
+  // needed. The chain ignores the flush to keep it off this path: a killed slot still writes its
+  // checkpoint, but the same flush frees that checkpoint, so the value is never read.
   always_comb begin
-    logic placed;
-    snap_en   = '0;
-    snap_slot = '0;
-    snap_over = 1'b0;
-    placed    = 1'b0;
+    thread_t second_thread;
+    maps_t   first_base;
+    maps_t   second_base;
+
+    second_thread = r2_slot_r[0].thread;
+    for (int s = RENAME_WIDTH - 1; s > 0; s--) begin
+      if (r2_slot_r[s].second) second_thread = r2_slot_r[s].thread;
+    end
+    first_base  = spec_r[r2_slot_r[0].thread];
+    second_base = spec_r[second_thread];
+
     for (int s = 0; s < RENAME_WIDTH; s++) begin
-      if (r2_live[s] && r2_slot_r[s].takes_ckpt) begin
-        placed = 1'b0;
-        for (int p = 0; p < MAX_CKPT_PER_CYCLE; p++) begin
-          if (!placed && !snap_en[p]) begin
-            snap_en[p]   = 1'b1;
-            snap_slot[p] = SLOT_IDX_W'(s);
-            placed       = 1'b1;
-          end
-        end
-        snap_over = snap_over || !placed;
+      if (s == 0) begin
+        snap_maps[s] = first_base;
+      end else if (r2_slot_r[s].second && !r2_slot_r[s-1].second) begin
+        snap_maps[s] = second_base;
+      end else begin
+        snap_maps[s] = snap_maps[s-1];
       end
-    end
-  end
 
-  // snapshot after the branch and the older slots of its thread
-  always_comb begin
-    for (int p = 0; p < MAX_CKPT_PER_CYCLE; p++) begin
-      snap_thread[p] = r2_slot_r[snap_slot[p]].thread;
-      snap_idx[p]    = r2_slot_r[snap_slot[p]].ckpt;
-      snap_maps[p]   = spec_r[snap_thread[p]];
       for (int a = 0; a < ARCH_REGS; a++) begin
-        for (int s = 0; s < RENAME_WIDTH; s++) begin
-          if (SLOT_IDX_W'(s) <= snap_slot[p] && r2_live[s] && r2_slot_r[s].thread == snap_thread[p]) begin
-            if (dst_writes(r2_dst[s], 1'b0, areg_t'(a))) begin
-              snap_maps[p].int_map[a] = r2_slot_r[s].preg;
-            end
-            if (dst_writes(r2_dst[s], 1'b1, areg_t'(a))) begin
-              snap_maps[p].fp_map[a] = r2_slot_r[s].preg;
-            end
-          end
+        if (r2_valid_r[s] && dst_writes(r2_dst[s], 1'b0, areg_t'(a))) begin
+          snap_maps[s].int_map[a] = r2_slot_r[s].preg;
+        end
+        if (r2_valid_r[s] && dst_writes(r2_dst[s], 1'b1, areg_t'(a))) begin
+          snap_maps[s].fp_map[a] = r2_slot_r[s].preg;
         end
       end
+
+      snap_en[s]  = r2_valid_r[s] && r2_slot_r[s].takes_ckpt;
+      snap_idx[s] = r2_slot_r[s].ckpt;
     end
   end
 
   always_comb begin
-    for (int p = 0; p < MAX_CKPT_PER_CYCLE; p++) begin
+    for (int p = 0; p < NUM_RESTORE; p++) begin
       restore_idx[p] = i_restore[p].ckpt;
     end
   end
 
   gw_rat_ckpt #(
-      .WIDTH(MAPS_W)
+      .WIDTH (MAPS_W),
+      .WRITES(RENAME_WIDTH),
+      .READS (NUM_RESTORE)
   ) u_ckpt (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -296,7 +292,7 @@ module gw_rat
     for (int t = 0; t < NUM_THREADS; t++) begin
       thread_restore[t]     = restore_maps[0];
       thread_restore_hit[t] = 1'b0;
-      for (int p = 0; p < MAX_CKPT_PER_CYCLE; p++) begin
+      for (int p = 0; p < NUM_RESTORE; p++) begin
         if (i_restore[p].valid && i_restore[p].thread == thread_t'(t)) begin
           thread_restore[t]     = restore_maps[p];
           thread_restore_hit[t] = 1'b1;
@@ -360,6 +356,9 @@ module gw_rat
   end
 
   // committed ownership seen by the free list
+  // Only the ownership assertions of gw_freelist read these vectors, so synthesis ties them off
+  // instead of building a decoder per committed mapping.
+`ifndef SYNTHESIS
   always_comb begin
     o_int_mapped            = '0;
     o_fp_mapped             = '0;
@@ -373,9 +372,14 @@ module gw_rat
       end
     end
   end
+`else
+  assign o_int_mapped = '0;
+  assign o_fp_mapped  = '0;
+`endif
 
 `ifndef SYNTHESIS
   logic                 r1_flushed;
+  logic                 r2_shares_ok;
   logic                 r1_x0_dst;
   logic                 restore_missing;
   logic                 spec_x0_bad;
@@ -389,6 +393,17 @@ module gw_rat
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       r1_flushed = r1_flushed || (i_r1[s].valid && i_flush[i_r1[s].thread].valid);
       r1_x0_dst  = r1_x0_dst || (i_r1[s].valid && i_r1[s].int_dst && i_r1[s].uop.dst.areg == '0);
+    end
+
+    // valid slots are a prefix, the second share follows the first on another thread
+    r2_shares_ok = 1'b1;
+    for (int s = 1; s < RENAME_WIDTH; s++) begin
+      if (r2_valid_r[s]) begin
+        r2_shares_ok = r2_shares_ok && r2_valid_r[s-1] && (r2_slot_r[s].second ?
+            (r2_slot_r[s-1].second ? r2_slot_r[s].thread == r2_slot_r[s-1].thread :
+                                     r2_slot_r[s].thread != r2_slot_r[s-1].thread) :
+            (!r2_slot_r[s-1].second && r2_slot_r[s].thread == r2_slot_r[s-1].thread));
+      end
     end
 
     restore_missing = 1'b0;
@@ -423,8 +438,8 @@ module gw_rat
   a_r1_no_x0_dst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !r1_x0_dst);
 
-  a_two_snapshots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !snap_over);
+  a_r2_shares :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r2_shares_ok);
 
   a_restore_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !restore_missing);

@@ -1,17 +1,19 @@
 module gw_rat_ckpt
   import gw_pkg::*;
 #(
-    parameter int WIDTH = 1
+    parameter int WIDTH  = 1,
+    parameter int WRITES = 1,
+    parameter int READS  = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic      [MAX_CKPT_PER_CYCLE-1:0]            i_wr_en,
-    input ckpt_idx_t [MAX_CKPT_PER_CYCLE-1:0]            i_wr_idx,
-    input logic      [MAX_CKPT_PER_CYCLE-1:0][WIDTH-1:0] i_wr_data,
+    input logic      [WRITES-1:0]            i_wr_en,
+    input ckpt_idx_t [WRITES-1:0]            i_wr_idx,
+    input logic      [WRITES-1:0][WIDTH-1:0] i_wr_data,
 
-    input  ckpt_idx_t [MAX_CKPT_PER_CYCLE-1:0]            i_rd_idx,
-    output logic      [MAX_CKPT_PER_CYCLE-1:0][WIDTH-1:0] o_rd_data
+    input  ckpt_idx_t [READS-1:0]            i_rd_idx,
+    output logic      [READS-1:0][WIDTH-1:0] o_rd_data
 );
 
   // snapshots are only read after their branch has written them, so the
@@ -20,7 +22,7 @@ module gw_rat_ckpt
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
-      for (int p = 0; p < MAX_CKPT_PER_CYCLE; p++) begin
+      for (int p = 0; p < WRITES; p++) begin
         if (i_wr_en[p] && i_wr_idx[p] == ckpt_idx_t'(k)) begin
           snap_r[k] <= i_wr_data[p];
         end
@@ -29,7 +31,7 @@ module gw_rat_ckpt
   end
 
   always_comb begin
-    for (int p = 0; p < MAX_CKPT_PER_CYCLE; p++) begin
+    for (int p = 0; p < READS; p++) begin
       o_rd_data[p] = snap_r[i_rd_idx[p]];
     end
   end
@@ -39,8 +41,8 @@ module gw_rat_ckpt
 
   always_comb begin
     write_clash = 1'b0;
-    for (int p = 0; p < MAX_CKPT_PER_CYCLE; p++) begin
-      for (int q = p + 1; q < MAX_CKPT_PER_CYCLE; q++) begin
+    for (int p = 0; p < WRITES; p++) begin
+      for (int q = p + 1; q < WRITES; q++) begin
         if (i_wr_en[p] && i_wr_en[q] && i_wr_idx[p] == i_wr_idx[q]) begin
           write_clash = 1'b1;
         end

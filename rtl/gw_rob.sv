@@ -69,6 +69,11 @@ module gw_rob
     rob_dst_t           dst;
   } entry_data_t;
 
+  typedef struct packed {
+    ftag_t    ftag;
+    rob_dst_t dst;
+  } commit_read_t;
+
   // completion report from either kind of bus
   typedef struct packed {
     logic               valid;
@@ -80,68 +85,70 @@ module gw_rob
   } report_t;
 
   // entry views
-  logic     [    ROB_ENTRIES-1:0]                         valid_r;
-  logic     [    ROB_ENTRIES-1:0]                         valid_nxt;
-  logic     [    ROB_ENTRIES-1:0]                         complete_r;
-  logic     [    ROB_ENTRIES-1:0]                         exc_r;
-  logic     [    ROB_ENTRIES-1:0]                         missed_r;
-  thread_t  [    ROB_ENTRIES-1:0]                         owner_r;
-  seq_t     [    ROB_ENTRIES-1:0]                         seq_r;
-  ftag_t    [    ROB_ENTRIES-1:0]                         ftag_r;
-  logic     [    ROB_ENTRIES-1:0][           CAUSE_W-1:0] cause_r;
-  row_t     [    ROB_ENTRIES-1:0]                         link_r;
-  rob_dst_t [    ROB_ENTRIES-1:0]                         dst_r;
+  logic         [    ROB_ENTRIES-1:0]                         valid_r;
+  logic         [    ROB_ENTRIES-1:0]                         valid_nxt;
+  logic         [    ROB_ENTRIES-1:0]                         complete_r;
+  logic         [    ROB_ENTRIES-1:0]                         exc_r;
+  logic         [    ROB_ENTRIES-1:0]                         missed_r;
+  thread_t      [    ROB_ENTRIES-1:0]                         owner_r;
+  seq_t         [    ROB_ENTRIES-1:0]                         seq_r;
+  ftag_t        [    ROB_ENTRIES-1:0]                         ftag_r;
+  logic         [    ROB_ENTRIES-1:0][           CAUSE_W-1:0] cause_r;
+  row_t         [    ROB_ENTRIES-1:0]                         link_r;
+  rob_dst_t     [    ROB_ENTRIES-1:0]                         dst_r;
 
   // chains
-  seq_t     [    NUM_THREADS-1:0]                         head_seq_r;
-  seq_t     [    NUM_THREADS-1:0]                         head_seq_nxt;
-  row_t     [    NUM_THREADS-1:0][         ROB_BANKS-1:0] head_r;
-  row_t     [    NUM_THREADS-1:0][         ROB_BANKS-1:0] head_nxt;
-  row_t     [    NUM_THREADS-1:0][         ROB_BANKS-1:0] tail_r;
-  row_t     [    NUM_THREADS-1:0][         ROB_BANKS-1:0] tail_nxt;
-  row_t     [NUM_CHECKPOINTS-1:0][         ROB_BANKS-1:0] ckpt_tail_r;
-  row_t     [NUM_CHECKPOINTS-1:0][         ROB_BANKS-1:0] ckpt_tail_nxt;
+  seq_t         [    NUM_THREADS-1:0]                         head_seq_r;
+  seq_t         [    NUM_THREADS-1:0]                         head_seq_nxt;
+  row_t         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] head_r;
+  row_t         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] head_nxt;
+  row_t         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] tail_r;
+  row_t         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] tail_nxt;
+  row_t         [NUM_CHECKPOINTS-1:0][         ROB_BANKS-1:0] ckpt_tail_r;
+  row_t         [NUM_CHECKPOINTS-1:0][         ROB_BANKS-1:0] ckpt_tail_nxt;
 
   // pre-selected rows
-  logic     [      ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0] pre_valid_r;
-  logic     [      ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0] pre_valid_nxt;
-  row_t     [      ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0] pre_row_r;
-  row_t     [      ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0] pre_row_nxt;
+  logic         [      ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0] pre_valid_r;
+  logic         [      ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0] pre_valid_nxt;
+  row_t         [      ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0] pre_row_r;
+  row_t         [      ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0] pre_row_nxt;
 
   // apply stage
-  commit_t  [   COMMIT_WIDTH-1:0]                         commit_r;
-  commit_t  [   COMMIT_WIDTH-1:0]                         commit_nxt;
+  commit_t      [   COMMIT_WIDTH-1:0]                         commit_r;
+  commit_t      [   COMMIT_WIDTH-1:0]                         commit_nxt;
 
   // head reads
-  seq_t     [    NUM_THREADS-1:0]                         live;
-  rob_idx_t [    NUM_THREADS-1:0][         ROB_BANKS-1:0] head_idx;
-  logic     [    NUM_THREADS-1:0][         ROB_BANKS-1:0] head_complete;
-  logic     [    NUM_THREADS-1:0][         ROB_BANKS-1:0] head_exc;
-  seq_t     [    NUM_THREADS-1:0][         ROB_BANKS-1:0] head_gap;
-  logic     [    NUM_THREADS-1:0][         ROB_BANKS-1:0] chain_live;
-  rob_idx_t [    NUM_THREADS-1:0]                         oldest_idx;
+  seq_t         [    NUM_THREADS-1:0]                         live;
+  rob_idx_t     [    NUM_THREADS-1:0][         ROB_BANKS-1:0] head_idx;
+  logic         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] head_complete;
+  logic         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] head_exc;
+  seq_t         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] head_gap;
+  logic         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] chain_live;
+  rob_idx_t     [    NUM_THREADS-1:0]                         oldest_idx;
 
   // decide stage
-  logic     [   COMMIT_WIDTH-1:0]                         take_valid;
-  thread_t  [   COMMIT_WIDTH-1:0]                         take_thread;
-  logic     [   COMMIT_WIDTH-1:0][        SLOT_IDX_W-1:0] take_offset;
-  logic     [    NUM_THREADS-1:0][        SLOT_CNT_W-1:0] take_count;
-  logic     [    NUM_THREADS-1:0]                         trap;
-  rob_idx_t [   COMMIT_WIDTH-1:0]                         take_idx;
-  logic     [    NUM_THREADS-1:0][         ROB_BANKS-1:0] take_here;
-  logic     [    NUM_THREADS-1:0][         ROB_BANKS-1:0] live_after;
+  logic         [   COMMIT_WIDTH-1:0]                         take_valid;
+  thread_t      [   COMMIT_WIDTH-1:0]                         take_thread;
+  logic         [   COMMIT_WIDTH-1:0][        SLOT_IDX_W-1:0] take_offset;
+  logic         [    NUM_THREADS-1:0][        SLOT_CNT_W-1:0] take_count;
+  logic         [    NUM_THREADS-1:0]                         trap;
+  rob_idx_t     [   COMMIT_WIDTH-1:0]                         take_idx;
+  commit_read_t [      ROB_BANKS-1:0][          ROB_ROWS-1:0] bank_entry;
+  commit_read_t [      ROB_BANKS-1:0][                   1:0] bank_read;
+  logic         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] take_here;
+  logic         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] live_after;
 
   // appends from R1
-  logic     [    NUM_THREADS-1:0][         ROB_BANKS-1:0] append;
-  row_t     [    NUM_THREADS-1:0][         ROB_BANKS-1:0] append_row;
-  row_t     [   RENAME_WIDTH-1:0][         ROB_BANKS-1:0] snap_tail;
+  logic         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] append;
+  row_t         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] append_row;
+  row_t         [   RENAME_WIDTH-1:0][         ROB_BANKS-1:0] snap_tail;
 
   // entry matching
-  rob_pos_t [   RENAME_WIDTH-1:0]                         r1_pos;
-  report_t  [    NUM_REPORTS-1:0]                         report;
-  logic     [    NUM_REPORTS-1:0]                         report_hit;
-  logic     [ NUM_LOAD_PORTS-1:0]                         miss_hit;
-  logic     [   RENAME_WIDTH-1:0]                         ds_hit;
+  rob_pos_t     [   RENAME_WIDTH-1:0]                         r1_pos;
+  report_t      [    NUM_REPORTS-1:0]                         report;
+  logic         [    NUM_REPORTS-1:0]                         report_hit;
+  logic         [ NUM_LOAD_PORTS-1:0]                         miss_hit;
+  logic         [   RENAME_WIDTH-1:0]                         ds_hit;
 
   function automatic rob_idx_t entry_idx(row_t row, bank_t bank);
     return {row, bank};
@@ -208,30 +215,53 @@ module gw_rob
     end
   end
 
+  // commit reads, two per bank
+  // The slots of one thread have consecutive sequence numbers, so each bank is read at most once
+  // per committing thread. Every bank gets one port for each of the two threads, read inside the
+  // bank, instead of a read over all entries per slot.
+  always_comb begin
+    thread_t other_thread;
+    other_thread = take_thread[0];
+    for (int j = COMMIT_WIDTH - 1; j > 0; j--) begin
+      if (take_valid[j] && take_thread[j] != take_thread[0]) other_thread = take_thread[j];
+    end
+
+    for (int b = 0; b < ROB_BANKS; b++) begin
+      for (int r = 0; r < ROB_ROWS; r++) begin
+        bank_entry[b][r].ftag = ftag_r[entry_idx(row_t'(r), bank_t'(b))];
+        bank_entry[b][r].dst  = dst_r[entry_idx(row_t'(r), bank_t'(b))];
+      end
+      bank_read[b][0] = bank_entry[b][head_r[take_thread[0]][b]];
+      bank_read[b][1] = bank_entry[b][head_r[other_thread][b]];
+    end
+  end
+
   // commit slots
   always_comb begin
     take_here = '0;
     for (int j = 0; j < COMMIT_WIDTH; j++) begin
-      seq_t     seq;
-      bank_t    bank;
-      rob_idx_t idx;
+      seq_t         seq;
+      bank_t        bank;
+      rob_idx_t     idx;
+      commit_read_t read;
       seq                     = head_seq_r[take_thread[j]] + seq_t'(take_offset[j]);
       bank                    = bank_t'(seq);
       idx                     = entry_idx(head_r[take_thread[j]][bank], bank);
       take_idx[j]             = idx;
+      read                    = bank_read[bank][take_thread[j]!=take_thread[0]];
 
       commit_nxt[j].valid     = take_valid[j];
       commit_nxt[j].thread    = take_thread[j];
       commit_nxt[j].seq       = seq;
       commit_nxt[j].rob       = idx;
-      commit_nxt[j].ftag      = ftag_r[idx];
-      commit_nxt[j].dst_valid = dst_r[idx].dst_valid;
-      commit_nxt[j].dst_fp    = dst_r[idx].dst_fp;
-      commit_nxt[j].dst_areg  = dst_r[idx].dst_areg;
-      commit_nxt[j].dst_preg  = dst_r[idx].dst_preg;
-      commit_nxt[j].old_preg  = dst_r[idx].old_preg;
-      commit_nxt[j].is_load   = dst_r[idx].is_load;
-      commit_nxt[j].is_store  = dst_r[idx].is_store;
+      commit_nxt[j].ftag      = read.ftag;
+      commit_nxt[j].dst_valid = read.dst.dst_valid;
+      commit_nxt[j].dst_fp    = read.dst.dst_fp;
+      commit_nxt[j].dst_areg  = read.dst.dst_areg;
+      commit_nxt[j].dst_preg  = read.dst.dst_preg;
+      commit_nxt[j].old_preg  = read.dst.old_preg;
+      commit_nxt[j].is_load   = read.dst.is_load;
+      commit_nxt[j].is_store  = read.dst.is_store;
 
       for (int t = 0; t < NUM_THREADS; t++) begin
         for (int b = 0; b < ROB_BANKS; b++) begin
@@ -342,8 +372,7 @@ module gw_rob
           holds(i_miss[q].rob, i_miss[q].thread, i_miss[q].seq, valid_r, owner_r, seq_r);
     end
     for (int i = 0; i < RENAME_WIDTH; i++) begin
-      ds_hit[i] = i_ds[i].valid &&
-          holds(i_ds[i].rob, i_ds[i].thread, i_ds[i].seq, valid_r, owner_r, seq_r);
+      ds_hit[i] = i_ds[i].valid;
     end
   end
 
@@ -385,13 +414,7 @@ module gw_rob
       // dispatch write
       for (int i = 0; i < RENAME_WIDTH; i++) begin
         if (ds_hit[i] && i_ds[i].rob == rob_idx_t'(e)) begin
-          data_nxt.dst.dst_valid = i_ds[i].dst_valid;
-          data_nxt.dst.dst_fp    = i_ds[i].dst_tag.fp;
-          data_nxt.dst.dst_areg  = i_ds[i].dst_areg;
-          data_nxt.dst.dst_preg  = i_ds[i].dst_tag.preg;
-          data_nxt.dst.old_preg  = i_ds[i].old_preg;
-          data_nxt.dst.is_load   = i_ds[i].is_load;
-          data_nxt.dst.is_store  = i_ds[i].is_store;
+          data_nxt.dst.old_preg = i_ds[i].old_preg;
           if (i_ds[i].exc) begin
             ctl_nxt.complete = 1'b1;
             ctl_nxt.exc      = 1'b1;
@@ -420,13 +443,21 @@ module gw_rob
       // claim at the end of R1
       for (int i = 0; i < RENAME_WIDTH; i++) begin
         if (i_r1[i].valid && i_r1[i].rob == rob_idx_t'(e)) begin
-          ctl_nxt.valid    = 1'b1;
-          ctl_nxt.complete = 1'b0;
-          ctl_nxt.exc      = 1'b0;
-          ctl_nxt.missed   = 1'b0;
-          data_nxt.owner   = i_r1[i].thread;
-          data_nxt.seq     = i_r1[i].seq;
-          data_nxt.ftag    = i_r1[i].uop.ftag;
+          ctl_nxt.valid          = 1'b1;
+          ctl_nxt.complete       = 1'b0;
+          ctl_nxt.exc            = 1'b0;
+          ctl_nxt.missed         = 1'b0;
+          data_nxt.owner         = i_r1[i].thread;
+          data_nxt.seq           = i_r1[i].seq;
+          data_nxt.ftag          = i_r1[i].uop.ftag;
+
+          // destination fields known in R1, so DS only adds the old register
+          data_nxt.dst.dst_valid = i_r1[i].int_dst || i_r1[i].fp_dst;
+          data_nxt.dst.dst_fp    = i_r1[i].fp_dst;
+          data_nxt.dst.dst_areg  = (i_r1[i].int_dst || i_r1[i].fp_dst) ? i_r1[i].uop.dst.areg : '0;
+          data_nxt.dst.dst_preg  = (i_r1[i].int_dst || i_r1[i].fp_dst) ? i_r1[i].preg : '0;
+          data_nxt.dst.is_load   = i_r1[i].is_load;
+          data_nxt.dst.is_store  = i_r1[i].is_store;
         end
       end
     end
@@ -519,6 +550,14 @@ module gw_rob
   end
 
 `ifndef SYNTHESIS
+  // a valid DS slot never lost its entry, so DS writes need no ownership check
+  for (genvar i = 0; i < RENAME_WIDTH; i++) begin : g_ds_checks
+    a_ds_holds :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ds[i].valid |-> holds(
+        i_ds[i].rob, i_ds[i].thread, i_ds[i].seq, valid_r, owner_r, seq_r
+    ));
+  end
+
   for (genvar i = 0; i < RENAME_WIDTH; i++) begin : g_claim_checks
     a_claim_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

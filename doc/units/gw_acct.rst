@@ -12,7 +12,7 @@ Share sizing
 Every input of the sizing logic is a flop: the queue heads and thread order of
 ``gw_tsel``, the occupancy registers below, the caps of ``gw_capctl``, the
 pre-selected registers of ``gw_freelist``, the pre-selected rows of
-``gw_rob`` and the two pre-selected checkpoints. For each thread and each
+``gw_rob`` and the four pre-selected checkpoints. For each thread and each
 prefix length n = 1 to 4 of its head entries the demand of every structure
 is computed in parallel. An entry needs:
 
@@ -145,11 +145,16 @@ A checkpoint is freed at the end of a cycle in which:
   same thread (its sequence number is younger than ``i_flush[t].seq``),
 * a full flush of its owner arrives.
 
-Two free checkpoints are pre-selected in registers. Pre-selected entries that
-the group does not use stay selected and move to the front. The remaining
-places are filled with the lowest and the highest free entry outside the
-current pair, where free means not live after this cycle's frees. The search
-never waits for the group's own counts. Both entries are valid after reset.
+Up to four free checkpoints (``MAX_CKPT_PER_CYCLE``, one per rename slot)
+are pre-selected in registers, and the k-th checkpoint request of a group
+takes entry k. Entries that the group does not use stay selected and move to
+the front. The remaining places are filled, in this order, with the lowest,
+the highest, the second lowest and the second highest free entry outside the
+current set, where free means not live after this cycle's frees. The search
+never waits for the group's own counts. At the start of every cycle the
+number of valid entries is therefore the number of free checkpoints, up to
+four, and a checkpoint freed in cycle c can be taken by a group in c+1.
+Entries 0 to 3 are selected after reset.
 
 Recovery
 --------
@@ -255,8 +260,8 @@ Registers
      - 0
      - live checkpoints owned
    * - ``pre_valid_r``, ``pre_r``
-     - two entries
-     - valid, entries 0 and ``NUM_CHECKPOINTS - 1``
+     - four entries
+     - valid, entries 0 to 3
      - pre-selected checkpoints
 
 Assertions
@@ -281,9 +286,10 @@ Assertions
      - scheduler returns never exceed the credits held
    * - ``a_live_is_owner_count``
      - the live count of each thread equals the owner fields that name it
-   * - ``a_pre_free``, ``a_pre_prefix``, ``a_pre_when_free``
-     - pre-selected checkpoints are free and distinct, and fewer than two are
-       selected only when fewer are free
+   * - ``a_pre_free``, ``a_pre_prefix``, ``a_pre_distinct``,
+       ``a_pre_when_free``
+     - pre-selected checkpoints are free, distinct and a prefix, and their
+       number is the number of free checkpoints up to four
    * - ``a_slots_prefix``, ``a_second_follows_first``, ``a_shares_dense``
      - the group is two prefixes, each of one thread with consecutive
        sequence numbers starting at its ``seq_next``
@@ -296,3 +302,35 @@ Assertions
      - the pre-selected registers and rows of the neighbors form prefixes
    * - ``a_flush_takes_nothing``
      - nothing is allocated to a thread in its flush cycle
+
+Area
+----
+
+Cell counts are generic Yosys cells of the unit synthesized alone at full
+size, from the repository root::
+
+  yosys -p "read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full \
+    FILES --top UNIT; synth -top UNIT; stat"
+
+where ``FILES`` are the files of ``rtl/gw_full.f`` without ``gw_top.sv``. The
+run was made once on the RTL before four checkpoints per cycle and once after.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Flops
+   * - two pre-selected checkpoints
+     - 38,079
+     - 1,817
+   * - four pre-selected checkpoints
+     - 41,220
+     - 1,827
+
+The share sizing is most of the unit. It checks every prefix of every
+thread's four head entries against seven caps and the pools in parallel,
+because the first and second thread are chosen from those results in the same
+R1 cycle. The checkpoint table holds an owner, a sequence number, a fetch tag
+and four allocation pointers for each of the 16 checkpoints, with a write
+port per slot and a read port per thread for restores.

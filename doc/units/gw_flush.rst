@@ -85,9 +85,10 @@ fetch tag 0, so the front end keeps its own fetch point.
 
 A trap also drives ``o_trap_valid[t]`` and ``o_trap[t]`` (fetch tag and cause)
 in the flush cycle. Each applied mispredict drives one ``o_restore`` port with
-its thread and checkpoint. Resolution port r always uses restore port r, and at
-most one mispredict per thread is applied, so the two restores never name the
-same thread. Fields of an output whose valid is low are zero or stale and must
+its thread and checkpoint. Resolution port r always uses restore port r, so
+there are ``NUM_RESTORE`` (two) restore ports, one per branch port and
+independent of the four checkpoints a group can take. At most one mispredict
+per thread is applied, so the two restores never name the same thread. Fields of an output whose valid is low are zero or stale and must
 be ignored.
 
 Park
@@ -136,3 +137,17 @@ Assertions
      - Two restores in one cycle name different threads.
    * - ``a_parked_while_requested``
      - ``o_parked[t]`` implies ``o_park_active[t]``.
+
+Area
+----
+
+Cell counts are generic Yosys cells of the unit synthesized alone at full
+size, from the repository root::
+
+  yosys -p "read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full \
+    FILES --top UNIT; synth -top UNIT; stat"
+
+where ``FILES`` are the files of ``rtl/gw_full.f`` without ``gw_top.sv``. The
+unit has 5,188 cells and 308 flops, most of them in the registered events
+(two mispredicts with their 64-bit targets and four traps) and in the
+checkpoint lookups that validate the mispredicts.

@@ -11,7 +11,8 @@ and FP maps per entry.
 
 The unit is split into two files. ``gw_rat.sv`` holds the maps, the R2 and DS
 stage registers and the bypass. ``gw_rat_ckpt.sv`` holds the checkpoint store
-with two write ports and two read ports.
+with one write port per rename slot (``MAX_CKPT_PER_CYCLE``, four) and one
+read port per restore (``NUM_RESTORE``, two).
 
 State
 -----
@@ -91,10 +92,15 @@ Checkpoints
 
 Every ``takes_ckpt`` slot in R2 writes checkpoint ``ckpt`` at the end of R2
 with its thread's speculative maps plus the writes of every slot of that
-thread up to and including the branch. The first two such slots in slot order
-use write ports 0 and 1. A branch's own destination is therefore part of its
-snapshot. A slot that is killed in R2 writes neither the maps nor a
-checkpoint.
+thread up to and including the branch. Slot s uses write port s, so a group
+of four branches writes four snapshots in one cycle, each the maps after its
+own slot. A branch's own destination is therefore part of its snapshot.
+
+The snapshot and its write enable do not look at ``i_flush``, which keeps the
+flush off the four-way snapshot path. A slot killed in R2 still writes its
+checkpoint, but the same flush frees that checkpoint, and a new owner writes
+it two cycles later at the earliest, so the value is never read. A killed
+slot writes no map.
 
 Commit
 ------
@@ -126,7 +132,7 @@ Recovery of thread t is applied at the end of the cycle in which
      - the committed maps of t including the commit writes of the same cycle
 
 In both cases every slot of t in R2 and DS is killed. An R2 slot of t writes
-no map and no checkpoint and is not moved into DS. ``o_ds_kill[t]`` reports, in
+no map and is not moved into DS. ``o_ds_kill[t]`` reports, in
 the flush cycle, the number of slots of t with ``needs_sched`` in R2 and DS
 together, so it can reach eight.
 
@@ -152,12 +158,10 @@ Assertions
      - no valid R1 slot belongs to a thread flushed in the same cycle
    * - ``a_r1_no_x0_dst``
      - no valid R1 slot sets ``int_dst`` for x0
-   * - ``a_two_snapshots``
-     - at most ``MAX_CKPT_PER_CYCLE`` live R2 slots take a checkpoint
    * - ``a_restore_port``
      - every mispredict has an ``i_restore`` port carrying its thread
    * - ``a_no_write_clash``
-     - the two snapshot writes of a cycle never name the same checkpoint
+     - no two snapshot writes of a cycle name the same checkpoint
        (``gw_rat_ckpt``)
 
 Timing
@@ -168,3 +172,40 @@ which come out of the share sizing in ``gw_acct``. The read and the R2 bypass
 compare follow that logic in the same cycle. If this path fails timing, the
 maps can be read per rename-queue head entry from the ``gw_tsel`` flops and
 the results selected by slot.
+
+Area
+----
+
+Cell counts are generic Yosys cells of the unit synthesized alone at full
+size, from the repository root::
+
+  yosys -p "read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full \
+    FILES --top UNIT; synth -top UNIT; stat"
+
+where ``FILES`` are the files of ``rtl/gw_full.f`` without ``gw_top.sv``. The
+run was made once on the RTL before four checkpoints per cycle and once after.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Flops
+   * - two snapshot writes per cycle
+     - 242,282
+     - 13,428
+   * - four snapshot writes, snapshot chain, ownership vectors tied off
+     - 150,149
+     - 13,432
+
+The checkpoint store is the largest structure. It holds 16 entries of two
+maps of 32 registers of 8 bits (8,192 flops). It has a write port per slot,
+because every slot of a group can take a checkpoint, and two read ports,
+because two threads can restore in one cycle. The speculative and committed
+maps hold 2,048 flops each. The R1 map read has 16 read ports (three sources
+and the old destination of four slots), each a 64-entry read in its slot's
+thread, followed by the bypass from the four R2 slots. The R2 snapshots are a
+chain of four overlays on two thread reads, not four thread reads with four
+overlays each. The committed-ownership vectors ``o_int_mapped`` and
+``o_fp_mapped`` are read only by assertions of ``gw_freelist``, so they are
+tied to zero under ``SYNTHESIS`` instead of decoding every committed mapping.

@@ -61,12 +61,13 @@ Timing
      - Work
    * - R1
      - ``i_r1`` slots claim their entries at the end of the cycle. Owner,
-       sequence number and fetch tag are written, the entry is valid and not
-       complete, and the thread's chain in the bank is appended.
+       sequence number, fetch tag, the destination fields and the load and
+       store flags are written, the entry is valid and not complete, and the
+       thread's chain in the bank is appended.
    * - DS
-     - ``i_ds`` writes the destination fields, old register, and load and
-       store flags. A decode exception marks the entry complete with its
-       exception and cause.
+     - ``i_ds`` writes the old register, the only field not known in R1. A
+       decode exception marks the entry complete with its exception and
+       cause.
    * - any
      - Completions, late reports and miss marks update the entry at the end
        of the cycle in which they arrive.
@@ -119,7 +120,11 @@ dropped, which covers reports for killed micro-ops, reports for an entry that
 has been reused, and reports that arrive in the flush cycle for a micro-op
 being killed. A completion sets the complete bit, takes the exception bit of
 the report and, with an exception, the cause. It also clears the missed bit. A
-miss mark sets the missed bit. A DS write is matched in the same way.
+miss mark sets the missed bit.
+
+A DS write is not matched. A valid DS slot always holds its entry, because
+the entry was claimed in R1, a micro-op cannot commit before DS, and a flush
+of its thread in R2 or DS removes the slot first (``a_ds_holds``).
 
 Commit
 ------
@@ -143,12 +148,19 @@ registers it.
 in increasing slot numbers. Every field of a slot is read from the entry when
 it is decided, so the entry can be reused before the slot is applied.
 
+The slots of one thread have consecutive sequence numbers, so a thread reads
+each bank at most once per cycle. Each bank therefore has two read ports, one
+for the thread in commit slot 0 and one for the other committing thread, each
+a read over the bank's ``ROB_ROWS`` rows at the thread's head row. A slot
+takes the port of its bank and thread.
+
 Recovery
 --------
 
 Every takes-checkpoint slot of ``i_r1`` stores its thread's four bank tails as
 they stand right after the branch, which includes the appends of earlier slots
-of the same group and of the branch itself.
+of the same group and of the branch itself. All four slots can store tails in
+one cycle, each into its own checkpoint.
 
 Recovery acts on ``i_flush`` at the end of the flush cycle. For a mispredict
 of thread t at branch sequence number s, every valid entry of t whose sequence
@@ -200,6 +212,9 @@ Assertions
    * - ``a_head_holds_oldest``
      - The head entry of every non-empty chain is valid, owned by the thread,
        and holds the oldest live sequence number of its bank.
+   * - ``a_ds_holds``
+     - Every valid DS slot names a valid entry of its thread and sequence
+       number.
    * - ``a_commit_entry``
      - Every decided entry is valid, owned, complete and free of exception,
        and holds the expected sequence number.

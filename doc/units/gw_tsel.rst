@@ -144,3 +144,17 @@ Assertions
      - the queue is empty after a flush cycle
    * - ``a_order_complete``
      - every thread appears in ``o_prio_order``
+
+Area
+----
+
+Cell counts are generic Yosys cells of the unit synthesized alone at full
+size, from the repository root::
+
+  yosys -p "read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full \
+    FILES --top UNIT; synth -top UNIT; stat"
+
+where ``FILES`` are the files of ``rtl/gw_full.f`` without ``gw_top.sv``. The
+unit has 28,349 cells. The rename queues hold 32 entries of 87 bits, and
+each thread's four head entries are read out of its eight entries every
+cycle.

@@ -256,4 +256,71 @@ package gw_rename_ref_pkg;
     endfunction
   endclass
 
+  // checkpoint pool as gw_acct sees it: a share is a prefix of the thread's heads, and each
+  // branch in it needs a free checkpoint and room under the thread's checkpoint cap
+  class ckpt_pool_model;
+    bit live[NUM_CHECKPOINTS];
+    int owner[NUM_CHECKPOINTS];
+    seq_t seq[NUM_CHECKPOINTS];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
+        live[k]  = 1'b0;
+        owner[k] = 0;
+        seq[k]   = '0;
+      end
+    endfunction
+
+    function int free_count();
+      int n;
+      n = 0;
+      for (int k = 0; k < NUM_CHECKPOINTS; k++) n += int'(!live[k]);
+      return n;
+    endfunction
+
+    function int held(int t);
+      int n;
+      n = 0;
+      for (int k = 0; k < NUM_CHECKPOINTS; k++) n += int'(live[k] && owner[k] == t);
+      return n;
+    endfunction
+
+    function int share(bit branch[$], int t, bit capped, int cap);
+      int avail;
+      int used;
+      int n;
+      avail = free_count();
+      if (capped) begin
+        int room;
+        room = cap - held(t);
+        if (room < 0) room = 0;
+        if (room < avail) avail = room;
+      end
+      used = 0;
+      n = 0;
+      while (n < branch.size() && n < RENAME_WIDTH) begin
+        if (branch[n]) begin
+          if (used == avail) break;
+          used++;
+        end
+        n++;
+      end
+      return n;
+    endfunction
+
+    function void take(int k, int t, seq_t branch_seq);
+      live[k]  = 1'b1;
+      owner[k] = t;
+      seq[k]   = branch_seq;
+    endfunction
+
+    function void free(int k);
+      live[k] = 1'b0;
+    endfunction
+  endclass
+
 endpackage

@@ -66,7 +66,7 @@ module gw_rename_tb;
   ds_slot_t   [      RENAME_WIDTH-1:0]               ds;
   commit_t    [      COMMIT_WIDTH-1:0]               commit;
   flush_ctl_t [       NUM_THREADS-1:0]               flush;
-  restore_t   [MAX_CKPT_PER_CYCLE-1:0]               restore;
+  restore_t   [       NUM_RESTORE-1:0]               restore;
   logic       [       NUM_THREADS-1:0][SLOT_CNT_W:0] ds_kill;
   logic       [         INT_PREGS-1:0]               int_mapped;
   logic       [          FP_PREGS-1:0]               fp_mapped;
@@ -108,6 +108,77 @@ module gw_rename_tb;
       .o_ds_kill   (ds_kill),
       .o_int_mapped(int_mapped),
       .o_fp_mapped (fp_mapped)
+  );
+
+  // gw_acct on its own, for the checkpoint allocation tests
+  logic       [NUM_THREADS-1:0][RENAME_WIDTH-1:0]                             acct_head_valid;
+  dec_uop_t   [NUM_THREADS-1:0][RENAME_WIDTH-1:0]                             acct_head_uop;
+  thread_t    [NUM_THREADS-1:0]                                               acct_prio;
+  logic       [NUM_THREADS-1:0]                                               acct_eligible;
+  logic       [NUM_THREADS-1:0][  SLOT_CNT_W-1:0]                             acct_take;
+  r1_slot_t   [RENAME_WIDTH-1:0]                                              acct_r1;
+  logic       [RENAME_WIDTH-1:0]                                              acct_int_pre_valid;
+  preg_t      [RENAME_WIDTH-1:0]                                              acct_int_pre;
+  logic       [   ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0]                      acct_rob_pre_valid;
+  logic       [   ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0][ROB_ROW_W-1:0]       acct_rob_pre_row;
+  cap_t       [NUM_THREADS-1:0][     NUM_RES-1:0]                             acct_cap;
+  cap_t       [    NUM_RES-1:0]                                               acct_miss_cap;
+  csr_cfg_t                                                                   acct_cfg;
+  logic       [NUM_THREADS-1:0]                                               acct_park;
+  commit_t    [COMMIT_WIDTH-1:0]                                              acct_commit;
+  logic       [NUM_THREADS-1:0][ SCHED_CNT_W-1:0]                             acct_sched_release;
+  logic       [NUM_RESOLVE-1:0]                                               acct_resolve_valid;
+  resolve_t   [NUM_RESOLVE-1:0]                                               acct_resolve;
+  flush_ctl_t [NUM_THREADS-1:0]                                               acct_flush;
+  logic       [NUM_CHECKPOINTS-1:0]                                           acct_ckpt_valid;
+  thread_t    [NUM_CHECKPOINTS-1:0]                                           acct_ckpt_owner;
+  seq_t       [NUM_CHECKPOINTS-1:0]                                           acct_ckpt_seq;
+  ftag_t      [NUM_CHECKPOINTS-1:0]                                           acct_ckpt_ftag;
+  seq_t       [NUM_THREADS-1:0]                                               acct_seq_next;
+  logic       [NUM_THREADS-1:0][     NUM_RES-1:0][OCC_W-1:0]                  acct_occ;
+  logic       [NUM_THREADS-1:0]                                               acct_empty;
+  logic       [NUM_THREADS-1:0]                                               acct_cap_fail;
+  logic       [NUM_THREADS-1:0][  NUM_STALLS-1:0]                             acct_stall;
+
+  gw_acct u_acct (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_head_valid       (acct_head_valid),
+      .i_head_uop         (acct_head_uop),
+      .i_prio_order       (acct_prio),
+      .i_eligible         (acct_eligible),
+      .o_take             (acct_take),
+      .o_r1               (acct_r1),
+      .i_int_pre_valid    (acct_int_pre_valid),
+      .i_int_pre          (acct_int_pre),
+      .i_fp_pre_valid     (acct_int_pre_valid),
+      .i_fp_pre           (acct_int_pre),
+      .i_rob_pre_valid    (acct_rob_pre_valid),
+      .i_rob_pre_row      (acct_rob_pre_row),
+      .i_cap              (acct_cap),
+      .i_miss_cap         (acct_miss_cap),
+      .i_cfg              (acct_cfg),
+      .i_head_missed      ('0),
+      .i_park_active      (acct_park),
+      .i_commit           (acct_commit),
+      .i_sched_release    (acct_sched_release),
+      .i_sched_kill       ('0),
+      .i_ds_kill          ('0),
+      .i_st_release_valid (1'b0),
+      .i_st_release_thread('0),
+      .i_st_release_count ('0),
+      .i_resolve_valid    (acct_resolve_valid),
+      .i_resolve          (acct_resolve),
+      .i_flush            (acct_flush),
+      .o_ckpt_valid       (acct_ckpt_valid),
+      .o_ckpt_owner       (acct_ckpt_owner),
+      .o_ckpt_seq         (acct_ckpt_seq),
+      .o_ckpt_ftag        (acct_ckpt_ftag),
+      .o_seq_next         (acct_seq_next),
+      .o_occ              (acct_occ),
+      .o_thread_empty     (acct_empty),
+      .o_cap_fail         (acct_cap_fail),
+      .o_stall            (acct_stall)
   );
 
   initial clk = 1'b0;
@@ -348,6 +419,14 @@ module gw_rename_tb;
     return uop;
   endfunction
 
+  function automatic dec_uop_t linked_branch_uop(int dst, int src0);
+    dec_uop_t uop;
+    uop = branch_uop(src0);
+    uop.dst.valid = 1'b1;
+    uop.dst.areg = areg_t'(dst);
+    return uop;
+  endfunction
+
   // reads every architectural register of both files, writes nothing
   function automatic dec_uop_t probe_uop(int index);
     dec_uop_t uop;
@@ -429,7 +508,7 @@ module gw_rename_tb;
         full_now[t] = 1'b1;
         continue;
       end
-      if (restores == MAX_CKPT_PER_CYCLE || !rng.chance(knobs.restore_pct)) continue;
+      if (restores == NUM_RESTORE || !rng.chance(knobs.restore_pct)) continue;
       for (int k = 0; k < NUM_CHECKPOINTS; k++)
       if (ckpt_ready(k, RESOLVE_DELAY) && int'(model.ckpt_owner[k]) == t) candidates.push_back(k);
       if (candidates.size() == 0) continue;
@@ -707,9 +786,9 @@ module gw_rename_tb;
 
   function automatic void drive_recovery();
     int port;
-    port = rng.below(MAX_CKPT_PER_CYCLE);
+    port = rng.below(NUM_RESTORE);
     restore = '0;
-    for (int p = 0; p < MAX_CKPT_PER_CYCLE; p++) begin
+    for (int p = 0; p < NUM_RESTORE; p++) begin
       restore[p].thread = thread_t'(rng.next());
       restore[p].ckpt   = ckpt_idx_t'(rng.next());
     end
@@ -731,7 +810,7 @@ module gw_rename_tb;
         restore[port].valid = 1'b1;
         restore[port].thread = thread_t'(t);
         restore[port].ckpt = ckpt_idx_t'(restore_now[t]);
-        port = (port + 1) % MAX_CKPT_PER_CYCLE;
+        port = (port + 1) % NUM_RESTORE;
       end
     end
   endfunction
@@ -903,7 +982,7 @@ module gw_rename_tb;
         r1[s] = r1_slot_t'({rng.next(), rng.next(), rng.next(), rng.next()});
         for (int c = 0; c < COMMIT_WIDTH; c++) commit[c] = commit_t'({rng.next(), rng.next()});
         for (int t = 0; t < NUM_THREADS; t++) flush[t] = flush_ctl_t'(rng.next());
-        for (int p = 0; p < MAX_CKPT_PER_CYCLE; p++) restore[p] = restore_t'(rng.next());
+        for (int p = 0; p < NUM_RESTORE; p++) restore[p] = restore_t'(rng.next());
         ckpt_valid = NUM_CHECKPOINTS'(rng.next());
       end
     end
@@ -1211,11 +1290,292 @@ module gw_rename_tb;
     plan_uops[0].delete();
     idle(RESOLVE_DELAY);
     plan_active = 1'b1;
-    for (int t = 0; t < NUM_THREADS && t < MAX_CKPT_PER_CYCLE; t++) plan_restore[t] = last_ckpt(t);
+    for (int t = 0; t < NUM_THREADS && t < NUM_RESTORE; t++) plan_restore[t] = last_ckpt(t);
     step();
     idle(1);
     for (int t = 0; t < NUM_THREADS; t++) probe(t);
     drain();
+    end_test();
+  endtask
+
+  // groups of four branches back to back, each writing a register the next one reads
+  task automatic plan_branch_group(int t, int base);
+    dec_uop_t uops[$];
+    for (int s = 0; s < RENAME_WIDTH; s++)
+    uops.push_back(linked_branch_uop(1 + (base + s) % 5, 1 + (base + s + 4) % 5));
+    plan_group(t, uops);
+  endtask
+
+  function automatic void group_ckpts(int t, ref int ckpts[$]);
+    ckpts.delete();
+    for (int i = flight[t].size() - RENAME_WIDTH; i < flight[t].size(); i++)
+    ckpts.push_back(int'(flight[t][i].slot.ckpt));
+  endfunction
+
+  task automatic directed_branch_groups();
+    int groups;
+    begin_test("four_branch_groups");
+    apply_reset(1, 1'b0);
+    groups = NUM_CHECKPOINTS / RENAME_WIDTH;
+    for (int g = 0; g < groups; g++) begin
+      plan_branch_group(0, g);
+      step();
+      expect_plan_used("four-branch group");
+    end
+    expect_true(model.live_ckpts() == groups * RENAME_WIDTH, $sformatf(
+                "%0d checkpoints held, want %0d", model.live_ckpts(), groups * RENAME_WIDTH));
+    idle(1);
+    probe(0);
+    drain();
+    end_test();
+  endtask
+
+  // a restore of every slot's checkpoint, with a younger group behind it
+  task automatic directed_branch_restores();
+    int ckpts[$];
+    begin_test("four_branch_restores");
+    apply_reset(1, 1'b0);
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      int t;
+      t = slot % NUM_THREADS;
+      plan_branch_group(t, slot);
+      step();
+      group_ckpts(t, ckpts);
+      plan_group(t, '{plain_uop(1, 0, 2, 3), plain_uop(2, 1, 1, 2), plain_uop(3, 0, 1, 1)});
+      step();
+      expect_plan_used("restore groups");
+      idle(RESOLVE_DELAY);
+      plan_active = 1'b1;
+      plan_restore[t] = ckpts[slot];
+      step();
+      idle(1);
+      probe(t);
+      drain();
+    end
+
+    // two threads restore slots of their own groups in one cycle
+    if (NUM_THREADS > 1 && NUM_CHECKPOINTS >= 2 * RENAME_WIDTH)
+      for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+        int other[$];
+        plan_branch_group(0, slot);
+        step();
+        group_ckpts(0, ckpts);
+        plan_branch_group(1, slot + 1);
+        step();
+        group_ckpts(1, other);
+        expect_plan_used("dual restore groups");
+        idle(RESOLVE_DELAY);
+        plan_active = 1'b1;
+        plan_restore[0] = ckpts[slot];
+        plan_restore[1] = other[RENAME_WIDTH-1-slot];
+        step();
+        idle(1);
+        probe(0);
+        probe(1);
+        drain();
+      end
+    end_test();
+  endtask
+
+  // gw_acct checkpoint allocation, against the pool model
+
+  ckpt_pool_model pool;
+  dec_uop_t acct_queue[$];
+  seq_t acct_seq;
+  int acct_last_take;
+  int acct_branch_pct;
+  int acct_resolve_pct;
+  typedef struct {
+    seq_t seq;
+    bit   branch;
+    int   ckpt;
+    bit   resolved;
+  } acct_uop_t;
+  acct_uop_t acct_flight[$];
+
+  function automatic dec_uop_t acct_uop(bit branch);
+    dec_uop_t uop;
+    uop = plain_uop(-1, 0, 1, -1);
+    if (branch) uop = branch_uop(1);
+    return uop;
+  endfunction
+
+  task automatic acct_reset();
+    pool.reset();
+    acct_queue.delete();
+    acct_flight.delete();
+    acct_seq = '0;
+    acct_last_take = 0;
+    acct_head_valid = '0;
+    acct_head_uop = '0;
+    for (int t = 0; t < NUM_THREADS; t++) acct_prio[t] = thread_t'(t);
+    acct_eligible = '0;
+    acct_eligible[0] = 1'b1;
+    for (int s = 0; s < RENAME_WIDTH; s++) acct_int_pre[s] = preg_t'(1 + s);
+    acct_int_pre_valid = '1;
+    acct_rob_pre_valid = '1;
+    for (int b = 0; b < ROB_BANKS; b++)
+    for (int r = 0; r < ROB_BANK_PRESELECT; r++) acct_rob_pre_row[b][r] = ROB_ROW_W'(r);
+    for (int t = 0; t < NUM_THREADS; t++)
+    for (int r = 0; r < NUM_RES; r++) acct_cap[t][r] = cap_t'(RES_SIZE[r]);
+    for (int r = 0; r < NUM_RES; r++) acct_miss_cap[r] = cap_t'(RES_SIZE[r]);
+    acct_cfg = CFG_RESET;
+    acct_cfg.miss_hold_en = 1'b0;
+    acct_park = '1;
+    acct_park[0] = 1'b0;
+    acct_commit = '0;
+    acct_sched_release = '0;
+    acct_resolve_valid = '0;
+    acct_resolve = '0;
+    acct_flush = '0;
+    apply_reset(1, 1'b0);
+  endtask
+
+  // one cycle: drive, check the share against the model, then update the model
+  task automatic acct_cycle(int resolves);
+    bit branch[$];
+    int want;
+    int taken;
+    int picked[$];
+    bit in_group[NUM_CHECKPOINTS];
+    bit capped;
+
+    @(negedge clk);
+    acct_sched_release = '0;
+    acct_sched_release[0] = SCHED_CNT_W'(acct_last_take);
+    while (acct_queue.size() < RENAME_WIDTH) acct_queue.push_back(acct_uop(rng.chance(acct_branch_pct)));
+
+    // the heads stand in for the reorder buffer too, so the window stays within half of it
+    acct_head_valid = '0;
+    for (int k = 0; k < RENAME_WIDTH && acct_flight.size() + k < ROB_ENTRIES / 2; k++) begin
+      acct_head_valid[0][k] = 1'b1;
+      branch.push_back(acct_queue[k].ckpt);
+    end
+    for (int k = 0; k < RENAME_WIDTH; k++) acct_head_uop[0][k] = acct_queue[k];
+
+    // correct resolutions of live checkpoints, mostly oldest first
+    acct_resolve_valid = '0;
+    acct_resolve = '0;
+    foreach (acct_flight[i])
+    if (acct_flight[i].branch && !acct_flight[i].resolved) picked.push_back(acct_flight[i].ckpt);
+    if (rng.chance(25)) picked.shuffle();
+    for (int p = 0; p < NUM_RESOLVE && p < resolves && p < picked.size(); p++) begin
+      acct_resolve_valid[p] = 1'b1;
+      acct_resolve[p].thread = thread_t'(pool.owner[picked[p]]);
+      acct_resolve[p].seq = pool.seq[picked[p]];
+      acct_resolve[p].ckpt = ckpt_idx_t'(picked[p]);
+    end
+
+    // in-order commit of what is old enough and resolved
+    acct_commit = '0;
+    for (int c = 0; c < COMMIT_WIDTH && c < acct_flight.size(); c++) begin
+      if (acct_flight[c].branch && !acct_flight[c].resolved) break;
+      acct_commit[c].valid  = 1'b1;
+      acct_commit[c].thread = '0;
+      acct_commit[c].seq    = acct_flight[c].seq;
+    end
+
+    #1;
+    capped = acct_park == '0;
+    want = pool.share(branch, 0, capped, int'(acct_cap[0][RES_CKPT]));
+    taken = int'(acct_take[0]);
+    expect_true(taken == want, $sformatf(
+                "took %0d, want %0d with %0d checkpoints free, %0d held", taken, want,
+                pool.free_count(), pool.held(0)));
+    expect_true(int'(acct_occ[0][RES_CKPT]) == pool.held(0), $sformatf(
+                "checkpoint occupancy %0d, want %0d", acct_occ[0][RES_CKPT], pool.held(0)));
+    expect_true(acct_stall[0][STALL_CKPT] == (taken < branch.size() && branch[taken]), $sformatf(
+                "checkpoint stall %b after taking %0d", acct_stall[0][STALL_CKPT], taken));
+    for (int k = 0; k < NUM_CHECKPOINTS; k++) in_group[k] = 1'b0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (s >= taken) begin
+        expect_true(!acct_r1[s].valid, $sformatf("slot %0d valid beyond the share", s));
+        continue;
+      end
+      expect_true(acct_r1[s].valid && acct_r1[s].thread == '0
+                  && acct_r1[s].seq == acct_seq + seq_t'(s)
+                  && acct_r1[s].takes_ckpt == branch[s], $sformatf("slot %0d fields", s));
+      if (branch[s]) begin
+        int k;
+        k = int'(acct_r1[s].ckpt);
+        expect_true(!pool.live[k] && !in_group[k], $sformatf(
+                    "slot %0d took checkpoint %0d, which is held", s, k));
+        in_group[k] = 1'b1;
+      end
+    end
+
+    // the edge
+    for (int p = 0; p < NUM_RESOLVE; p++)
+    if (acct_resolve_valid[p]) begin
+      pool.free(int'(acct_resolve[p].ckpt));
+      foreach (acct_flight[i])
+      if (acct_flight[i].branch && acct_flight[i].ckpt == int'(acct_resolve[p].ckpt))
+        acct_flight[i].resolved = 1'b1;
+    end
+    for (int c = 0; c < COMMIT_WIDTH; c++) if (acct_commit[c].valid) void'(acct_flight.pop_front());
+    for (int s = 0; s < taken; s++) begin
+      acct_uop_t record;
+      record.seq = acct_seq + seq_t'(s);
+      record.branch = branch[s];
+      record.ckpt = int'(acct_r1[s].ckpt);
+      record.resolved = 1'b0;
+      if (branch[s]) pool.take(record.ckpt, 0, record.seq);
+      acct_flight.push_back(record);
+      void'(acct_queue.pop_front());
+    end
+    acct_seq += seq_t'(taken);
+    acct_last_take = taken;
+  endtask
+
+  // quiet inputs, after the last credits are returned
+  task automatic acct_stop();
+    @(negedge clk);
+    acct_head_valid = '0;
+    acct_resolve_valid = '0;
+    acct_commit = '0;
+    acct_sched_release = '0;
+    acct_sched_release[0] = SCHED_CNT_W'(acct_last_take);
+    acct_last_take = 0;
+    @(negedge clk);
+    acct_sched_release = '0;
+  endtask
+
+  // every checkpoint held, then freed one and two at a time, then random traffic
+  task automatic directed_acct_ckpt();
+    int groups;
+    begin_test("acct_ckpt_exhaustion");
+    plan_active = 1'b1;
+    acct_reset();
+    acct_branch_pct = 100;
+    groups = NUM_CHECKPOINTS / RENAME_WIDTH;
+    for (int g = 0; g < groups + 3; g++) begin
+      acct_cycle(0);
+      expect_true(int'(acct_take[0]) == (g < groups ? RENAME_WIDTH : 0), $sformatf(
+                  "group %0d of four branches took %0d", g, acct_take[0]));
+    end
+    for (int n = 1; n <= NUM_RESOLVE; n++) begin
+      acct_cycle(n);
+      acct_cycle(0);
+      expect_true(int'(acct_take[0]) == n, $sformatf(
+                  "%0d freed, %0d taken in the next cycle", n, acct_take[0]));
+    end
+    acct_branch_pct = 60;
+    for (int i = 0; i < 400; i++) acct_cycle(rng.below(NUM_RESOLVE + 1));
+    acct_stop();
+    end_test();
+
+    // caps on, with the checkpoint cap lowered below the holdings halfway
+    begin_test("acct_ckpt_cap");
+    acct_reset();
+    acct_park = '0;
+    acct_cap[0][RES_CKPT] = cap_t'(NUM_CHECKPOINTS * 3 / 8);
+    for (int i = 0; i < 400; i++) begin
+      if (i == 200) acct_cap[0][RES_CKPT] = cap_t'(1);
+      acct_cycle(rng.below(4) == 0 ? 1 : 0);
+    end
+    acct_stop();
+    acct_park = '1;
+    acct_park[0] = 1'b0;
     end_test();
   endtask
 
@@ -1278,6 +1638,24 @@ module gw_rename_tb;
     if (!$value$plusargs("scale=%d", scale)) scale = 1;
     rng = new(longint'(seed));
     model = new();
+    pool = new();
+    acct_head_valid = '0;
+    acct_head_uop = '0;
+    acct_prio = '0;
+    acct_eligible = '0;
+    acct_int_pre_valid = '0;
+    acct_int_pre = '0;
+    acct_rob_pre_valid = '0;
+    acct_rob_pre_row = '0;
+    acct_cap = '0;
+    acct_miss_cap = '0;
+    acct_cfg = CFG_RESET;
+    acct_park = '1;
+    acct_commit = '0;
+    acct_sched_release = '0;
+    acct_resolve_valid = '0;
+    acct_resolve = '0;
+    acct_flush = '0;
     cycle = 0;
     age_next = 0;
     reports = 0;
@@ -1325,6 +1703,9 @@ module gw_rename_tb;
     directed_flush_commit();
     directed_nested_restore();
     directed_ckpt_exhaustion();
+    directed_branch_groups();
+    directed_branch_restores();
+    directed_acct_ckpt();
     directed_reset();
 
     phase = base;

@@ -7,8 +7,8 @@ RENAME_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style
   --x-initial unique --x-assign unique -CFLAGS -O1
 RENAME_RUN := +verilator+rand+reset+2
 
-# the two units and their own submodules, taken from the shipped file lists
-rename_rtl = $(shell sed -n 's|^$${GW_ROOT}/||p' rtl/gw_$(1).f | grep -E '/gw_(pkg|freelist|rat)[a-z_]*\.sv$$')
+# the units under test and their own submodules, taken from the shipped file lists
+rename_rtl = $(shell sed -n 's|^$${GW_ROOT}/||p' rtl/gw_$(1).f | grep -E '/gw_(pkg|freelist|rat|acct)[a-z_]*\.sv$$')
 RENAME_TB_SRC := dv/rename/gw_rename_ref_pkg.sv dv/rename/gw_rename_tb.sv
 
 .PHONY: test-rename test-rename-build
@@ -16,7 +16,7 @@ RENAME_TB_SRC := dv/rename/gw_rename_ref_pkg.sv dv/rename/gw_rename_tb.sv
 test-rename-build: $(RENAME_OUT)/full/Vgw_rename_tb $(RENAME_OUT)/small/Vgw_rename_tb
 
 $(RENAME_OUT)/%/Vgw_rename_tb: $(RENAME_TB_SRC) rtl/gw_%.f rtl/cfg/%/gw_cfg.svh rtl/gw_pkg.sv \
-    $(wildcard rtl/gw_rat*.sv rtl/gw_freelist*.sv)
+    $(wildcard rtl/gw_rat*.sv rtl/gw_freelist*.sv rtl/gw_acct*.sv)
 	@mkdir -p $(@D)
 	$(RENAME_VERILATOR) $(RENAME_VFLAGS) +incdir+rtl/cfg/$* --top-module gw_rename_tb --Mdir $(@D) \
 	  $(call rename_rtl,$*) $(RENAME_TB_SRC) >$(@D)/build.out 2>&1 || (cat $(@D)/build.out; exit 1)
