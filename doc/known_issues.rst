@@ -13,9 +13,8 @@ fails CI, and each stays until it is fixed or measured.
      - Reason
    * - One-thread rename rate 3.995 against 4 per cycle (``make
        test-top-measure``, measure-1t)
-     - Missed. At most two checkpoints are taken per cycle, so a group of
-       the random mix with three branches renames fewer than four. The
-       free-list pre-selection offers one register per bank of four and can
+     - Missed (measured before four checkpoints could be taken per cycle).
+       The free-list pre-selection offers one register per bank of four and can
        offer fewer than four while more are free, which gives a few pool
        stalls with no branches in the mix.
    * - Per-thread mode within 3% of the best fixed cap on 8 of 10 mixes

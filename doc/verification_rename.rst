@@ -283,9 +283,11 @@ The testbench relies on these readings where the specification leaves room:
 Results
 -------
 
-The runs below were made with Verilator 5.052 on the RTL of the two units as
-it stood when this document was written. Every run ended with no failed check,
-every cover point hit and no RTL assertion.
+The runs below were made with Verilator 5.052 by ``make test-rename`` on the
+RTL with four checkpoints per cycle. Every run ended with no failed check,
+every cover point hit and no RTL assertion. The longer runs of earlier
+versions (seeds 10 to 27 at ``RENAME_SCALE`` 10) were not repeated on this
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -299,31 +301,21 @@ every cover point hit and no RTL assertion.
    * - full
      - 1 to 4
      - 3
-     - 300,468
-     - 6,197,587
+     - 304,997
+     - 6,308,629
      - 0
    * - small
      - 5 and 6
      - 3
-     - 149,509
-     - 2,505,878
-     - 0
-   * - full
-     - 20 to 27
-     - 10
-     - 1,889,449
-     - 38,843,920
-     - 0
-   * - small
-     - 10 to 19
-     - 10
-     - 2,356,545
-     - 39,504,576
+     - 151,158
+     - 2,553,235
      - 0
 
 The checks were shown to fail by running copies of the testbench, each with
 one fault placed in the reference model or in the expected kill count. Every
-copy failed on seed 1 of the full build.
+copy failed on seed 1 of the full build. These copies were run on the RTL
+before four checkpoints per cycle, and none was run for the checkpoint
+allocation tests.
 
 .. list-table::
    :header-rows: 1

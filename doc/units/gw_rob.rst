@@ -230,3 +230,41 @@ Assertions
      - In ``gw_rob_commit``: no commit of a thread with ``flush_pend`` or a
        trap, no more than its live micro-ops, slots as a prefix, and two
        distinct threads.
+
+Area
+----
+
+Gate counts are Yosys gates of the unit synthesized alone at full size,
+after technology mapping and without ABC (as the implementation flow's
+``SYNTH_ARGS``), from the repository root::
+
+  yosys -p "read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full \
+    FILES --top gw_rob; synth -top gw_rob -noabc; stat"
+
+where ``FILES`` are the files of ``rtl/gw_full.f`` without ``gw_top.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Gates
+     - Of them MUX
+     - Flops
+   * - commit reads over all entries, DS ownership check, DS writes of the
+       destination fields
+     - 223,905
+     - 170,141
+     - 13,962
+   * - commit reads per bank, destination fields written at the claim
+     - 199,927
+     - 146,291
+     - 13,962
+
+The entries hold 64 bits each (12,288 flops). Most of the logic is in the
+per-entry write ports, because an entry can be claimed by any of the four R1
+slots, completed by any of the six completion ports and two late buses, and
+written by any DS slot. Every report is matched against the entry's owner and
+sequence number, so a report for a killed or reused entry is dropped. The
+head reads for traps and missed loads read one entry per thread over all 192
+entries, because a thread's oldest micro-op can sit in any bank.
+

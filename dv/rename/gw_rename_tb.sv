@@ -1383,6 +1383,7 @@ module gw_rename_tb;
   dec_uop_t acct_queue[$];
   seq_t acct_seq;
   int acct_last_take;
+  int acct_next_cap;
   int acct_branch_pct;
   int acct_resolve_pct;
   typedef struct {
@@ -1406,6 +1407,7 @@ module gw_rename_tb;
     acct_flight.delete();
     acct_seq = '0;
     acct_last_take = 0;
+    acct_next_cap = -1;
     acct_head_valid = '0;
     acct_head_uop = '0;
     for (int t = 0; t < NUM_THREADS; t++) acct_prio[t] = thread_t'(t);
@@ -1441,6 +1443,8 @@ module gw_rename_tb;
     bit capped;
 
     @(negedge clk);
+    if (acct_next_cap >= 0) acct_cap[0][RES_CKPT] = cap_t'(acct_next_cap);
+    acct_next_cap = -1;
     acct_sched_release = '0;
     acct_sched_release[0] = SCHED_CNT_W'(acct_last_take);
     while (acct_queue.size() < RENAME_WIDTH) acct_queue.push_back(acct_uop(rng.chance(acct_branch_pct)));
@@ -1570,7 +1574,7 @@ module gw_rename_tb;
     acct_park = '0;
     acct_cap[0][RES_CKPT] = cap_t'(NUM_CHECKPOINTS * 3 / 8);
     for (int i = 0; i < 400; i++) begin
-      if (i == 200) acct_cap[0][RES_CKPT] = cap_t'(1);
+      if (i == 200) acct_next_cap = 1;
       acct_cycle(rng.below(4) == 0 ? 1 : 0);
     end
     acct_stop();
