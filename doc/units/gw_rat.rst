@@ -173,6 +173,10 @@ compare follow that logic in the same cycle. If this path fails timing, the
 maps can be read per rename-queue head entry from the ``gw_tsel`` flops and
 the results selected by slot.
 
+In R2 the deepest snapshot is slot 3's: a thread read of the maps, then four
+overlays of one slot each, then the four-way write select of the checkpoint
+store. The flush does not enter this path.
+
 Area
 ----
 

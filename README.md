@@ -42,7 +42,7 @@ synchronous active-low reset, and an APB4 register block.
 - Four renames per cycle from up to two threads, per-thread rename queues of
   eight with a registered decode ready.
 - Per-thread integer and FP map tables, intra-group and cross-cycle bypass,
-  16 shared checkpoints restored in one cycle, two restores per cycle.
+  16 shared checkpoints, up to four taken and two restored per cycle.
 - Bit-vector free lists with four pre-selected registers per file, per-thread
   in-flight masks and per-checkpoint allocation masks.
 - 192-entry reorder buffer in four banks, chained per thread, commit of four
