@@ -17,6 +17,11 @@ fails CI, and each stays until it is fixed or measured.
        The free-list pre-selection offers one register per bank of four and can
        offer fewer than four while more are free, which gives a few pool
        stalls with no branches in the mix.
+   * - Top-level tests and measurements of four checkpoints per cycle, the
+       per-bank commit reads and the claim-time destination write
+     - Not run. These changes were run in ``make test-rename`` (the map
+       table and the checkpoint allocation only), ``make lint`` and ``make
+       elab``. The reorder buffer changes have no unit testbench.
    * - Per-thread mode within 3% of the best fixed cap on 8 of 10 mixes
      - Not measured. No level sweep and no team-built mixes have been run.
    * - Coverage (90% of lines and branches, test-plan cover points)
