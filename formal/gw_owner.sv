@@ -57,7 +57,7 @@ module gw_owner
   ds_slot_t    [      RENAME_WIDTH-1:0]                 ds;
   commit_t     [      COMMIT_WIDTH-1:0]                 commit;
   flush_ctl_t  [       NUM_THREADS-1:0]                 flush;
-  restore_t    [       NUM_RESTORE-1:0]                 restore;
+  restore_t    [RESTORES_PER_CYCLE-1:0]                 restore;
   logic        [       NUM_THREADS-1:0][  SLOT_CNT_W:0] ds_kill;
   logic        [         INT_PREGS-1:0]                 int_mapped;
   logic        [          FP_PREGS-1:0]                 fp_mapped;

@@ -24,10 +24,10 @@ module gw_flush
     input logic    [    NUM_THREADS-1:0] i_thread_empty,
 
     // recovery commands inside the engine
-    output flush_ctl_t [NUM_THREADS-1:0] o_flush,
-    output restore_t   [NUM_RESTORE-1:0] o_restore,
-    output logic       [NUM_THREADS-1:0] o_flush_pend,
-    output logic       [NUM_THREADS-1:0] o_park_active,
+    output flush_ctl_t [       NUM_THREADS-1:0] o_flush,
+    output restore_t   [RESTORES_PER_CYCLE-1:0] o_restore,
+    output logic       [       NUM_THREADS-1:0] o_flush_pend,
+    output logic       [       NUM_THREADS-1:0] o_park_active,
 
     // ports
     output logic        [NUM_THREADS-1:0] o_flush_valid,
@@ -230,9 +230,9 @@ module gw_flush
   end
 
   // each resolution port drives its own restore port
-  initial assert (NUM_RESOLVE <= NUM_RESTORE);
+  initial assert (NUM_RESOLVE <= RESTORES_PER_CYCLE);
 
-  for (genvar r = 0; r < NUM_RESTORE; r++) begin : g_restore_checks
+  for (genvar r = 0; r < RESTORES_PER_CYCLE; r++) begin : g_restore_checks
     a_restore_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_restore[r].valid |->
@@ -242,7 +242,7 @@ module gw_flush
       o_restore[r].valid |->
         o_flush[o_restore[r].thread].valid && !o_flush[o_restore[r].thread].full &&
         o_flush[o_restore[r].thread].ckpt == o_restore[r].ckpt);
-    for (genvar o = r + 1; o < NUM_RESTORE; o++) begin : g_pair
+    for (genvar o = r + 1; o < RESTORES_PER_CYCLE; o++) begin : g_pair
       a_restore_threads_differ :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_restore[r].valid && o_restore[o].valid |-> o_restore[r].thread != o_restore[o].thread);

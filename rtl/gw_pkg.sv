@@ -29,7 +29,7 @@ package gw_pkg;
   localparam int NUM_RESOLVE = 2;
   localparam int MAX_SHARE_THREADS = 2;
   localparam int MAX_CKPT_PER_CYCLE = RENAME_WIDTH;
-  localparam int NUM_RESTORE = NUM_RESOLVE;
+  localparam int RESTORES_PER_CYCLE = NUM_RESOLVE;
   localparam int ROB_BANKS = 4;
   localparam int ROB_ROWS = ROB_ENTRIES / ROB_BANKS;
   localparam int ROB_BANK_PRESELECT = 2;

@@ -9,7 +9,7 @@ module gw_rat
 
     input commit_t    [COMMIT_WIDTH-1:0] i_commit,
     input flush_ctl_t [ NUM_THREADS-1:0] i_flush,
-    input restore_t   [ NUM_RESTORE-1:0] i_restore,
+    input restore_t   [ RESTORES_PER_CYCLE-1:0] i_restore,
 
     output logic [NUM_THREADS-1:0][SLOT_CNT_W:0] o_ds_kill,
     output logic [  INT_PREGS-1:0]               o_int_mapped,
@@ -49,36 +49,36 @@ module gw_rat
     return (dst.areg == areg) && ((fp && dst.fp_dst) || (!fp && dst.int_dst && areg != '0));
   endfunction
 
-  maps_t     [ NUM_THREADS-1:0]               spec_r;
-  maps_t     [ NUM_THREADS-1:0]               spec_nxt;
-  maps_t     [ NUM_THREADS-1:0]               cmt_r;
-  maps_t     [ NUM_THREADS-1:0]               cmt_nxt;
+  maps_t     [       NUM_THREADS-1:0]               spec_r;
+  maps_t     [       NUM_THREADS-1:0]               spec_nxt;
+  maps_t     [       NUM_THREADS-1:0]               cmt_r;
+  maps_t     [       NUM_THREADS-1:0]               cmt_nxt;
 
   // the decode payload and the share bookkeeping ride along unused here
   /* verilator lint_off UNUSEDSIGNAL */
-  r1_slot_t  [RENAME_WIDTH-1:0]               r2_slot_r;
+  r1_slot_t  [      RENAME_WIDTH-1:0]               r2_slot_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [RENAME_WIDTH-1:0]               r2_valid_r;
-  dst_t      [RENAME_WIDTH-1:0]               r2_dst;
-  preg_t     [RENAME_WIDTH-1:0][NUM_SRCS-1:0] r2_src_preg_r;
-  preg_t     [RENAME_WIDTH-1:0]               r2_old_preg_r;
-  logic      [RENAME_WIDTH-1:0]               r2_kill;
-  logic      [RENAME_WIDTH-1:0]               r2_live;
+  logic      [      RENAME_WIDTH-1:0]               r2_valid_r;
+  dst_t      [      RENAME_WIDTH-1:0]               r2_dst;
+  preg_t     [      RENAME_WIDTH-1:0][NUM_SRCS-1:0] r2_src_preg_r;
+  preg_t     [      RENAME_WIDTH-1:0]               r2_old_preg_r;
+  logic      [      RENAME_WIDTH-1:0]               r2_kill;
+  logic      [      RENAME_WIDTH-1:0]               r2_live;
 
-  preg_t     [RENAME_WIDTH-1:0][NUM_SRCS-1:0] r1_src_preg;
-  preg_t     [RENAME_WIDTH-1:0]               r1_old_preg;
+  preg_t     [      RENAME_WIDTH-1:0][NUM_SRCS-1:0] r1_src_preg;
+  preg_t     [      RENAME_WIDTH-1:0]               r1_old_preg;
 
-  ds_slot_t  [RENAME_WIDTH-1:0]               ds_nxt;
-  ds_slot_t  [RENAME_WIDTH-1:0]               ds_slot_r;
-  logic      [RENAME_WIDTH-1:0]               ds_valid_r;
+  ds_slot_t  [      RENAME_WIDTH-1:0]               ds_nxt;
+  ds_slot_t  [      RENAME_WIDTH-1:0]               ds_slot_r;
+  logic      [      RENAME_WIDTH-1:0]               ds_valid_r;
 
-  logic      [RENAME_WIDTH-1:0]               snap_en;
-  ckpt_idx_t [RENAME_WIDTH-1:0]               snap_idx;
-  maps_t     [RENAME_WIDTH-1:0]               snap_maps;
-  ckpt_idx_t [ NUM_RESTORE-1:0]               restore_idx;
-  maps_t     [ NUM_RESTORE-1:0]               restore_maps;
-  maps_t     [ NUM_THREADS-1:0]               thread_restore;
-  logic      [ NUM_THREADS-1:0]               thread_restore_hit;
+  logic      [      RENAME_WIDTH-1:0]               snap_en;
+  ckpt_idx_t [      RENAME_WIDTH-1:0]               snap_idx;
+  maps_t     [      RENAME_WIDTH-1:0]               snap_maps;
+  ckpt_idx_t [RESTORES_PER_CYCLE-1:0]               restore_idx;
+  maps_t     [RESTORES_PER_CYCLE-1:0]               restore_maps;
+  maps_t     [       NUM_THREADS-1:0]               thread_restore;
+  logic      [       NUM_THREADS-1:0]               thread_restore_hit;
 
   // map read in R1
   always_comb begin
@@ -268,7 +268,7 @@ module gw_rat
   end
 
   always_comb begin
-    for (int p = 0; p < NUM_RESTORE; p++) begin
+    for (int p = 0; p < RESTORES_PER_CYCLE; p++) begin
       restore_idx[p] = i_restore[p].ckpt;
     end
   end
@@ -276,7 +276,7 @@ module gw_rat
   gw_rat_ckpt #(
       .WIDTH (MAPS_W),
       .WRITES(RENAME_WIDTH),
-      .READS (NUM_RESTORE)
+      .READS (RESTORES_PER_CYCLE)
   ) u_ckpt (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -292,7 +292,7 @@ module gw_rat
     for (int t = 0; t < NUM_THREADS; t++) begin
       thread_restore[t]     = restore_maps[0];
       thread_restore_hit[t] = 1'b0;
-      for (int p = 0; p < NUM_RESTORE; p++) begin
+      for (int p = 0; p < RESTORES_PER_CYCLE; p++) begin
         if (i_restore[p].valid && i_restore[p].thread == thread_t'(t)) begin
           thread_restore[t]     = restore_maps[p];
           thread_restore_hit[t] = 1'b1;

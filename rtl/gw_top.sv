@@ -57,85 +57,85 @@ module gw_top
 );
 
   // thread selection to R1
-  logic       [    NUM_THREADS-1:0][      RENAME_WIDTH-1:0]                head_valid;
-  dec_uop_t   [    NUM_THREADS-1:0][      RENAME_WIDTH-1:0]                head_uop;
-  thread_t    [    NUM_THREADS-1:0]                                        prio_order;
-  logic       [    NUM_THREADS-1:0]                                        eligible;
-  logic       [    NUM_THREADS-1:0][        SLOT_CNT_W-1:0]                take;
-  logic       [    NUM_THREADS-1:0]                                        cap_fail;
-  logic       [    NUM_THREADS-1:0]                                        rq_head_valid;
-  ftag_t      [    NUM_THREADS-1:0]                                        rq_head_ftag;
+  logic       [       NUM_THREADS-1:0][      RENAME_WIDTH-1:0]                head_valid;
+  dec_uop_t   [       NUM_THREADS-1:0][      RENAME_WIDTH-1:0]                head_uop;
+  thread_t    [       NUM_THREADS-1:0]                                        prio_order;
+  logic       [       NUM_THREADS-1:0]                                        eligible;
+  logic       [       NUM_THREADS-1:0][        SLOT_CNT_W-1:0]                take;
+  logic       [       NUM_THREADS-1:0]                                        cap_fail;
+  logic       [       NUM_THREADS-1:0]                                        rq_head_valid;
+  ftag_t      [       NUM_THREADS-1:0]                                        rq_head_ftag;
 
   // rename pipeline
-  r1_slot_t   [   RENAME_WIDTH-1:0]                                        r1_slot;
-  ds_slot_t   [   RENAME_WIDTH-1:0]                                        ds_slot;
-  logic       [    NUM_THREADS-1:0][          SLOT_CNT_W:0]                ds_kill;
+  r1_slot_t   [      RENAME_WIDTH-1:0]                                        r1_slot;
+  ds_slot_t   [      RENAME_WIDTH-1:0]                                        ds_slot;
+  logic       [       NUM_THREADS-1:0][          SLOT_CNT_W:0]                ds_kill;
 
   // pre-selected resources
-  logic       [   RENAME_WIDTH-1:0]                                        int_pre_valid;
-  preg_t      [   RENAME_WIDTH-1:0]                                        int_pre;
-  logic       [   RENAME_WIDTH-1:0]                                        fp_pre_valid;
-  preg_t      [   RENAME_WIDTH-1:0]                                        fp_pre;
-  logic       [      ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0]                rob_pre_valid;
-  logic       [      ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0][ROB_ROW_W-1:0] rob_pre_row;
-  logic       [      INT_PREGS-1:0]                                        int_mapped;
-  logic       [       FP_PREGS-1:0]                                        fp_mapped;
+  logic       [      RENAME_WIDTH-1:0]                                        int_pre_valid;
+  preg_t      [      RENAME_WIDTH-1:0]                                        int_pre;
+  logic       [      RENAME_WIDTH-1:0]                                        fp_pre_valid;
+  preg_t      [      RENAME_WIDTH-1:0]                                        fp_pre;
+  logic       [         ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0]                rob_pre_valid;
+  logic       [         ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0][ROB_ROW_W-1:0] rob_pre_row;
+  logic       [         INT_PREGS-1:0]                                        int_mapped;
+  logic       [          FP_PREGS-1:0]                                        fp_mapped;
   // free vectors are observed by the testbench only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [      INT_PREGS-1:0]                                        int_free;
-  logic       [       FP_PREGS-1:0]                                        fp_free;
+  logic       [         INT_PREGS-1:0]                                        int_free;
+  logic       [          FP_PREGS-1:0]                                        fp_free;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // accounting and caps
-  cap_t       [    NUM_THREADS-1:0][           NUM_RES-1:0]                cap;
-  cap_t       [        NUM_RES-1:0]                                        miss_cap;
-  level_t     [    NUM_THREADS-1:0]                                        level;
-  logic       [    NUM_THREADS-1:0][           NUM_RES-1:0][    OCC_W-1:0] occ;
-  logic       [    NUM_THREADS-1:0][       SCHED_CNT_W-1:0]                sched_occ;
-  logic       [    NUM_THREADS-1:0][        NUM_STALLS-1:0]                stall;
-  logic       [    NUM_THREADS-1:0]                                        thread_empty;
-  seq_t       [    NUM_THREADS-1:0]                                        seq_next;
-  csr_cfg_t                                                                cfg;
+  cap_t       [       NUM_THREADS-1:0][           NUM_RES-1:0]                cap;
+  cap_t       [           NUM_RES-1:0]                                        miss_cap;
+  level_t     [       NUM_THREADS-1:0]                                        level;
+  logic       [       NUM_THREADS-1:0][           NUM_RES-1:0][    OCC_W-1:0] occ;
+  logic       [       NUM_THREADS-1:0][       SCHED_CNT_W-1:0]                sched_occ;
+  logic       [       NUM_THREADS-1:0][        NUM_STALLS-1:0]                stall;
+  logic       [       NUM_THREADS-1:0]                                        thread_empty;
+  seq_t       [       NUM_THREADS-1:0]                                        seq_next;
+  csr_cfg_t                                                                   cfg;
 
   // checkpoint table
-  logic       [NUM_CHECKPOINTS-1:0]                                        ckpt_valid;
-  thread_t    [NUM_CHECKPOINTS-1:0]                                        ckpt_owner;
-  seq_t       [NUM_CHECKPOINTS-1:0]                                        ckpt_seq;
-  ftag_t      [NUM_CHECKPOINTS-1:0]                                        ckpt_ftag;
+  logic       [   NUM_CHECKPOINTS-1:0]                                        ckpt_valid;
+  thread_t    [   NUM_CHECKPOINTS-1:0]                                        ckpt_owner;
+  seq_t       [   NUM_CHECKPOINTS-1:0]                                        ckpt_seq;
+  ftag_t      [   NUM_CHECKPOINTS-1:0]                                        ckpt_ftag;
 
   // window
-  commit_t    [   COMMIT_WIDTH-1:0]                                        commit;
-  trap_req_t  [    NUM_THREADS-1:0]                                        trap_req;
-  logic       [    NUM_THREADS-1:0]                                        head_missed;
-  logic       [    NUM_THREADS-1:0]                                        rob_head_valid;
-  seq_t       [    NUM_THREADS-1:0]                                        rob_head_seq;
-  ftag_t      [    NUM_THREADS-1:0]                                        rob_head_ftag;
+  commit_t    [      COMMIT_WIDTH-1:0]                                        commit;
+  trap_req_t  [       NUM_THREADS-1:0]                                        trap_req;
+  logic       [       NUM_THREADS-1:0]                                        head_missed;
+  logic       [       NUM_THREADS-1:0]                                        rob_head_valid;
+  seq_t       [       NUM_THREADS-1:0]                                        rob_head_seq;
+  ftag_t      [       NUM_THREADS-1:0]                                        rob_head_ftag;
 
   // recovery
-  flush_ctl_t [    NUM_THREADS-1:0]                                        flush;
-  restore_t   [    NUM_RESTORE-1:0]                                        restore;
-  logic       [    NUM_THREADS-1:0]                                        flush_pend;
-  logic       [    NUM_THREADS-1:0]                                        park_active;
+  flush_ctl_t [       NUM_THREADS-1:0]                                        flush;
+  restore_t   [RESTORES_PER_CYCLE-1:0]                                        restore;
+  logic       [       NUM_THREADS-1:0]                                        flush_pend;
+  logic       [       NUM_THREADS-1:0]                                        park_active;
 
   // schedule and replay
-  logic       [   RENAME_WIDTH-1:0][          NUM_SRCS-1:0]                src_ready;
-  poison_t    [   RENAME_WIDTH-1:0][          NUM_SRCS-1:0]                src_poison;
-  logic       [      NUM_PORTS-1:0]                                        wake_valid;
-  tag_t       [      NUM_PORTS-1:0]                                        wake_tag;
-  poison_t    [      NUM_PORTS-1:0]                                        wake_poison;
-  logic       [        PHASE_W-1:0]                                        shadow_phase;
-  logic       [ NUM_LOAD_PORTS-1:0]                                        load_sel_valid;
-  logic       [ NUM_LOAD_PORTS-1:0][       SCHED_IDX_W-1:0]                load_sel_entry;
-  issue_t     [ NUM_LOAD_PORTS-1:0]                                        load_sel;
-  poison_t                                                                 clear_mask;
-  poison_t                                                                 cancel_mask;
-  logic       [ NUM_LOAD_PORTS-1:0]                                        load_release_valid;
-  logic       [ NUM_LOAD_PORTS-1:0][       SCHED_IDX_W-1:0]                load_release_entry;
-  logic       [ NUM_LOAD_PORTS-1:0]                                        load_retry_valid;
-  logic       [ NUM_LOAD_PORTS-1:0][       SCHED_IDX_W-1:0]                load_retry_entry;
-  miss_mark_t [ NUM_LOAD_PORTS-1:0]                                        miss_mark;
-  logic       [    NUM_THREADS-1:0][       SCHED_CNT_W-1:0]                sched_release;
-  logic       [    NUM_THREADS-1:0][       SCHED_CNT_W-1:0]                sched_kill;
+  logic       [      RENAME_WIDTH-1:0][          NUM_SRCS-1:0]                src_ready;
+  poison_t    [      RENAME_WIDTH-1:0][          NUM_SRCS-1:0]                src_poison;
+  logic       [         NUM_PORTS-1:0]                                        wake_valid;
+  tag_t       [         NUM_PORTS-1:0]                                        wake_tag;
+  poison_t    [         NUM_PORTS-1:0]                                        wake_poison;
+  logic       [           PHASE_W-1:0]                                        shadow_phase;
+  logic       [    NUM_LOAD_PORTS-1:0]                                        load_sel_valid;
+  logic       [    NUM_LOAD_PORTS-1:0][       SCHED_IDX_W-1:0]                load_sel_entry;
+  issue_t     [    NUM_LOAD_PORTS-1:0]                                        load_sel;
+  poison_t                                                                    clear_mask;
+  poison_t                                                                    cancel_mask;
+  logic       [    NUM_LOAD_PORTS-1:0]                                        load_release_valid;
+  logic       [    NUM_LOAD_PORTS-1:0][       SCHED_IDX_W-1:0]                load_release_entry;
+  logic       [    NUM_LOAD_PORTS-1:0]                                        load_retry_valid;
+  logic       [    NUM_LOAD_PORTS-1:0][       SCHED_IDX_W-1:0]                load_retry_entry;
+  miss_mark_t [    NUM_LOAD_PORTS-1:0]                                        miss_mark;
+  logic       [       NUM_THREADS-1:0][       SCHED_CNT_W-1:0]                sched_release;
+  logic       [       NUM_THREADS-1:0][       SCHED_CNT_W-1:0]                sched_kill;
 
   // field views shared with the ports
   always_comb begin

@@ -86,7 +86,7 @@ fetch tag 0, so the front end keeps its own fetch point.
 A trap also drives ``o_trap_valid[t]`` and ``o_trap[t]`` (fetch tag and cause)
 in the flush cycle. Each applied mispredict drives one ``o_restore`` port with
 its thread and checkpoint. Resolution port r always uses restore port r, so
-there are ``NUM_RESTORE`` (two) restore ports, one per branch port and
+there are ``RESTORES_PER_CYCLE`` (two) restore ports, one per branch port and
 independent of the four checkpoints a group can take. At most one mispredict
 per thread is applied, so the two restores never name the same thread. Fields of an output whose valid is low are zero or stale and must
 be ignored.

@@ -12,7 +12,7 @@ and FP maps per entry.
 The unit is split into two files. ``gw_rat.sv`` holds the maps, the R2 and DS
 stage registers and the bypass. ``gw_rat_ckpt.sv`` holds the checkpoint store
 with one write port per rename slot (``MAX_CKPT_PER_CYCLE``, four) and one
-read port per restore (``NUM_RESTORE``, two).
+read port per restore (``RESTORES_PER_CYCLE``, two).
 
 State
 -----

@@ -66,7 +66,7 @@ module gw_rename_tb;
   ds_slot_t   [      RENAME_WIDTH-1:0]               ds;
   commit_t    [      COMMIT_WIDTH-1:0]               commit;
   flush_ctl_t [       NUM_THREADS-1:0]               flush;
-  restore_t   [       NUM_RESTORE-1:0]               restore;
+  restore_t   [RESTORES_PER_CYCLE-1:0]               restore;
   logic       [       NUM_THREADS-1:0][SLOT_CNT_W:0] ds_kill;
   logic       [         INT_PREGS-1:0]               int_mapped;
   logic       [          FP_PREGS-1:0]               fp_mapped;
@@ -508,7 +508,7 @@ module gw_rename_tb;
         full_now[t] = 1'b1;
         continue;
       end
-      if (restores == NUM_RESTORE || !rng.chance(knobs.restore_pct)) continue;
+      if (restores == RESTORES_PER_CYCLE || !rng.chance(knobs.restore_pct)) continue;
       for (int k = 0; k < NUM_CHECKPOINTS; k++)
       if (ckpt_ready(k, RESOLVE_DELAY) && int'(model.ckpt_owner[k]) == t) candidates.push_back(k);
       if (candidates.size() == 0) continue;
@@ -786,9 +786,9 @@ module gw_rename_tb;
 
   function automatic void drive_recovery();
     int port;
-    port = rng.below(NUM_RESTORE);
+    port = rng.below(RESTORES_PER_CYCLE);
     restore = '0;
-    for (int p = 0; p < NUM_RESTORE; p++) begin
+    for (int p = 0; p < RESTORES_PER_CYCLE; p++) begin
       restore[p].thread = thread_t'(rng.next());
       restore[p].ckpt   = ckpt_idx_t'(rng.next());
     end
@@ -810,7 +810,7 @@ module gw_rename_tb;
         restore[port].valid = 1'b1;
         restore[port].thread = thread_t'(t);
         restore[port].ckpt = ckpt_idx_t'(restore_now[t]);
-        port = (port + 1) % NUM_RESTORE;
+        port = (port + 1) % RESTORES_PER_CYCLE;
       end
     end
   endfunction
@@ -982,7 +982,7 @@ module gw_rename_tb;
         r1[s] = r1_slot_t'({rng.next(), rng.next(), rng.next(), rng.next()});
         for (int c = 0; c < COMMIT_WIDTH; c++) commit[c] = commit_t'({rng.next(), rng.next()});
         for (int t = 0; t < NUM_THREADS; t++) flush[t] = flush_ctl_t'(rng.next());
-        for (int p = 0; p < NUM_RESTORE; p++) restore[p] = restore_t'(rng.next());
+        for (int p = 0; p < RESTORES_PER_CYCLE; p++) restore[p] = restore_t'(rng.next());
         ckpt_valid = NUM_CHECKPOINTS'(rng.next());
       end
     end
@@ -1290,7 +1290,7 @@ module gw_rename_tb;
     plan_uops[0].delete();
     idle(RESOLVE_DELAY);
     plan_active = 1'b1;
-    for (int t = 0; t < NUM_THREADS && t < NUM_RESTORE; t++) plan_restore[t] = last_ckpt(t);
+    for (int t = 0; t < NUM_THREADS && t < RESTORES_PER_CYCLE; t++) plan_restore[t] = last_ckpt(t);
     step();
     idle(1);
     for (int t = 0; t < NUM_THREADS; t++) probe(t);
