@@ -18,6 +18,17 @@ fails CI, and each stays until it is fixed or measured.
        of the measurement mix holds, renames fewer than four. The free-list
        pre-selection offers one register per bank of four and gives a few
        pool stalls as well.
+   * - One-thread rename rate 3.995 against 4 per cycle (``make
+       test-top-measure``, measure-1t)
+     - Missed (measured before four checkpoints could be taken per cycle).
+       The free-list pre-selection offers one register per bank of four and can
+       offer fewer than four while more are free, which gives a few pool
+       stalls with no branches in the mix.
+   * - Top-level tests and measurements of four checkpoints per cycle, the
+       per-bank commit reads and the claim-time destination write
+     - Not run. These changes were run in ``make test-rename`` (the map
+       table and the checkpoint allocation only), ``make lint`` and ``make
+       elab``. The reorder buffer changes have no unit testbench.
    * - Per-thread mode within 3% of the best fixed cap on 8 of 10 mixes
      - Met at 10 of 10 mixes (``make measure-caps``), but measured only with
        a sweep in STEP 40 over 40 epochs of 512 cycles on one seed, far

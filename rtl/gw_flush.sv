@@ -25,7 +25,7 @@ module gw_flush
 
     // recovery commands inside the engine
     output flush_ctl_t [       NUM_THREADS-1:0] o_flush,
-    output restore_t   [MAX_CKPT_PER_CYCLE-1:0] o_restore,
+    output restore_t   [RESTORES_PER_CYCLE-1:0] o_restore,
     output logic       [       NUM_THREADS-1:0] o_flush_pend,
     output logic       [       NUM_THREADS-1:0] o_park_active,
 
@@ -230,9 +230,9 @@ module gw_flush
   end
 
   // each resolution port drives its own restore port
-  initial assert (NUM_RESOLVE <= MAX_CKPT_PER_CYCLE);
+  initial assert (NUM_RESOLVE <= RESTORES_PER_CYCLE);
 
-  for (genvar r = 0; r < MAX_CKPT_PER_CYCLE; r++) begin : g_restore_checks
+  for (genvar r = 0; r < RESTORES_PER_CYCLE; r++) begin : g_restore_checks
     a_restore_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_restore[r].valid |->
@@ -242,7 +242,7 @@ module gw_flush
       o_restore[r].valid |->
         o_flush[o_restore[r].thread].valid && !o_flush[o_restore[r].thread].full &&
         o_flush[o_restore[r].thread].ckpt == o_restore[r].ckpt);
-    for (genvar o = r + 1; o < MAX_CKPT_PER_CYCLE; o++) begin : g_pair
+    for (genvar o = r + 1; o < RESTORES_PER_CYCLE; o++) begin : g_pair
       a_restore_threads_differ :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_restore[r].valid && o_restore[o].valid |-> o_restore[r].thread != o_restore[o].thread);

@@ -113,7 +113,7 @@ module gw_top
 
   // recovery
   flush_ctl_t [       NUM_THREADS-1:0]                                        flush;
-  restore_t   [MAX_CKPT_PER_CYCLE-1:0]                                        restore;
+  restore_t   [RESTORES_PER_CYCLE-1:0]                                        restore;
   logic       [       NUM_THREADS-1:0]                                        flush_pend;
   logic       [       NUM_THREADS-1:0]                                        park_active;
 
