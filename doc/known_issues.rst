@@ -30,9 +30,12 @@ fails CI, and each stays until it is fixed or measured.
        that name a top-level test need a full Verilator build each, about
        eight minutes.
    * - Setup slack of the small build before placement (``make small-sta``)
-     - -216 ps at the slow corner on the port binding of ``gw_sched`` at
-       dispatch (55 logic levels: a count of waiting entries per port, then
-       four slots choosing ports one after the other). Not fixed yet.
+     - Not measured again after the port binding was taken off the dispatch
+       cycle. The last run gave -216 ps at the slow corner on the binding
+       path (55 logic levels). In Yosys generic gates (``synth -flatten``,
+       ``abc -g`` and ``ltp -noff`` on ``gw_sched`` of the small build) the
+       longest path of the unit went from 130 levels (``valid_r`` to
+       ``port_r``) to 43 (``bind_count_r`` to ``bind_count_r``).
    * - Full-size synthesis and timing (``make synth``)
      - Not complete. Yosys handed about 1.2 million gates to ABC, so the full
        build is near a million cells, far above the 300,000 the architecture
@@ -55,10 +58,6 @@ fails CI, and each stays until it is fixed or measured.
    * - Isolation with neighbors whose loads hit in L2
      - Not run. The isolation run has misses on thread 0 only, so the
        MISS_DELAY rule is not exercised at the top level.
-   * - Poison invariant
-     - The rule that every poison bit names a held, live shadow slot is
-       checked by the Murphi models but is not an RTL assertion over the
-       scheduler, the ready table and the delay lines.
    * - Verible lint
      - Not clean. Its default naming rule rejects upper-case localparams,
        which the house style requires. It is not part of ``make lint``.

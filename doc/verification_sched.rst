@@ -106,6 +106,13 @@ Checks
        every drain the sum equals the entries written.
    * - Progress
      - Every dispatched micro-op completes or is killed within 4,000 cycles.
+   * - Poison
+     - The RTL assertions ``a_poison_live`` of ``gw_sched``,
+       ``gw_sched_delay`` and ``gw_busy`` check in every cycle that every
+       poison bit of a valid entry, a valid delay-line stage, a register that
+       is not free and a dispatch lookup names a slot held by a live load.
+       The testbench drives the free vectors of ``gw_busy`` from its rename
+       model, as they stand at the start of the cycle.
    * - Reset
      - While ``i_rst_n`` is low, ``o_iss_valid``, ``o_spec_cancel`` and
        ``o_spec_clear`` are zero. The inputs carry random values in reset.
@@ -141,6 +148,17 @@ one cycle before it appears on its port.
        woken in the cycle after the MUL's select and placed in each slot of the
        group. ``dr08_pair`` needs 32 scheduler entries and is skipped in the
        small build.
+   * - ``bind_balance``
+     - Groups of ALU micro-ops of every thread wait on loads that miss, so
+       every entry stays waiting while the burst is bound. The reference
+       binds the same micro-ops one after another in dispatch order, each to
+       the legal port with the fewest waiting entries. The number of burst
+       micro-ops that issue on each of P0 to P2 must be within one of the
+       reference's, and once woken the burst must issue within the deepest
+       port's count plus the spread of the fills plus two cycles. It runs
+       first with empty ports, then (32 entries or more) with P0 and P1 held
+       by waiting branches, where the reference sends the first ALU
+       micro-ops to P2.
    * - ``dr09``
      - A load of thread 1 is flushed in its select cycle or while it waits for
        its status, twelve times. A load of thread 0 selected five cycles after
@@ -263,6 +281,6 @@ Every poisoned bundle seen was cancelled. The engine removes a bit that hits
 in the select cycle before the bundle leaves, so ``o_spec_clear`` never met a
 bundle that still held its bit.
 
-Not covered here: the oldest-first order of the pickers and the port binding
-by waiting count, which are not visible at the ports, RTL line coverage and
-formal proofs.
+Not covered here: the oldest-first order of the pickers, RTL line coverage and
+formal proofs. The port binding is checked only by ``bind_balance``, through
+the issue ports of micro-ops that wait together.

@@ -21,7 +21,12 @@ module gw_busy
 
     // load status outcome of this cycle
     input poison_t i_clear_mask,
-    input poison_t i_cancel_mask
+    input poison_t i_cancel_mask,
+
+    // assertions only
+    input poison_t                 i_slot_live,
+    input logic    [INT_PREGS-1:0] i_int_free,
+    input logic    [ FP_PREGS-1:0] i_fp_free
 );
 
   logic    [INT_PREGS-1:0] int_ready_r;
@@ -54,51 +59,81 @@ module gw_busy
   end
 
   // table update
+  // Every write is decoded once per bus and merged per register in one AND-OR level. Two live
+  // scheduled buses never carry the same tag, so their poison can be merged with an OR.
+  logic    [INT_PREGS-1:0] int_wake_hit;
+  logic    [INT_PREGS-1:0] int_late_hit;
+  logic    [INT_PREGS-1:0] int_alloc_hit;
+  poison_t [INT_PREGS-1:0] int_wake_bits;
+  logic    [ FP_PREGS-1:0] fp_wake_hit;
+  logic    [ FP_PREGS-1:0] fp_late_hit;
+  logic    [ FP_PREGS-1:0] fp_alloc_hit;
+  poison_t [ FP_PREGS-1:0] fp_wake_bits;
+
+  always_comb begin
+    int_wake_hit  = '0;
+    int_late_hit  = '0;
+    int_alloc_hit = '0;
+    int_wake_bits = '0;
+    fp_wake_hit   = '0;
+    fp_late_hit   = '0;
+    fp_alloc_hit  = '0;
+    fp_wake_bits  = '0;
+
+    for (int r = 0; r < INT_PREGS; r++) begin
+      for (int b = 0; b < NUM_PORTS; b++) begin
+        if (wake_live[b] && !i_wake_tag[b].fp && int'(i_wake_tag[b].preg) == r) begin
+          int_wake_hit[r]  = 1'b1;
+          int_wake_bits[r] = int_wake_bits[r] | wake_bits[b];
+        end
+      end
+      for (int l = 0; l < NUM_LATE; l++) begin
+        if (late_live[l] && !i_late[l].tag.fp && int'(i_late[l].tag.preg) == r) begin
+          int_late_hit[r] = 1'b1;
+        end
+      end
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        if (i_r1[s].valid && i_r1[s].int_dst && int'(i_r1[s].preg) == r) int_alloc_hit[r] = 1'b1;
+      end
+    end
+
+    for (int r = 0; r < FP_PREGS; r++) begin
+      for (int b = 0; b < NUM_PORTS; b++) begin
+        if (wake_live[b] && i_wake_tag[b].fp && int'(i_wake_tag[b].preg) == r) begin
+          fp_wake_hit[r]  = 1'b1;
+          fp_wake_bits[r] = fp_wake_bits[r] | wake_bits[b];
+        end
+      end
+      for (int l = 0; l < NUM_LATE; l++) begin
+        if (late_live[l] && i_late[l].tag.fp && int'(i_late[l].tag.preg) == r) begin
+          fp_late_hit[r] = 1'b1;
+        end
+      end
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        if (i_r1[s].valid && i_r1[s].fp_dst && int'(i_r1[s].preg) == r) fp_alloc_hit[r] = 1'b1;
+      end
+    end
+  end
+
+  // cancel, clear, scheduled bus, late bus, then allocation
   always_comb begin
     for (int r = 0; r < INT_PREGS; r++) begin
-      int_ready_nxt[r]  = int_ready_r[r] && !(|(int_poison_r[r] & i_cancel_mask));
-      int_poison_nxt[r] = int_ready_nxt[r] ? int_poison_r[r] & ~i_clear_mask : '0;
+      logic keep;
+      keep = int_ready_r[r] && !(|(int_poison_r[r] & i_cancel_mask));
+      int_ready_nxt[r] = !int_alloc_hit[r] && (keep || int_wake_hit[r] || int_late_hit[r]);
+      if (int_alloc_hit[r] || int_late_hit[r]) int_poison_nxt[r] = '0;
+      else if (int_wake_hit[r]) int_poison_nxt[r] = int_wake_bits[r];
+      else if (keep) int_poison_nxt[r] = int_poison_r[r] & ~i_clear_mask;
+      else int_poison_nxt[r] = '0;
     end
     for (int r = 0; r < FP_PREGS; r++) begin
-      fp_ready_nxt[r]  = fp_ready_r[r] && !(|(fp_poison_r[r] & i_cancel_mask));
-      fp_poison_nxt[r] = fp_ready_nxt[r] ? fp_poison_r[r] & ~i_clear_mask : '0;
-    end
-
-    for (int b = 0; b < NUM_PORTS; b++) begin
-      if (wake_live[b]) begin
-        if (i_wake_tag[b].fp) begin
-          fp_ready_nxt[i_wake_tag[b].preg]  = 1'b1;
-          fp_poison_nxt[i_wake_tag[b].preg] = wake_bits[b];
-        end else begin
-          int_ready_nxt[i_wake_tag[b].preg]  = 1'b1;
-          int_poison_nxt[i_wake_tag[b].preg] = wake_bits[b];
-        end
-      end
-    end
-
-    for (int l = 0; l < NUM_LATE; l++) begin
-      if (late_live[l]) begin
-        if (i_late[l].tag.fp) begin
-          fp_ready_nxt[i_late[l].tag.preg]  = 1'b1;
-          fp_poison_nxt[i_late[l].tag.preg] = '0;
-        end else begin
-          int_ready_nxt[i_late[l].tag.preg]  = 1'b1;
-          int_poison_nxt[i_late[l].tag.preg] = '0;
-        end
-      end
-    end
-
-    // allocation wins, so a stray broadcast for a killed micro-op in the cycle its register is
-    // handed out again cannot leave the new destination ready
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      if (i_r1[s].valid && i_r1[s].int_dst && int'(i_r1[s].preg) < INT_PREGS) begin
-        int_ready_nxt[i_r1[s].preg]  = 1'b0;
-        int_poison_nxt[i_r1[s].preg] = '0;
-      end
-      if (i_r1[s].valid && i_r1[s].fp_dst && int'(i_r1[s].preg) < FP_PREGS) begin
-        fp_ready_nxt[i_r1[s].preg]  = 1'b0;
-        fp_poison_nxt[i_r1[s].preg] = '0;
-      end
+      logic keep;
+      keep = fp_ready_r[r] && !(|(fp_poison_r[r] & i_cancel_mask));
+      fp_ready_nxt[r] = !fp_alloc_hit[r] && (keep || fp_wake_hit[r] || fp_late_hit[r]);
+      if (fp_alloc_hit[r] || fp_late_hit[r]) fp_poison_nxt[r] = '0;
+      else if (fp_wake_hit[r]) fp_poison_nxt[r] = fp_wake_bits[r];
+      else if (keep) fp_poison_nxt[r] = fp_poison_r[r] & ~i_clear_mask;
+      else fp_poison_nxt[r] = '0;
     end
 
     int_ready_nxt[ZERO_PREG]  = 1'b1;
@@ -193,6 +228,39 @@ module gw_busy
 
   a_not_ready_no_poison :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stale_poison);
+
+  // A free register can keep the bits of a load killed by a flush, because a dead slot's status
+  // clears nothing. It is cleared again when allocated, so only held registers are checked.
+  logic [INT_PREGS-1:0] int_poison_dead;
+  logic [ FP_PREGS-1:0] fp_poison_dead;
+
+  always_comb begin
+    for (int r = 0; r < INT_PREGS; r++) begin
+      int_poison_dead[r] = !i_int_free[r] && (int_poison_r[r] & ~i_slot_live) != '0;
+    end
+    for (int r = 0; r < FP_PREGS; r++) begin
+      fp_poison_dead[r] = !i_fp_free[r] && (fp_poison_r[r] & ~i_slot_live) != '0;
+    end
+  end
+
+  a_poison_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int_poison_dead == '0 && fp_poison_dead == '0)
+  else
+    $error(
+        "held registers with poison of a slot not live: int %h fp %h, live slots %b",
+        int_poison_dead,
+        fp_poison_dead,
+        i_slot_live
+    );
+
+  for (genvar s = 0; s < RENAME_WIDTH; s++) begin : g_lookup_checks
+    for (genvar k = 0; k < NUM_SRCS; k++) begin : g_src
+      a_lookup_poison_live :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_src_poison[s][k] & ~i_slot_live) == '0);
+    end
+  end
 
   a_masks_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_clear_mask & i_cancel_mask) == '0);

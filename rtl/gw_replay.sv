@@ -27,7 +27,10 @@ module gw_replay
 
     // announced to the execution units and the LSU
     output poison_t o_spec_cancel,
-    output poison_t o_spec_clear
+    output poison_t o_spec_clear,
+
+    // slots held by a live load, for the poison checks of the other units
+    output poison_t o_slot_live
 );
 
   localparam int STATUS_DELAY = 4;
@@ -212,6 +215,7 @@ module gw_replay
     shadow_r <= shadow_nxt;
   end
 
+  assign o_slot_live   = held_r & live_r;
   assign o_spec_cancel = spec_cancel_r & {NUM_SLOTS{i_rst_n}};
   assign o_spec_clear  = spec_clear_r & {NUM_SLOTS{i_rst_n}};
 

@@ -37,7 +37,10 @@ module gw_sched
     // recovery and accounting
     input  flush_ctl_t [NUM_THREADS-1:0]                  i_flush,
     output logic       [NUM_THREADS-1:0][SCHED_CNT_W-1:0] o_release,
-    output logic       [NUM_THREADS-1:0][SCHED_CNT_W-1:0] o_kill
+    output logic       [NUM_THREADS-1:0][SCHED_CNT_W-1:0] o_kill,
+
+    // assertions only
+    input poison_t i_slot_live
 );
 
   localparam int DELAY_DEPTH = 3;
@@ -47,6 +50,9 @@ module gw_sched
   localparam int UNIT_HOLD = 2;
   localparam int NUM_BUSES = NUM_PORTS + NUM_LATE;
   localparam int BIND_CNT_W = $clog2(SCHED_ENTRIES + RENAME_WIDTH + 1);
+  localparam int BIND_DIFF_W = BIND_CNT_W + 2;
+  localparam int BIND_RANK_W = $clog2(NUM_PORTS * RENAME_WIDTH + 1);
+  localparam int NUM_CLASSES = 2 ** $bits(uop_class_e);
   localparam int PICK_SIDE = (RENAME_WIDTH + 1) / 2;
   localparam logic [NUM_PORTS-1:0] ALU_PORTS = class_ports(CLASS_ALU);
   localparam logic [NUM_PORTS-1:0] BRANCH_PORTS = class_ports(CLASS_BRANCH);
@@ -55,6 +61,8 @@ module gw_sched
 
   typedef logic [DELAY_W-1:0] delay_t;
   typedef logic [SCHED_ENTRIES-1:0] entry_vec_t;
+  typedef logic [BIND_CNT_W-1:0] bind_count_t;
+  typedef logic [RENAME_WIDTH-1:0][NUM_PORTS-1:0] bind_order_t;
 
   typedef struct packed {
     thread_t              thread;
@@ -86,6 +94,27 @@ module gw_sched
     return c inside {CLASS_DIV, CLASS_FDIV};
   endfunction
 
+  function automatic logic [NUM_PORTS-1:0][DELAY_W-1:0] port_depths();
+    logic [NUM_PORTS-1:0][DELAY_W-1:0] depth;
+    depth = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (class_ports(
+                uop_class_e'(c)
+            ) [p] && class_wakes(
+                uop_class_e'(c)
+            ) && class_delay(
+                uop_class_e'(c)
+            ) > depth[p]) begin
+          depth[p] = class_delay(uop_class_e'(c));
+        end
+      end
+    end
+    return depth;
+  endfunction
+
+  localparam logic [NUM_PORTS-1:0][DELAY_W-1:0] PORT_DEPTH = port_depths();
+
   // the unused dispatch fields belong to the reorder buffer
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic entry_t ds_entry(ds_slot_t ds);
@@ -103,6 +132,35 @@ module gw_sched
     return entry;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Ports of the next RENAME_WIDTH micro-ops of one class, as if each were bound in turn to the
+  // legal port with the fewest waiting and ties went to the lower port. Item m of port p is
+  // the m-th micro-op added there, and its place in that sequence is the number of items of
+  // the other ports that come before it.
+  function automatic bind_order_t bind_order(logic [NUM_PORTS-1:0] legal,
+                                             bind_count_t [NUM_PORTS-1:0] count);
+    bind_order_t order;
+    order = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int m = 0; m < RENAME_WIDTH; m++) begin
+        logic [BIND_RANK_W-1:0] rank;
+        rank = BIND_RANK_W'(m);
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          logic signed [BIND_DIFF_W-1:0] ahead;
+          ahead = $signed({2'b00, count[p]}) - $signed({2'b00, count[q]}) + BIND_DIFF_W'(m) +
+              BIND_DIFF_W'(q < p);
+          if (legal[q] && q != p && ahead > 0) begin
+            rank = rank + ((ahead > BIND_DIFF_W'(RENAME_WIDTH)) ? BIND_RANK_W'(RENAME_WIDTH)
+                                                               : BIND_RANK_W'(ahead));
+          end
+        end
+        if (legal[p] && rank < BIND_RANK_W'(RENAME_WIDTH)) begin
+          order[rank[SLOT_IDX_W-1:0]][p] = 1'b1;
+        end
+      end
+    end
+    return order;
+  endfunction
 
   function automatic logic killed(thread_t thread, seq_t seq);
     return i_flush[thread].valid && (i_flush[thread].full || seq_younger(seq, i_flush[thread].seq));
@@ -249,39 +307,38 @@ module gw_sched
   end
 
   // port binding
-  logic [RENAME_WIDTH-1:0][NUM_PORTS-1:0] slot_port;
+  // The counts are the waiting entries of the previous cycle plus its binds, so that no
+  // population count sits in front of the bind. Every slot is bound at once from them.
+  bind_count_t [   NUM_PORTS-1:0]                bind_count_r;
+  bind_count_t [   NUM_PORTS-1:0]                bind_count_nxt;
+  bind_order_t [ NUM_CLASSES-1:0]                class_order;
+  logic        [RENAME_WIDTH-1:0][NUM_PORTS-1:0] slot_port;
 
   always_comb begin
-    logic [ NUM_PORTS-1:0][BIND_CNT_W-1:0] load;
-    logic [ NUM_PORTS-1:0]                 legal;
-    logic [BIND_CNT_W-1:0]                 best_load;
-    logic                                  found;
-    int                                    best;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_order[c] = bind_order(class_ports(uop_class_e'(c)), bind_count_r);
+    end
 
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      logic [SLOT_IDX_W-1:0] index;
+      index = '0;
+      for (int i = 0; i < k; i++) begin
+        index = index + SLOT_IDX_W'(i_ds[i].valid && i_ds[i].needs_sched
+                                    && i_ds[i].uop_class == i_ds[k].uop_class);
+      end
+      slot_port[k] = class_order[i_ds[k].uop_class][index];
+    end
+  end
+
+  always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       entry_vec_t bound;
       for (int e = 0; e < SCHED_ENTRIES; e++) begin
         bound[e] = waiting[e] && port_r[e][p];
       end
-      load[p] = BIND_CNT_W'(count_ones(bound));
-    end
-
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
-      legal        = class_ports(i_ds[k].uop_class);
-      slot_port[k] = '0;
-      best         = 0;
-      best_load    = '0;
-      found        = 1'b0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (legal[p] && (!found || load[p] < best_load)) begin
-          found     = 1'b1;
-          best      = p;
-          best_load = load[p];
-        end
-      end
-      if (slot_write[k]) begin
-        slot_port[k][best] = 1'b1;
-        load[best]         = load[best] + 1'b1;
+      bind_count_nxt[p] = BIND_CNT_W'(count_ones(bound));
+      for (int k = 0; k < RENAME_WIDTH; k++) begin
+        bind_count_nxt[p] = bind_count_nxt[p] + BIND_CNT_W'(slot_write[k] && slot_port[k][p]);
       end
     end
   end
@@ -391,7 +448,8 @@ module gw_sched
   issue_t  [NUM_PORTS-1:0] iss_nxt;
 
   gw_sched_delay #(
-      .DEPTH(DELAY_DEPTH)
+      .DEPTH     (DELAY_DEPTH),
+      .PORT_DEPTH(PORT_DEPTH)
   ) u_delay (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -405,6 +463,7 @@ module gw_sched
       .i_clear_mask  (i_clear_mask),
       .i_cancel_mask (i_cancel_mask),
       .i_flush       (i_flush),
+      .i_slot_live   (i_slot_live),
       .o_bus_valid   (delay_valid),
       .o_bus_tag     (delay_tag),
       .o_bus_poison  (delay_poison),
@@ -578,10 +637,12 @@ module gw_sched
       unit_busy_r   <= '0;
       unit_recent_r <= '0;
       iss_valid_r   <= '0;
+      bind_count_r  <= '0;
     end else begin
-      valid_r     <= valid_nxt;
-      issued_r    <= issued_nxt;
-      iss_valid_r <= iss_valid_nxt;
+      valid_r      <= valid_nxt;
+      issued_r     <= issued_nxt;
+      iss_valid_r  <= iss_valid_nxt;
+      bind_count_r <= bind_count_nxt;
       for (int p = 0; p < NUM_PORTS; p++) begin
         unit_busy_r[p]   <= (p == PORT_MUL && i_div_busy) || (p == PORT_FP && i_fdiv_busy);
         unit_recent_r[p] <= {unit_recent_r[p][UNIT_HOLD-2:0], long_sel[p]};
@@ -697,6 +758,14 @@ module gw_sched
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(i_clear_mask & i_cancel_mask)))
   else $error("slot cleared and cancelled in one cycle");
+
+  // every poison bit of a held entry names a slot held by a live load
+  for (genvar e = 0; e < SCHED_ENTRIES; e++) begin : g_poison_check
+    a_poison_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[e] |-> (entry_poison[e] & ~i_slot_live) == '0)
+    else $error("entry %0d holds poison %b, live slots %b", e, entry_poison[e], i_slot_live);
+  end
 `endif
 
 endmodule

@@ -1,8 +1,10 @@
 module gw_sched_delay
   import gw_pkg::*;
 #(
-    parameter  int DEPTH   = 3,
-    localparam int DELAY_W = $clog2(DEPTH + 1)
+    parameter  int                                DEPTH      = 3,
+    localparam int                                DELAY_W    = $clog2(DEPTH + 1),
+    // longest delay written on each port, so that unused stages are left out
+    parameter  logic [NUM_PORTS-1:0][DELAY_W-1:0] PORT_DEPTH = {NUM_PORTS{DELAY_W'(DEPTH)}}
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,6 +21,9 @@ module gw_sched_delay
     input poison_t                      i_clear_mask,
     input poison_t                      i_cancel_mask,
     input flush_ctl_t [NUM_THREADS-1:0] i_flush,
+
+    // assertions only
+    input poison_t i_slot_live,
 
     // broadcast of this cycle, zero when not valid
     output logic    [NUM_PORTS-1:0] o_bus_valid,
@@ -72,7 +77,7 @@ module gw_sched_delay
         end
         st.poison = st.poison & ~i_clear_mask;
 
-        stage_nxt[p][d] = st;
+        stage_nxt[p][d] = (d < int'(PORT_DEPTH[p])) ? st : '0;
       end
     end
   end
@@ -99,8 +104,22 @@ module gw_sched_delay
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write[p] |-> i_write_delay[p] != '0 && int'(i_write_delay[p]) <= DEPTH)
+      i_write[p] |-> i_write_delay[p] != '0 && int'(i_write_delay[p]) <= int'(PORT_DEPTH[p]))
     else $error("port %0d delay line written with delay %0d", p, i_write_delay[p]);
+
+    for (genvar d = 0; d < DEPTH; d++) begin : g_stage
+      a_poison_live :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stage_r[p][d].valid |-> (stage_r[p][d].poison & ~i_slot_live) == '0)
+      else
+        $error(
+            "port %0d stage %0d holds poison %b, live slots %b",
+            p,
+            d,
+            stage_r[p][d].poison,
+            i_slot_live
+        );
+    end
 
     // the reservation must have kept the target cycle free
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -80,11 +80,9 @@ module gw_top
   logic       [         ROB_BANKS-1:0][ROB_BANK_PRESELECT-1:0][ROB_ROW_W-1:0] rob_pre_row;
   logic       [         INT_PREGS-1:0]                                        int_mapped;
   logic       [          FP_PREGS-1:0]                                        fp_mapped;
-  // free vectors are observed by the testbench only
-  /* verilator lint_off UNUSEDSIGNAL */
+  // free vectors are observed by the testbench and the poison assertions only
   logic       [         INT_PREGS-1:0]                                        int_free;
   logic       [          FP_PREGS-1:0]                                        fp_free;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // accounting and caps
   cap_t       [       NUM_THREADS-1:0][           NUM_RES-1:0]                cap;
@@ -129,6 +127,7 @@ module gw_top
   issue_t     [    NUM_LOAD_PORTS-1:0]                                        load_sel;
   poison_t                                                                    clear_mask;
   poison_t                                                                    cancel_mask;
+  poison_t                                                                    slot_live;
   logic       [    NUM_LOAD_PORTS-1:0]                                        load_release_valid;
   logic       [    NUM_LOAD_PORTS-1:0][       SCHED_IDX_W-1:0]                load_release_entry;
   logic       [    NUM_LOAD_PORTS-1:0]                                        load_retry_valid;
@@ -318,7 +317,10 @@ module gw_top
       .i_late_valid (i_late_valid),
       .i_late       (i_late),
       .i_clear_mask (clear_mask),
-      .i_cancel_mask(cancel_mask)
+      .i_cancel_mask(cancel_mask),
+      .i_slot_live  (slot_live),
+      .i_int_free   (int_free),
+      .i_fp_free    (fp_free)
   );
 
   gw_sched u_sched (
@@ -348,7 +350,8 @@ module gw_top
       .i_load_retry_entry  (load_retry_entry),
       .i_flush             (flush),
       .o_release           (sched_release),
-      .o_kill              (sched_kill)
+      .o_kill              (sched_kill),
+      .i_slot_live         (slot_live)
   );
 
   gw_replay u_replay (
@@ -369,7 +372,8 @@ module gw_top
       .o_miss              (miss_mark),
       .i_flush             (flush),
       .o_spec_cancel       (o_spec_cancel),
-      .o_spec_clear        (o_spec_clear)
+      .o_spec_clear        (o_spec_clear),
+      .o_slot_live         (slot_live)
   );
 
   gw_capctl u_capctl (

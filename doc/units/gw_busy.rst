@@ -62,6 +62,12 @@ step overrides an earlier one on the same register.
      - integer register 0
      - ready, no poison
 
+Each bus tag and each allocation is decoded once, and every register forms its
+next state from the decoded hits in one AND-OR level. The poison of the
+scheduled buses that hit a register is merged with an OR, which is exact
+because two live scheduled buses never carry the same tag
+(``a_wake_distinct``).
+
 A scheduled broadcast whose poison meets the cycle's cancel mask sets nothing,
 so a register never becomes ready on a value that was cancelled at the same
 edge. Allocation is applied last, so a stray broadcast for a killed micro-op in
@@ -119,3 +125,46 @@ Assertions
      - bus and source tags name existing registers
    * - ``a_wake_distinct``
      - two live scheduled buses never carry the same tag in one cycle
+   * - ``a_poison_live``
+     - every poison bit of a register that is not free names a slot held by a
+       live load (``i_slot_live``)
+   * - ``a_lookup_poison_live``
+     - every poison bit of a dispatch lookup names a slot held by a live load
+
+A free register can keep the bits of a load that was killed by a flush,
+because the status of a dead slot clears nothing. Nothing reads it before it
+is allocated again, and allocation clears it, so ``a_poison_live`` skips free
+registers. ``i_slot_live``, ``i_int_free`` and ``i_fp_free`` are used by these
+assertions only.
+
+Size
+----
+
+The table is sized by its ports. Each of the 448 registers keeps a ready bit
+and ``NUM_SLOTS`` poison bits, because a value woken on a load's speculative
+wakeup must carry the bits of every load it depends on until their statuses
+arrive. It is written by 6 scheduled buses, 2 late buses and 4 allocations,
+and read by 12 dispatch lookups (4 slots of 3 sources), each a 448-entry read
+of 11 bits with the bypass of the 8 buses.
+
+The table update was first written as twelve indexed assignments in turn, which
+synthesis builds as twelve chained 448-entry multiplexer layers. Decoding each
+tag once and merging the hits per register gives the same table.
+
+.. list-table:: Generic cells of ``gw_busy`` alone, full build
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Flops
+   * - indexed writes in turn
+     - 190,856
+     - 4,917
+   * - decoded writes merged per register
+     - BUSY_NEW
+     - 4,917
+
+The figures come from Yosys generic synthesis of the unit as its own top
+(``read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full`` with the files
+of ``rtl/gw_full.f``, then ``synth -top gw_busy`` and ``stat``). They are
+generic gates, not ASAP7 cells. The 12 dispatch reads are most of what is left.

@@ -40,6 +40,8 @@ State
        ``o_spec_clear`` (reset to 0)
 
 ``shadow_r`` is not reset. Every output taken from it is gated by ``live_r``.
+``o_slot_live`` is ``held_r & live_r``. It feeds only the poison assertions of
+``gw_sched`` and ``gw_busy``.
 
 Timing
 ------

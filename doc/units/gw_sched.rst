@@ -37,6 +37,10 @@ State
    * - ``port_r``
      - entry
      - bound port, one-hot
+   * - ``bind_count_r``
+     - port
+     - waiting entries bound to the port in the previous cycle, plus the
+       slots bound to it in that cycle (reset to 0)
    * - ``ready_r``, ``poison_r``
      - source
      - the source is ready, and the shadow slot bits it was woken with
@@ -81,11 +85,30 @@ poison.
 Port binding
 ------------
 
-A slot is bound to the legal port of its class (``class_ports``) that has the
-fewest waiting entries, with ties going to the lower port number. The count
-of port p is the number of waiting entries bound to p at the start of the
-cycle plus the earlier slots of the same group that were bound to p. Entries
-selected, released, cancelled or killed in the same cycle still count.
+A slot is bound to one legal port of its class (``class_ports``). Among
+several legal ports it takes the one with the fewest waiting entries, and ties
+go to the lower port number. The counts are held in ``bind_count_r``, one per
+port, which is loaded at the end of every cycle with the number of waiting
+entries bound to the port in that cycle plus the slots bound to it in that
+cycle. The binding therefore never waits for a population count. Entries that
+leave in the previous cycle (selected, released, cancelled or killed) are
+still counted.
+
+The four slots are bound at the same time. For each class the unit computes,
+from ``bind_count_r`` alone, the ports that the next four micro-ops of that
+class would take if they were bound one after another, each to the least
+loaded legal port with the counts raised by the earlier ones. Slot k takes
+entry i of its class's list, where i is the number of lower slots of the group
+with the same class. A group of four ALU micro-ops is therefore spread exactly
+as sequential binding would spread it. Slots of different classes do not see
+each other's binds within a group (a branch and an ALU micro-op of one group
+can both take P0), and the counts of the next cycle include them.
+
+The list entry of the m-th micro-op added to port p is found by counting, for
+every other legal port q, how many micro-ops it would take before that one.
+That number is ``bind_count_r[p] - bind_count_r[q] + m`` plus one when q is the
+lower port, limited to 0 and ``RENAME_WIDTH``. The sum of these counts plus m
+is the position of the micro-op in the list.
 
 Select
 ------
@@ -141,6 +164,8 @@ Broadcast timing
      -
 
 S is the select cycle. A micro-op without a destination never broadcasts.
+A port has only the stages its classes need (``PORT_DEPTH``): none on P0 and P1,
+two on P2, three on P3, P4 and P5.
 ALU and branch destinations are driven onto the bus straight from the picker.
 The other broadcasts come from a delay line per port with stages for one, two
 and three cycles ahead. A micro-op with delay d is written into stage d-1 at
@@ -251,7 +276,8 @@ the unit busy and the DIV and FDIV spacing are registers.
 
 Other paths that start at the pickers end at the issue register, the delay
 lines, ``o_load_sel`` and the release counts. Port binding runs on the DS
-inputs and a population count of the waiting entries of each port.
+class fields and ``bind_count_r``. The population count of the waiting entries
+of each port ends at ``bind_count_r`` and is off the dispatch path.
 
 Assertions
 ----------
@@ -287,4 +313,55 @@ Assertions
      - No source ends a cycle ready with a cancelled bit or holding a cleared
        bit (this also checks the dispatch inputs from ``gw_busy``).
    * - gw_sched_delay
-     - A delay line is written only into a free stage with a delay of 1 to 3.
+     - A delay line is written only into a free stage, with a delay from 1 to
+       the port's depth.
+   * - gw_sched, gw_sched_delay
+     - Every poison bit of a valid entry or a valid delay-line stage names a
+       slot held by a live load (``a_poison_live``, against ``i_slot_live``
+       from ``gw_replay``, which is used by these assertions only).
+
+Size
+----
+
+The scheduler is sized by its 64 entries, its six ports and its eight tag
+buses. The structures below hold most of its cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Size
+     - Reason
+   * - Age matrix and pickers
+     - 2,016 flops, six 64-by-64 grant arrays
+     - One dispatch order is shared by all ports, and each port needs its
+       own oldest-ready grant in the select cycle.
+   * - Wakeup compare
+     - 1,536 tag comparators of 9 bits
+     - Each of the 3 sources of 64 entries watches all 8 buses in the
+       one-cycle loop.
+   * - Source poison
+     - 1,920 flops
+     - Each source keeps its own bits, because a cancel returns only the
+       sources that hold the cancelled bit to not ready.
+   * - Entry read-out
+     - six 64-entry one-hot reads of the entry
+     - Each port's issue register takes every field of the selected entry.
+       The reads are AND-OR trees on the one-hot grant.
+   * - Entry write
+     - 64 entries, each a choice of 4 slots
+     - Free entries are taken from anywhere, so any slot can write any entry.
+   * - Port counts
+     - 6 population counts of 64 bits, 6 flopped counts
+     - They feed the port binding one cycle later.
+   * - Delay lines
+     - 11 stages of 32 bits
+     - One stage per cycle of fixed latency on the ports that have one.
+
+The delay lines first had three stages on every port. Leaving out the stages
+that no class writes (P0, P1 and the third stage of P2) took ``gw_sched_delay``
+from 3,451 to 2,127 generic cells. These figures come from Yosys generic
+synthesis of the module alone (``read_slang -D SYNTHESIS --ignore-assertions
+-I rtl/cfg/full`` with the files of ``rtl/gw_full.f`` and ``--top
+gw_sched_delay``, with ``-G PORT_DEPTH=4064`` for the trimmed lines, then
+``synth -flatten`` and ``stat``).

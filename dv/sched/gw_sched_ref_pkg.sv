@@ -193,6 +193,7 @@ package gw_sched_ref_pkg;
     bit waiting_fill;
     longint r1_cycle;
     longint ds_cycle;
+    int ds_slot;
     longint kill_cycle;
     longint confirm_cycle;
     longint complete_cycle;
@@ -245,6 +246,7 @@ package gw_sched_ref_pkg;
       waiting_fill = 0;
       r1_cycle = -1;
       ds_cycle = -1;
+      ds_slot = -1;
       kill_cycle = -1;
       confirm_cycle = -1;
       complete_cycle = -1;
@@ -401,6 +403,23 @@ package gw_sched_ref_pkg;
     function void count(string point, int amount = 1);
       if (!hits.exists(point)) hits[point] = 0;
       hits[point] += amount;
+    endfunction
+
+    // Ports that micro-ops would reach if each were bound in dispatch order to the legal port
+    // with the fewest waiting entries, ties to the lower port, while none of them leaves.
+    // waiting holds the entries already waiting on each port, and gets the result added.
+    function void bind_in_order(sched_uop group[$], ref int waiting[NUM_PORTS]);
+      sched_uop ordered[$];
+      ordered = group;
+      ordered.sort(u) with (u.ds_cycle * RENAME_WIDTH + u.ds_slot);
+      foreach (ordered[i]) begin
+        int best;
+        best = -1;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (port_legal(ordered[i].cls, p) && (best < 0 || waiting[p] < waiting[best])) best = p;
+        end
+        waiting[best]++;
+      end
     endfunction
 
     function longint covered(string point);
@@ -1110,6 +1129,15 @@ package gw_sched_ref_pkg;
       end
     endfunction
 
+    // registers on the free lists, including those not yet reusable
+    function void free_vectors(output logic [INT_PREGS-1:0] int_free,
+                               output logic [FP_PREGS-1:0] fp_free);
+      int_free = '0;
+      fp_free  = '0;
+      foreach (free_preg[INT_FILE][i]) int_free[free_preg[INT_FILE][i]] = 1'b1;
+      foreach (free_preg[FP_FILE][i]) fp_free[free_preg[FP_FILE][i]] = 1'b1;
+    endfunction
+
     function void drive_busy();
       if (busy_script) begin
         div_busy_out  = div_busy_plan.exists(cycle) && div_busy_plan[cycle];
@@ -1528,6 +1556,7 @@ package gw_sched_ref_pkg;
         n++;
         u.dispatched = 1;
         u.ds_cycle   = cycle;
+        u.ds_slot    = n;
         if (u.needs_sched()) begin
           u.has_entry = 1;
           entries_total[u.thread]++;

@@ -35,6 +35,9 @@ module gw_sched_tb;
   lsu_status_e [NUM_LOAD_PORTS-1:0]                  lsu_status;
   poison_t                                           spec_cancel;
   poison_t                                           spec_clear;
+  poison_t                                           slot_live;
+  logic        [     INT_PREGS-1:0]                  int_free;
+  logic        [      FP_PREGS-1:0]                  fp_free;
 
   gw_busy u_busy (
       .i_clk        (clk),
@@ -49,7 +52,10 @@ module gw_sched_tb;
       .i_late_valid (late_valid),
       .i_late       (late),
       .i_clear_mask (clear_mask),
-      .i_cancel_mask(cancel_mask)
+      .i_cancel_mask(cancel_mask),
+      .i_slot_live  (slot_live),
+      .i_int_free   (int_free),
+      .i_fp_free    (fp_free)
   );
 
   gw_sched u_sched (
@@ -79,7 +85,8 @@ module gw_sched_tb;
       .i_load_retry_entry  (load_retry_entry),
       .i_flush             (flush),
       .o_release           (released),
-      .o_kill              (killed)
+      .o_kill              (killed),
+      .i_slot_live         (slot_live)
   );
 
   gw_replay u_replay (
@@ -100,7 +107,8 @@ module gw_sched_tb;
       .o_miss              (miss),
       .i_flush             (flush),
       .o_spec_cancel       (spec_cancel),
-      .o_spec_clear        (spec_clear)
+      .o_spec_clear        (spec_clear),
+      .o_slot_live         (slot_live)
   );
 
   initial clk = 1'b0;
@@ -138,6 +146,7 @@ module gw_sched_tb;
     model.apply_writes();
     model.take_issues(iss_valid, iss, spec_clear, spec_cancel);
     model.check_accounting(model.cycle - 1);
+    model.free_vectors(int_free, fp_free);
     model.neighbors();
     drive();
     #1;
@@ -763,6 +772,110 @@ module gw_sched_tb;
     end_test();
   endtask
 
+  // Groups of ALU micro-ops wait on DIVs that issued before them, so every entry stays waiting
+  // while the burst is bound. The split over the ports must match in-order binding to within one
+  // entry per port, and the woken burst must drain at three per cycle.
+  task automatic bind_burst(sched_uop burst[$], sched_uop blockers[$], string phase);
+    int expected[NUM_PORTS];
+    int seen[NUM_PORTS];
+    longint first;
+    longint last;
+    longint wake_first;
+    longint wake_last;
+    int deepest;
+    foreach (expected[p]) expected[p] = 0;
+    foreach (seen[p]) seen[p] = 0;
+    model.bind_in_order(burst, expected);
+    first = -1;
+    last = -1;
+    foreach (burst[i]) begin
+      longint at;
+      expect_once(burst[i]);
+      if (burst[i].issue_port.size() == 0) continue;
+      seen[burst[i].issue_port[0]]++;
+      at = issued(burst[i], burst[i].issue_cycle.size() - 1);
+      if (burst[i].cls == CLASS_ALU) begin
+        if (first < 0 || at < first) first = at;
+        if (at > last) last = at;
+      end
+    end
+    deepest = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      expect_that(seen[p] - expected[p] <= 1 && expected[p] - seen[p] <= 1, $sformatf(
+                  "%s: P%0d took %0d micro-ops, in-order binding gives %0d",
+                  phase,
+                  p,
+                  seen[p],
+                  expected[p]
+                  ));
+      if (p <= PORT_MUL && expected[p] > deepest) deepest = expected[p];
+    end
+    wake_first = -1;
+    wake_last  = -1;
+    foreach (blockers[i]) begin
+      if (wake_first < 0 || blockers[i].complete_cycle < wake_first)
+        wake_first = blockers[i].complete_cycle;
+      if (blockers[i].complete_cycle > wake_last) wake_last = blockers[i].complete_cycle;
+    end
+    expect_that(last - first + 1 <= deepest + (wake_last - wake_first) + 2, $sformatf(
+                "%s: burst issued over %0d cycles, deepest port %0d, wakes %0d cycles apart",
+                phase,
+                last - first + 1,
+                deepest,
+                wake_last - wake_first
+                ));
+    model.count("bind_burst", burst.size());
+  endtask
+
+  // one DIV per thread, issued and gone from P2 before the burst arrives
+  function automatic void add_blockers(ref sched_uop blockers[$], input int latency);
+    blockers.delete();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      sched_uop long_op;
+      long_op = model.make(t, CLASS_DIV, 20, 1, 2, 0, "blocker");
+      long_op.latency = latency;
+      blockers.push_back(long_op);
+    end
+  endfunction
+
+  task automatic test_bind_balance();
+    sched_uop blockers[$];
+    sched_uop burst   [$];
+    int       per_thread;
+    int       branches;
+    begin_test("bind_balance", 0);
+
+    // empty ports
+    add_blockers(blockers, 150);
+    run(4 * NUM_THREADS + 8);
+    per_thread = (SCHED_ENTRIES - 1) / NUM_THREADS;
+    if (per_thread > 12) per_thread = 12;
+    for (int i = 0; i < per_thread; i++)
+      for (int t = 0; t < NUM_THREADS; t++)
+        burst.push_back(model.make(t, CLASS_ALU, -1, 20, 1 + i % 4, 0, "burst"));
+    drain();
+    bind_burst(burst, blockers, "empty ports");
+
+    // P0 and P1 held by waiting branches, so the first ALU micro-ops go to P2
+    if (SCHED_ENTRIES >= 32) begin
+      burst.delete();
+      add_blockers(blockers, 200);
+      run(4 * NUM_THREADS + 8);
+      branches = SCHED_ENTRIES / 4;
+      for (int i = 0; i < branches; i++)
+        burst.push_back(model.make(0, CLASS_BRANCH, -1, 20, -1, 0, "blocked branch"));
+      run(branches / 2 + 8);
+      per_thread = (SCHED_ENTRIES - branches - 1) / NUM_THREADS;
+      if (per_thread > 10) per_thread = 10;
+      for (int i = 0; i < per_thread; i++)
+        for (int t = 0; t < NUM_THREADS; t++)
+          burst.push_back(model.make(t, CLASS_ALU, -1, 20, 1 + i % 4, 0, "burst"));
+      drain();
+      bind_burst(burst, blockers, "P0 and P1 held");
+    end
+    end_test();
+  endtask
+
   task automatic test_flush_replay(int variant);
     sched_uop b;
     sched_uop l1;
@@ -967,6 +1080,7 @@ module gw_sched_tb;
     if (wanted("dr08")) test_dr08();
     // P0 and P1 can only be held fuller than P2 with more entries than the small build has
     if (wanted("dr08_pair") && SCHED_ENTRIES >= 32) test_dr08_pair();
+    if (wanted("bind_balance")) test_bind_balance();
     if (wanted("dr09")) test_dr09();
     if (wanted("dr11")) test_dr11();
     if (wanted("dr14")) test_dr14();
