@@ -36,6 +36,15 @@ fails CI, and each stays until it is fixed or measured.
        ``abc -g`` and ``ltp -noff`` on ``gw_sched`` of the small build) the
        longest path of the unit went from 130 levels (``valid_r`` to
        ``port_r``) to 43 (``bind_count_r`` to ``bind_count_r``).
+   * - Scheduler unit tests of the full build, and the top-level smoke and
+       random runs, on the present RTL
+     - Not run. Only the small build of ``make test-sched`` (seeds 5 and 6)
+       ran after the port binding, the poison assertions, the ready-table
+       write merge and the delay-line trim were made.
+   * - Size of ``gw_busy``
+     - Not reduced. Its 12 dispatch reads and the per-register merge of the 8
+       buses hold about 199,000 generic cells at full size (see
+       :doc:`units/gw_busy`).
    * - Full-size synthesis and timing (``make synth``)
      - Not complete. Yosys handed about 1.2 million gates to ABC, so the full
        build is near a million cells, far above the 300,000 the architecture

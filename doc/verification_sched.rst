@@ -229,9 +229,17 @@ Where the documents leave room, the testbench takes these readings:
 Results
 -------
 
-Every case of the list above ran on seeds 1 to 4 of the full build and 5 and 6
-of the small build, with assertions on and random initial state. No check
-failed. ``dr08_pair`` is not run in the small build.
+The table below is the last complete run of ``make test-sched``, made before
+the port binding was taken off the dispatch cycle and before ``bind_balance``
+and the poison assertions existed. Every case then in the list ran on seeds 1
+to 4 of the full build and 5 and 6 of the small build, with assertions on and
+random initial state, and no check failed. ``dr08_pair`` is not run in the
+small build.
+
+On the present RTL only the small build has run: seeds 5 and 6 passed all 24
+cases (43,010 cycles for seed 5), with the poison assertions on, and with an
+earlier form of ``bind_balance`` whose burst waited on missed loads instead of
+DIVs. The full build and the present ``bind_balance`` have not run on it.
 
 .. list-table::
    :header-rows: 1

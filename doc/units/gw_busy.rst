@@ -148,23 +148,31 @@ and read by 12 dispatch lookups (4 slots of 3 sources), each a 448-entry read
 of 11 bits with the bypass of the 8 buses.
 
 The table update was first written as twelve indexed assignments in turn, which
-synthesis builds as twelve chained 448-entry multiplexer layers. Decoding each
-tag once and merging the hits per register gives the same table.
+synthesis builds as twelve chained 448-entry multiplexer layers behind the bus
+tags. Decoding each tag once and merging the hits per register gives the same
+table with a decode and one AND-OR level behind the tags. It cut the gates that
+Yosys hands to ABC from 244,157 to 154,083, but after ABC the unit is slightly
+larger, because a chained 2-to-1 multiplexer per bit is one generic cell and the
+AND-OR merge of a bus is two.
 
 .. list-table:: Generic cells of ``gw_busy`` alone, full build
    :header-rows: 1
 
    * - RTL
+     - Gates into ABC
      - Cells
      - Flops
    * - indexed writes in turn
+     - 244,157
      - 190,856
      - 4,917
    * - decoded writes merged per register
-     - BUSY_NEW
+     - 154,083
+     - 198,574
      - 4,917
 
 The figures come from Yosys generic synthesis of the unit as its own top
 (``read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full`` with the files
 of ``rtl/gw_full.f``, then ``synth -top gw_busy`` and ``stat``). They are
-generic gates, not ASAP7 cells. The 12 dispatch reads are most of what is left.
+generic gates, not ASAP7 cells. The 12 dispatch reads (about 59,000 gates into
+ABC) and the per-register merge of the 8 buses hold most of the unit.

@@ -324,39 +324,59 @@ Size
 ----
 
 The scheduler is sized by its 64 entries, its six ports and its eight tag
-buses. The structures below hold most of its cells.
+buses. The structures below hold most of its cells. The gate counts are Yosys
+fine gates before ABC of the unit alone at full size, attributed to RTL lines
+by the synthesis flow's structure report (``make unit-structures-gw_sched
+UNIT_BUILD=full``), of 329,111 for the whole unit before the changes of this
+section. ABC reduces them, so they show shares.
 
 .. list-table::
    :header-rows: 1
 
    * - Structure
      - Size
+     - Fine gates
      - Reason
-   * - Age matrix and pickers
-     - 2,016 flops, six 64-by-64 grant arrays
-     - One dispatch order is shared by all ports, and each port needs its
-       own oldest-ready grant in the select cycle.
-   * - Wakeup compare
-     - 1,536 tag comparators of 9 bits
-     - Each of the 3 sources of 64 entries watches all 8 buses in the
-       one-cycle loop.
-   * - Source poison
-     - 1,920 flops
-     - Each source keeps its own bits, because a cancel returns only the
-       sources that hold the cancelled bit to not ready.
    * - Entry read-out
-     - six 64-entry one-hot reads of the entry
+     - six 64-entry one-hot reads of the 98-bit entry and its poison
+     - 82,296
      - Each port's issue register takes every field of the selected entry.
        The reads are AND-OR trees on the one-hot grant.
+   * - Age matrix and pickers
+     - 2,016 flops, six 64-by-64 grant arrays, the store check
+     - 60,978
+     - One dispatch order is shared by all ports, and each port needs its
+       own oldest-ready grant in the select cycle. A load must see every
+       older store of its thread.
+   * - Wakeup compare
+     - 1,536 tag comparators of 9 bits
+     - 51,648
+     - Each of the 3 sources of 64 entries watches all 8 buses in the
+       one-cycle loop.
    * - Entry write
      - 64 entries, each a choice of 4 slots
+     - 28,608
      - Free entries are taken from anywhere, so any slot can write any entry.
+   * - Source poison
+     - 1,920 flops
+     -
+     - Each source keeps its own bits, because a cancel returns only the
+       sources that hold the cancelled bit to not ready.
    * - Port counts
      - 6 population counts of 64 bits, 6 flopped counts
+     -
      - They feed the port binding one cycle later.
    * - Delay lines
      - 11 stages of 32 bits
+     -
      - One stage per cycle of fixed latency on the ports that have one.
+
+Two reductions were not made, because each changes a rule at the ports. Binding
+each dispatch slot to a bank of 16 entries would remove the write choice and
+the same-cycle order compare of the age matrix (about 45,000 fine gates), but a
+slot would then stall on a full bank while other banks have room. Leaving
+source 2 out of the compare against P0 to P2 and out of the integer ready table
+needs the interface to state that source 2 is always an FP register.
 
 The delay lines first had three stages on every port. Leaving out the stages
 that no class writes (P0, P1 and the third stage of P2) took ``gw_sched_delay``
