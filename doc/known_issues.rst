@@ -39,12 +39,12 @@ fails CI, and each stays until it is fixed or measured.
    * - Scheduler unit tests of the full build, and the top-level smoke and
        random runs, on the present RTL
      - Not run. Only the small build of ``make test-sched`` (seeds 5 and 6)
-       ran after the port binding, the poison assertions, the ready-table
-       write merge and the delay-line trim were made.
+       ran after the port binding, the poison assertions and the delay-line
+       trim were made.
    * - Size of ``gw_busy``
-     - Not reduced. Its 12 dispatch reads and the per-register merge of the 8
-       buses hold about 199,000 generic cells at full size (see
-       :doc:`units/gw_busy`).
+     - Not reduced. Its 12 dispatch reads and its 12 table writes hold about
+       191,000 generic cells at full size, and a merged form of the writes
+       came out larger (see :doc:`units/gw_busy`).
    * - Full-size synthesis and timing (``make synth``)
      - Not complete. Yosys handed about 1.2 million gates to ABC, so the full
        build is near a million cells, far above the 300,000 the architecture

@@ -59,81 +59,51 @@ module gw_busy
   end
 
   // table update
-  // Every write is decoded once per bus and merged per register in one AND-OR level. Two live
-  // scheduled buses never carry the same tag, so their poison can be merged with an OR.
-  logic    [INT_PREGS-1:0] int_wake_hit;
-  logic    [INT_PREGS-1:0] int_late_hit;
-  logic    [INT_PREGS-1:0] int_alloc_hit;
-  poison_t [INT_PREGS-1:0] int_wake_bits;
-  logic    [ FP_PREGS-1:0] fp_wake_hit;
-  logic    [ FP_PREGS-1:0] fp_late_hit;
-  logic    [ FP_PREGS-1:0] fp_alloc_hit;
-  poison_t [ FP_PREGS-1:0] fp_wake_bits;
-
-  always_comb begin
-    int_wake_hit  = '0;
-    int_late_hit  = '0;
-    int_alloc_hit = '0;
-    int_wake_bits = '0;
-    fp_wake_hit   = '0;
-    fp_late_hit   = '0;
-    fp_alloc_hit  = '0;
-    fp_wake_bits  = '0;
-
-    for (int r = 0; r < INT_PREGS; r++) begin
-      for (int b = 0; b < NUM_PORTS; b++) begin
-        if (wake_live[b] && !i_wake_tag[b].fp && int'(i_wake_tag[b].preg) == r) begin
-          int_wake_hit[r]  = 1'b1;
-          int_wake_bits[r] = int_wake_bits[r] | wake_bits[b];
-        end
-      end
-      for (int l = 0; l < NUM_LATE; l++) begin
-        if (late_live[l] && !i_late[l].tag.fp && int'(i_late[l].tag.preg) == r) begin
-          int_late_hit[r] = 1'b1;
-        end
-      end
-      for (int s = 0; s < RENAME_WIDTH; s++) begin
-        if (i_r1[s].valid && i_r1[s].int_dst && int'(i_r1[s].preg) == r) int_alloc_hit[r] = 1'b1;
-      end
-    end
-
-    for (int r = 0; r < FP_PREGS; r++) begin
-      for (int b = 0; b < NUM_PORTS; b++) begin
-        if (wake_live[b] && i_wake_tag[b].fp && int'(i_wake_tag[b].preg) == r) begin
-          fp_wake_hit[r]  = 1'b1;
-          fp_wake_bits[r] = fp_wake_bits[r] | wake_bits[b];
-        end
-      end
-      for (int l = 0; l < NUM_LATE; l++) begin
-        if (late_live[l] && i_late[l].tag.fp && int'(i_late[l].tag.preg) == r) begin
-          fp_late_hit[r] = 1'b1;
-        end
-      end
-      for (int s = 0; s < RENAME_WIDTH; s++) begin
-        if (i_r1[s].valid && i_r1[s].fp_dst && int'(i_r1[s].preg) == r) fp_alloc_hit[r] = 1'b1;
-      end
-    end
-  end
-
-  // cancel, clear, scheduled bus, late bus, then allocation
   always_comb begin
     for (int r = 0; r < INT_PREGS; r++) begin
-      logic keep;
-      keep = int_ready_r[r] && !(|(int_poison_r[r] & i_cancel_mask));
-      int_ready_nxt[r] = !int_alloc_hit[r] && (keep || int_wake_hit[r] || int_late_hit[r]);
-      if (int_alloc_hit[r] || int_late_hit[r]) int_poison_nxt[r] = '0;
-      else if (int_wake_hit[r]) int_poison_nxt[r] = int_wake_bits[r];
-      else if (keep) int_poison_nxt[r] = int_poison_r[r] & ~i_clear_mask;
-      else int_poison_nxt[r] = '0;
+      int_ready_nxt[r]  = int_ready_r[r] && !(|(int_poison_r[r] & i_cancel_mask));
+      int_poison_nxt[r] = int_ready_nxt[r] ? int_poison_r[r] & ~i_clear_mask : '0;
     end
     for (int r = 0; r < FP_PREGS; r++) begin
-      logic keep;
-      keep = fp_ready_r[r] && !(|(fp_poison_r[r] & i_cancel_mask));
-      fp_ready_nxt[r] = !fp_alloc_hit[r] && (keep || fp_wake_hit[r] || fp_late_hit[r]);
-      if (fp_alloc_hit[r] || fp_late_hit[r]) fp_poison_nxt[r] = '0;
-      else if (fp_wake_hit[r]) fp_poison_nxt[r] = fp_wake_bits[r];
-      else if (keep) fp_poison_nxt[r] = fp_poison_r[r] & ~i_clear_mask;
-      else fp_poison_nxt[r] = '0;
+      fp_ready_nxt[r]  = fp_ready_r[r] && !(|(fp_poison_r[r] & i_cancel_mask));
+      fp_poison_nxt[r] = fp_ready_nxt[r] ? fp_poison_r[r] & ~i_clear_mask : '0;
+    end
+
+    for (int b = 0; b < NUM_PORTS; b++) begin
+      if (wake_live[b]) begin
+        if (i_wake_tag[b].fp) begin
+          fp_ready_nxt[i_wake_tag[b].preg]  = 1'b1;
+          fp_poison_nxt[i_wake_tag[b].preg] = wake_bits[b];
+        end else begin
+          int_ready_nxt[i_wake_tag[b].preg]  = 1'b1;
+          int_poison_nxt[i_wake_tag[b].preg] = wake_bits[b];
+        end
+      end
+    end
+
+    for (int l = 0; l < NUM_LATE; l++) begin
+      if (late_live[l]) begin
+        if (i_late[l].tag.fp) begin
+          fp_ready_nxt[i_late[l].tag.preg]  = 1'b1;
+          fp_poison_nxt[i_late[l].tag.preg] = '0;
+        end else begin
+          int_ready_nxt[i_late[l].tag.preg]  = 1'b1;
+          int_poison_nxt[i_late[l].tag.preg] = '0;
+        end
+      end
+    end
+
+    // allocation wins, so a stray broadcast for a killed micro-op in the cycle its register is
+    // handed out again cannot leave the new destination ready
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (i_r1[s].valid && i_r1[s].int_dst && int'(i_r1[s].preg) < INT_PREGS) begin
+        int_ready_nxt[i_r1[s].preg]  = 1'b0;
+        int_poison_nxt[i_r1[s].preg] = '0;
+      end
+      if (i_r1[s].valid && i_r1[s].fp_dst && int'(i_r1[s].preg) < FP_PREGS) begin
+        fp_ready_nxt[i_r1[s].preg]  = 1'b0;
+        fp_poison_nxt[i_r1[s].preg] = '0;
+      end
     end
 
     int_ready_nxt[ZERO_PREG]  = 1'b1;

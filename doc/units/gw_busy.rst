@@ -62,12 +62,6 @@ step overrides an earlier one on the same register.
      - integer register 0
      - ready, no poison
 
-Each bus tag and each allocation is decoded once, and every register forms its
-next state from the decoded hits in one AND-OR level. The poison of the
-scheduled buses that hit a register is merged with an OR, which is exact
-because two live scheduled buses never carry the same tag
-(``a_wake_distinct``).
-
 A scheduled broadcast whose poison meets the cycle's cancel mask sets nothing,
 so a register never becomes ready on a value that was cancelled at the same
 edge. Allocation is applied last, so a stray broadcast for a killed micro-op in
@@ -147,22 +141,23 @@ arrive. It is written by 6 scheduled buses, 2 late buses and 4 allocations,
 and read by 12 dispatch lookups (4 slots of 3 sources), each a 448-entry read
 of 11 bits with the bypass of the 8 buses.
 
-The table update was first written as twelve indexed assignments in turn, which
-synthesis builds as twelve chained 448-entry multiplexer layers behind the bus
-tags. Decoding each tag once and merging the hits per register gives the same
-table with a decode and one AND-OR level behind the tags. It cut the gates that
-Yosys hands to ABC from 244,157 to 154,083, but after ABC the unit is slightly
-larger, because a chained 2-to-1 multiplexer per bit is one generic cell and the
-AND-OR merge of a bus is two.
+The table update is written as twelve indexed assignments in turn, which
+synthesis builds as chained 448-entry multiplexer layers. Decoding each tag
+once and merging the hits per register in one AND-OR level was measured as an
+alternative and not kept. It cut the gates that Yosys hands to ABC from 244,157
+to 154,083, but after ABC the unit grew, because a chained 2-to-1 multiplexer
+per bit is one generic cell and the AND-OR merge of a bus is two. The longest
+path of the small build stayed at 21 generic levels (``ltp -noff`` after
+``abc -g``).
 
 .. list-table:: Generic cells of ``gw_busy`` alone, full build
    :header-rows: 1
 
-   * - RTL
+   * - Table update
      - Gates into ABC
      - Cells
      - Flops
-   * - indexed writes in turn
+   * - indexed writes in turn (kept)
      - 244,157
      - 190,856
      - 4,917
@@ -175,4 +170,4 @@ The figures come from Yosys generic synthesis of the unit as its own top
 (``read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full`` with the files
 of ``rtl/gw_full.f``, then ``synth -top gw_busy`` and ``stat``). They are
 generic gates, not ASAP7 cells. The 12 dispatch reads (about 59,000 gates into
-ABC) and the per-register merge of the 8 buses hold most of the unit.
+ABC) and the table writes hold most of the unit.
