@@ -40,7 +40,7 @@ fails CI, and each stays until it is fixed or measured.
        random runs, on the present RTL
      - Not run. Only the small build of ``make test-sched`` (seeds 5 and 6)
        ran after the port binding, the poison assertions and the delay-line
-       trim were made.
+       trim were made (see :doc:`verification_sched`).
    * - Size of ``gw_busy``
      - Not reduced. Its 12 dispatch reads and its 12 table writes hold about
        191,000 generic cells at full size, and a merged form of the writes

@@ -236,10 +236,16 @@ to 4 of the full build and 5 and 6 of the small build, with assertions on and
 random initial state, and no check failed. ``dr08_pair`` is not run in the
 small build.
 
-On the present RTL only the small build has run: seeds 5 and 6 passed all 24
-cases (43,010 cycles for seed 5), with the poison assertions on, and with an
-earlier form of ``bind_balance`` whose burst waited on missed loads instead of
-DIVs. The full build and the present ``bind_balance`` have not run on it.
+After those changes only the small build has run. Seeds 5 and 6 passed all 24
+cases, ``bind_balance`` included (43,122 and 43,427 cycles), with the poison
+assertions on. That build had the merged form of the ``gw_busy`` table writes
+described in :doc:`units/gw_busy`, which was then returned to the indexed form
+of the table above. The full build has not run since.
+
+The poison assertions were shown to fire on a copy of the RTL in which the
+integer registers of ``gw_busy`` keep their cleared bits (the clear mask left
+out of one line of the table update). ``a_poison_live`` of ``gw_busy`` failed
+on seed 5 of the small build at simulation time 515, and the run stopped.
 
 .. list-table::
    :header-rows: 1
