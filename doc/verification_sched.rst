@@ -238,9 +238,7 @@ small build.
 
 After those changes only the small build has run. Seeds 5 and 6 passed all 24
 cases, ``bind_balance`` included (43,122 and 43,427 cycles), with the poison
-assertions on. That build had the merged form of the ``gw_busy`` table writes
-described in :doc:`units/gw_busy`, which was then returned to the indexed form
-of the table above. The full build has not run since.
+assertions on. The full build has not run since.
 
 The poison assertions were shown to fire on a copy of the RTL in which the
 integer registers of ``gw_busy`` keep their cleared bits (the clear mask left
