@@ -36,9 +36,9 @@ fails CI, and each stays until it is fixed or measured.
        ``abc -g`` and ``ltp -noff`` on ``gw_sched`` of the small build) the
        longest path of the unit went from 130 levels (``valid_r`` to
        ``port_r``) to 43 (``bind_count_r`` to ``bind_count_r``).
-   * - Scheduler unit tests of the full build, and the top-level smoke and
+   * - Seeds 2 to 4 of the full scheduler build, and the top-level smoke and
        random runs, on the present RTL
-     - Not run. Only the small build of ``make test-sched`` (seeds 5 and 6)
+     - Not run. Seed 1 of the full build and seeds 5 and 6 of the small build
        ran after the port binding, the poison assertions and the delay-line
        trim were made (see :doc:`verification_sched`).
    * - Size of ``gw_busy``

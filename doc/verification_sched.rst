@@ -236,9 +236,10 @@ to 4 of the full build and 5 and 6 of the small build, with assertions on and
 random initial state, and no check failed. ``dr08_pair`` is not run in the
 small build.
 
-After those changes only the small build has run. Seeds 5 and 6 passed all 24
-cases, ``bind_balance`` included (43,122 and 43,427 cycles), with the poison
-assertions on. The full build has not run since.
+After those changes seed 1 of the full build passed all 25 cases (44,496
+cycles) and seeds 5 and 6 of the small build all 24 (43,122 and 43,427
+cycles), ``bind_balance`` included, with the poison assertions on. Seeds 2 to
+4 of the full build have not run since.
 
 The poison assertions were shown to fire on a copy of the RTL in which the
 integer registers of ``gw_busy`` keep their cleared bits (the clear mask left
