@@ -49,9 +49,21 @@ fails CI, and each stays until it is fixed or measured.
        structure size, so no small-build run holds a thread at a cap, and a
        mutant that only acts under a cap can survive it.
    * - Setup slack of the small build before placement (``make small-sta``)
-     - -216 ps at the slow corner on the port binding of ``gw_sched`` at
-       dispatch (55 logic levels: a count of waiting entries per port, then
-       four slots choosing ports one after the other). Not fixed yet.
+     - Not measured again after the port binding was taken off the dispatch
+       cycle. The last run gave -216 ps at the slow corner on the binding
+       path (55 logic levels). In Yosys generic gates (``synth -flatten``,
+       ``abc -g`` and ``ltp -noff`` on ``gw_sched`` of the small build) the
+       longest path of the unit went from 130 levels (``valid_r`` to
+       ``port_r``) to 43 (``bind_count_r`` to ``bind_count_r``).
+   * - Seeds 2 to 4 of the full scheduler build, and the top-level smoke and
+       random runs, on the present RTL
+     - Not run. Seed 1 of the full build and seeds 5 and 6 of the small build
+       ran after the port binding, the poison assertions and the delay-line
+       trim were made (see :doc:`verification_sched`).
+   * - Size of ``gw_busy``
+     - Not reduced. Its 12 dispatch reads and its 12 table writes hold about
+       191,000 generic cells at full size, and a merged form of the writes
+       came out larger (see :doc:`units/gw_busy`).
    * - Full-size synthesis and timing (``make synth``)
      - Not complete. Yosys handed about 1.2 million gates to ABC, so the full
        build is near a million cells, far above the 300,000 the architecture

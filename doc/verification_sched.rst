@@ -106,6 +106,13 @@ Checks
        every drain the sum equals the entries written.
    * - Progress
      - Every dispatched micro-op completes or is killed within 4,000 cycles.
+   * - Poison
+     - The RTL assertions ``a_poison_live`` of ``gw_sched``,
+       ``gw_sched_delay`` and ``gw_busy`` check in every cycle that every
+       poison bit of a valid entry, a valid delay-line stage, a register that
+       is not free and a dispatch lookup names a slot held by a live load.
+       The testbench drives the free vectors of ``gw_busy`` from its rename
+       model, as they stand at the start of the cycle.
    * - Reset
      - While ``i_rst_n`` is low, ``o_iss_valid``, ``o_spec_cancel`` and
        ``o_spec_clear`` are zero. The inputs carry random values in reset.
@@ -141,6 +148,17 @@ one cycle before it appears on its port.
        woken in the cycle after the MUL's select and placed in each slot of the
        group. ``dr08_pair`` needs 32 scheduler entries and is skipped in the
        small build.
+   * - ``bind_balance``
+     - Groups of ALU micro-ops of every thread wait on loads that miss, so
+       every entry stays waiting while the burst is bound. The reference
+       binds the same micro-ops one after another in dispatch order, each to
+       the legal port with the fewest waiting entries. The number of burst
+       micro-ops that issue on each of P0 to P2 must be within one of the
+       reference's, and once woken the burst must issue within the deepest
+       port's count plus the spread of the fills plus two cycles. It runs
+       first with empty ports, then (32 entries or more) with P0 and P1 held
+       by waiting branches, where the reference sends the first ALU
+       micro-ops to P2.
    * - ``dr09``
      - A load of thread 1 is flushed in its select cycle or while it waits for
        its status, twelve times. A load of thread 0 selected five cycles after
@@ -211,9 +229,22 @@ Where the documents leave room, the testbench takes these readings:
 Results
 -------
 
-Every case of the list above ran on seeds 1 to 4 of the full build and 5 and 6
-of the small build, with assertions on and random initial state. No check
-failed. ``dr08_pair`` is not run in the small build.
+The table below is the last complete run of ``make test-sched``, made before
+the port binding was taken off the dispatch cycle and before ``bind_balance``
+and the poison assertions existed. Every case then in the list ran on seeds 1
+to 4 of the full build and 5 and 6 of the small build, with assertions on and
+random initial state, and no check failed. ``dr08_pair`` is not run in the
+small build.
+
+After those changes seed 1 of the full build passed all 25 cases (44,496
+cycles) and seeds 5 and 6 of the small build all 24 (43,122 and 43,427
+cycles), ``bind_balance`` included, with the poison assertions on. Seeds 2 to
+4 of the full build have not run since.
+
+The poison assertions were shown to fire on a copy of the RTL in which the
+integer registers of ``gw_busy`` keep their cleared bits (the clear mask left
+out of one line of the table update). ``a_poison_live`` of ``gw_busy`` failed
+on seed 5 of the small build at simulation time 515, and the run stopped.
 
 .. list-table::
    :header-rows: 1
@@ -263,6 +294,6 @@ Every poisoned bundle seen was cancelled. The engine removes a bit that hits
 in the select cycle before the bundle leaves, so ``o_spec_clear`` never met a
 bundle that still held its bit.
 
-Not covered here: the oldest-first order of the pickers and the port binding
-by waiting count, which are not visible at the ports, RTL line coverage and
-formal proofs.
+Not covered here: the oldest-first order of the pickers, RTL line coverage and
+formal proofs. The port binding is checked only by ``bind_balance``, through
+the issue ports of micro-ops that wait together.

@@ -21,7 +21,12 @@ module gw_busy
 
     // load status outcome of this cycle
     input poison_t i_clear_mask,
-    input poison_t i_cancel_mask
+    input poison_t i_cancel_mask,
+
+    // assertions only
+    input poison_t                 i_slot_live,
+    input logic    [INT_PREGS-1:0] i_int_free,
+    input logic    [ FP_PREGS-1:0] i_fp_free
 );
 
   logic    [INT_PREGS-1:0] int_ready_r;
@@ -193,6 +198,39 @@ module gw_busy
 
   a_not_ready_no_poison :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stale_poison);
+
+  // A free register can keep the bits of a load killed by a flush, because a dead slot's status
+  // clears nothing. It is cleared again when allocated, so only held registers are checked.
+  logic [INT_PREGS-1:0] int_poison_dead;
+  logic [ FP_PREGS-1:0] fp_poison_dead;
+
+  always_comb begin
+    for (int r = 0; r < INT_PREGS; r++) begin
+      int_poison_dead[r] = !i_int_free[r] && (int_poison_r[r] & ~i_slot_live) != '0;
+    end
+    for (int r = 0; r < FP_PREGS; r++) begin
+      fp_poison_dead[r] = !i_fp_free[r] && (fp_poison_r[r] & ~i_slot_live) != '0;
+    end
+  end
+
+  a_poison_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int_poison_dead == '0 && fp_poison_dead == '0)
+  else
+    $error(
+        "held registers with poison of a slot not live: int %h fp %h, live slots %b",
+        int_poison_dead,
+        fp_poison_dead,
+        i_slot_live
+    );
+
+  for (genvar s = 0; s < RENAME_WIDTH; s++) begin : g_lookup_checks
+    for (genvar k = 0; k < NUM_SRCS; k++) begin : g_src
+      a_lookup_poison_live :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_src_poison[s][k] & ~i_slot_live) == '0);
+    end
+  end
 
   a_masks_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_clear_mask & i_cancel_mask) == '0);

@@ -119,3 +119,55 @@ Assertions
      - bus and source tags name existing registers
    * - ``a_wake_distinct``
      - two live scheduled buses never carry the same tag in one cycle
+   * - ``a_poison_live``
+     - every poison bit of a register that is not free names a slot held by a
+       live load (``i_slot_live``)
+   * - ``a_lookup_poison_live``
+     - every poison bit of a dispatch lookup names a slot held by a live load
+
+A free register can keep the bits of a load that was killed by a flush,
+because the status of a dead slot clears nothing. Nothing reads it before it
+is allocated again, and allocation clears it, so ``a_poison_live`` skips free
+registers. ``i_slot_live``, ``i_int_free`` and ``i_fp_free`` are used by these
+assertions only.
+
+Size
+----
+
+The table is sized by its ports. Each of the 448 registers keeps a ready bit
+and ``NUM_SLOTS`` poison bits, because a value woken on a load's speculative
+wakeup must carry the bits of every load it depends on until their statuses
+arrive. It is written by 6 scheduled buses, 2 late buses and 4 allocations,
+and read by 12 dispatch lookups (4 slots of 3 sources), each a 448-entry read
+of 11 bits with the bypass of the 8 buses.
+
+The table update is written as twelve indexed assignments in turn, which
+synthesis builds as chained 448-entry multiplexer layers. Decoding each tag
+once and merging the hits per register in one AND-OR level was measured as an
+alternative and not kept. It cut the gates that Yosys hands to ABC from 244,157
+to 154,083, but after ABC the unit grew, because a chained 2-to-1 multiplexer
+per bit is one generic cell and the AND-OR merge of a bus is two. The longest
+path of the small build stayed at 21 generic levels (``ltp -noff`` after
+``abc -g``).
+
+.. list-table:: Generic cells of ``gw_busy`` alone, full build
+   :header-rows: 1
+
+   * - Table update
+     - Gates into ABC
+     - Cells
+     - Flops
+   * - indexed writes in turn (kept)
+     - 244,157
+     - 190,856
+     - 4,917
+   * - decoded writes merged per register
+     - 154,083
+     - 198,574
+     - 4,917
+
+The figures come from Yosys generic synthesis of the unit as its own top
+(``read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full`` with the files
+of ``rtl/gw_full.f``, then ``synth -top gw_busy`` and ``stat``). They are
+generic gates, not ASAP7 cells. The 12 dispatch reads (about 59,000 gates into
+ABC) and the table writes hold most of the unit.
