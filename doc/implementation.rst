@@ -493,6 +493,46 @@ twice, once before the hierarchy was chosen and once after, and it grew to
 7.1 GB against 3.9 GB for the flat run. Unit by unit, no process holds more
 than one unit.
 
+Area changes after the full-build measurement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the measurement above, four units were made smaller. Each figure comes
+from the unit synthesized alone by Yosys at full size, with the command given
+in the unit's section, before and after the change. They were not run again
+when the units were merged, and no whole-engine figure exists after them.
+
+.. list-table:: Unit sizes before and after
+   :header-rows: 1
+
+   * - Unit
+     - Change
+     - Before
+     - After
+   * - ``gw_rat``
+     - Mapped-register vectors built only for assertions, four checkpoint
+       writes from overlays of two thread reads
+     - 242,282 cells
+     - 150,149 cells
+   * - ``gw_freelist_file`` (integer file)
+     - Each mask bit updated from the slot that allocates the register,
+       in place of per-thread decodes
+     - 117,424 cells
+     - 84,269 cells
+   * - ``gw_rob``
+     - Commit reads two ports per bank, destination fields written at R1,
+       dispatch ownership check turned into an assertion
+     - 223,905 fine gates
+     - 199,927 fine gates
+   * - ``gw_sched_delay``
+     - Delay stages that no class writes are left out
+     - 3,451 cells
+     - 2,127 cells
+
+``gw_acct`` grew from 38,079 to 41,220 cells, because it now offers four free
+checkpoints per cycle. A merged form of the ``gw_busy`` table writes gave
+fewer gates before ABC but more cells after it (198,574 against 190,856), so
+it was not kept (see :doc:`units/gw_busy`).
+
 Layout of the small build
 -------------------------
 

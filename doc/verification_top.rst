@@ -911,11 +911,13 @@ The margins stand in for the pre-selected registers, rows and checkpoints,
 which are not seen at the ports, so a slot lost at the very edge of a pool or
 cap is not counted.
 
-In ``rename_1t`` about 11% of the four-entry queue heads hold three or four
-checkpoint requests (seed 1: 9,977 with three and 1,265 with four), and no R1
-group takes more than two checkpoints. The window counts about 11,100
-``STALL_CKPT`` cycles and 4 to 6 ``STALL_POOL`` cycles. In ``rename_4t`` the
-stalls are nearly all ``STALL_SLOT``, because four threads share four slots.
+In ``rename_1t`` about 10% of the four-entry queue heads hold three or four
+checkpoint requests (seed 1: 8,918 with three and 987 with four), and R1
+groups take three and four checkpoints in one cycle (8,217 and 851 groups).
+The window counts 1,541 ``STALL_CKPT`` cycles and no ``STALL_POOL`` cycle, so
+the remaining loss comes from all 16 checkpoints being held. In ``rename_4t``
+the stalls are nearly all ``STALL_SLOT``, because four threads share four
+slots.
 
 Readings of the specification
 -----------------------------

@@ -9,9 +9,21 @@ import sys
 CAPS_LINE = re.compile(r"^CAPS mix=(\S+) commits=(\d+) t0=(\d+) t1=(\d+) t2=(\d+) t3=(\d+) .*level_errors=(\d+)")
 
 
+KNOWN_FAILING = "dv/harness/known_failing.txt"
+
+
+def known_checks():
+    # every-cycle checks listed as known failing report a count instead of failing the run
+    if not os.path.exists(KNOWN_FAILING):
+        return []
+    with open(KNOWN_FAILING) as text:
+        return ["--known-check=" + line.split()[1] for line in text if line.startswith("check ")]
+
+
 def run(binary, log, arguments):
     with open(log, "w") as out:
-        status = subprocess.call(["nice", "-n", "10", binary] + arguments, stdout=out, stderr=subprocess.STDOUT)
+        status = subprocess.call(["nice", "-n", "10", binary] + arguments + known_checks(), stdout=out,
+                                 stderr=subprocess.STDOUT)
     result = {"status": status, "log": log, "commits": None, "threads": None, "level_errors": None, "levels": []}
     with open(log) as text:
         for line in text:

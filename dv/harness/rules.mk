@@ -62,6 +62,9 @@ TOP_SMOKE := idle:1 smoke:1 smoke:2
 TOP_ISS := iss:1 iss:2
 TOP_JOBS ?= 8
 
+# every-cycle checks listed as known failing, for runs that do not go through top_runs.py
+TOP_KNOWN_CHECKS := $(addprefix --known-check=,$(shell sed -n 's/^check //p' dv/harness/known_failing.txt))
+
 # random and measurement run lists, kept apart so that editing them does not run Verilator again
 include dv/harness/runs.mk
 

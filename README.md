@@ -43,8 +43,8 @@ synchronous active-low reset, and an APB4 register block.
   eight with a registered decode ready.
 - Per-thread integer and FP map tables, intra-group and cross-cycle bypass,
   16 shared checkpoints, up to four taken and two restored per cycle.
-- Bit-vector free lists with four pre-selected registers per file, per-thread
-  in-flight masks and per-checkpoint allocation masks.
+- Bit-vector free lists with a refilled buffer of four pre-selected registers
+  per file, per-thread in-flight masks and per-checkpoint allocation masks.
 - 192-entry reorder buffer in four banks, chained per thread, commit of four
   per cycle from two threads, precise traps per thread.
 - 64-entry scheduler with one dispatch-order age matrix and a picker per port,
