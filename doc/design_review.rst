@@ -56,7 +56,7 @@ the cases R2-1 to R2-5.
        stale fetch tag as restart point and the faulting micro-op runs again.
      - data corruption
      - The flush carries a redirect flag, clear when the thread held nothing.
-     - ``make test-top-directed`` (dr05-trap-park), ``make test-top-random`` (traps and parks; the harness checks every PARK flush's redirect and fetch tag).
+     - ``make test-top-directed`` (dr05-trap-park, failing and listed in :doc:`known_issues`), ``make test-top-random`` (traps and parks; the harness checks every PARK flush's redirect and fetch tag).
    * - DR-06
      - Decode ready depended on decode valid through about 25 gate levels.
      - timing
@@ -107,7 +107,7 @@ the cases R2-1 to R2-5.
      - data corruption
      - A full flush is computed from the state after that cycle's commits, and
        commit decisions of the thread are blocked in the flush cycle.
-     - ``make test-rename`` (full flushes with commits in the flush cycle), ``make test-top-directed`` (dr13-park-commit), ``make test-top-random`` (parks under traffic).
+     - ``make test-rename`` (full flushes with commits in the flush cycle), ``make test-top-directed`` (dr13-park-commit, failing and listed in :doc:`known_issues`), ``make test-top-random`` (parks under traffic).
    * - DR-14
      - A load selected in the cycle of its producer's status carries a stale
        slot bit in its delay line.
@@ -137,7 +137,7 @@ the cases R2-1 to R2-5.
      - Ready falls in the cycle after the park input rises, the flush follows a
        cycle later, and the restart point is the reorder buffer head or else
        the rename queue head.
-     - ``make test-top-directed`` (r2-2-park-queue), ``make test-top-random`` (parks under traffic; the harness fails a PARK flush with redirect clear while a micro-op of the thread is live or queued).
+     - ``make test-top-directed`` (r2-2-park-queue, failing and listed in :doc:`known_issues`), ``make test-top-random`` (parks under traffic; the harness fails a PARK flush with redirect clear while a micro-op of the thread is live or queued).
    * - R2-3
      - A long-latency micro-op carries the bit of a load that hit. The slot is
        reused by a load that misses, and the cancel drops the micro-op, which

@@ -77,7 +77,8 @@ Tests and checks
        checkpoint caps are checked against bounds only.
    * - Caps in the small build (``make test-top-small``)
      - Weakness. At the reset level every cap of the small build equals the
-       structure size, so no small-build run holds a thread at a cap.
+       structure size, so only the two ``caps-low`` runs (fixed level 8)
+       hold a thread at a cap in the small build.
    * - Soak (``make soak``)
      - Not run. The simulation runs at about 1,700 cycles per second on the
        full build, so 100 seeds of one million cycles take about 16 hours

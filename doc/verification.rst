@@ -142,7 +142,7 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
      - ``if (share_max[t] == count_t'(n)) begin``
      - ``if (share_max[t] != count_t'(n)) begin``
      - ``make test-top-small``
-     - survived, open
+     - killed
    * - M04
      - ``gw_rob.sv`` 200
      - control
@@ -219,7 +219,7 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
      - ``o_restore_seq_next[t] = seq_r[i_flush[t].ckpt] + 1'b1;``
      - ``o_restore_seq_next[t] = seq_r[i_flush[t].ckpt] - 1'b1;``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M15
      - ``gw_acct.sv`` 163
      - control
@@ -233,28 +233,28 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
      - ``in_first    = count_t'(s) < n1;``
      - ``in_first    = count_t'(s) <= n1;``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M17
      - ``gw_acct_share.sv`` 137
      - data
      - ``demand[t][n][RES_LQ]    = demand[t][n-1][RES_LQ] + count_t'(need_load[t][n-1]);``
      - ``demand[t][n][RES_LQ]    = demand[t][n-1][RES_LQ] - count_t'(need_load[t][n-1]);``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M18
      - ``gw_acct.sv`` 371
      - data
      - ``sched_held = sched_held + SUM_W'(sched_occ_nxt[t]);``
      - ``sched_held = sched_held - SUM_W'(sched_occ_nxt[t]);``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M19
      - ``gw_acct_share.sv`` 407
      - data
      - ``ckpt_hit    = 1'b0;``
      - ``ckpt_hit    = 1'b1;``
      - ``make test-top-small``
-     - not run on the small build
+     - survived, waived as equivalent
    * - M20
      - ``gw_freelist_file.sv`` 38
      - data
@@ -268,21 +268,21 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
      - ``mispredict_win[r] = 1'b0;``
      - ``mispredict_win[r] = 1'b1;``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M23
      - ``gw_acct.sv`` 314
      - data
      - ``seq_commit_nxt[t] = seq_commit_r[t] + seq_t'(commit_seq[t]);``
      - ``seq_commit_nxt[t] = seq_commit_r[t] - seq_t'(commit_seq[t]);``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M24
      - ``gw_acct_share.sv`` 139
      - data
      - ``demand[t][n][RES_CKPT]  = demand[t][n-1][RES_CKPT] + count_t'(need_ckpt[t][n-1]);``
      - ``demand[t][n][RES_CKPT]  = demand[t][n-1][RES_CKPT] - count_t'(need_ckpt[t][n-1]);``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M25
      - ``gw_sched_wakeup.sv`` 99
      - data
@@ -296,55 +296,47 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
      - ``first_oh[t] = 1'b1;``
      - ``first_oh[t] = 1'b0;``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M27
      - ``gw_acct.sv`` 345
      - data
      - ``int_alloc_nxt[t] = int_base + ptr_t'(used[t][RES_INT]);``
      - ``int_alloc_nxt[t] = int_base - ptr_t'(used[t][RES_INT]);``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M28
      - ``gw_acct.sv`` 348
      - data
      - ``sq_alloc_nxt[t] = sq_base + ptr_t'(used[t][RES_SQ]);``
      - ``sq_alloc_nxt[t] = sq_base - ptr_t'(used[t][RES_SQ]);``
      - ``make test-top-small``
-     - not run on the small build
+     - killed
    * - M29
      - ``gw_acct.sv`` 158
      - data
      - ``caps_on        = unparked_count >= 2;``
      - ``caps_on        = unparked_count > 2;``
-     - ``make test-top-small``
-     - not run on the small build
-   * - M30
-     - ``gw_freelist_file.sv`` 130
-     - data
-     - ``commit_dst_thread[i_commit[c].thread] = commit_dst_thread[i_commit[c].thread] | commit_dst[c];``
-     - ``commit_dst_thread[i_commit[c].thread] = commit_dst_thread[i_commit[c].thread] & commit_dst[c];``
-     - ``make test-rename``
+     - ``make test-top-small`` (caps-low)
      - killed
 
-The results of the unit-testbench rows come from ``make mutants-ci`` on the
-tree before the top-level rows joined it. Of the rows that name
-``make test-top-small``, M02, M04 to M08, M11 and M15 were killed
-(M04 and M07 by reference-model checks of park, the others by RTL
-assertions in ``gw_acct``, ``gw_rob`` and ``gw_freelist_file``), M03 survived all ten runs, and M01 survived again
-and stays waived with its reason: the shift reads entry ``i + n`` only while
-``i`` is below the count left after the take, so ``i + n < RQ_DEPTH`` always
-holds and the two comparisons select the same entries. M01 has not been
-proved equivalent by eqy. The other 12 rows have not been run against the
-small build yet. M22 gave
-two enumeration values the same encoding, did not build and has left the
-table.
+All 28 rows were run with ``make mutants`` on the final RTL (M29 again once
+``caps-low`` was added): 26 were killed
+and two survived, both waived as equivalent in ``dv/mutants/waived.tsv``.
+M01 survives because the shift reads entry ``i + n`` only while ``i`` is below
+the count left after the take, so ``i + n < RQ_DEPTH`` always holds and the
+two comparisons select the same entries. M19 survives because ``ckpt_hit``
+keeps its initial value only when a thread took all four slots, and then no
+stall bit is set, so the initial value is never read. Neither has been proved
+equivalent by eqy. M22 gave two enumeration values the same encoding, did not
+build and has left the table. M30 has left the table because its line is gone
+from ``gw_freelist_file`` after the mask update was rewritten.
 
-Note that at the reset cap level (40) every cap of the small build equals
-its structure size, so ``make test-top-small`` never holds a thread at a cap.
-M03, which changes the demand that a thread's share is checked against, only
-acts when a cap is below the structure size, and M29 is expected to behave
-the same way. Both need a small-build test that lowers the level.
-
+M03 was first run before the every-cycle checks of the top level existed and
+survived. On the final tree it is killed by an assertion of ``gw_acct_ckpt``
+in the ``stress`` run. M29 (caps on only above two unparked threads) survived
+every run at the reset level, where every cap of the small build equals its
+structure size, and is killed by ``caps-low``, a small-build run that holds
+both threads at fixed level 8 so that the caps lie below the structure sizes.
 
 Coverage
 --------

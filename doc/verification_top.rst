@@ -627,6 +627,10 @@ build. The measurements are defined for four threads and are not run on it.
        to 120 cycles, with misses
    * - ``reset`` 1, ``caps`` 1
      - reset in mid-traffic, occupancy held against the caps
+   * - ``caps-low`` 1 and 2
+     - fixed mode at level 8 from reset with EPOCH 0, so that both threads
+       run against caps below the structure sizes, checked every cycle by
+       the caps invariant
 
 The binary is ``build/top-small/obj/Vgw_tb_top`` and its logs are in
 ``build/top-small/logs``. A small-build run takes about a second.

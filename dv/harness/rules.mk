@@ -69,7 +69,8 @@ TOP_KNOWN_CHECKS := $(addprefix --known-check=,$(shell sed -n 's/^check //p' dv/
 include dv/harness/runs.mk
 
 # the small build (two threads, 24 registers per file) runs the same reference model
-TOP_SMALL := idle:1 smoke:1 smoke:2 single:1 stress:1 park:1 park:2 reset:1 caps:1 stress@rand:12
+TOP_SMALL := idle:1 smoke:1 smoke:2 single:1 stress:1 park:1 park:2 reset:1 caps:1 caps-low:1 caps-low:2 \
+  stress@rand:12
 
 # directed runs; a run listed in known_failing.txt is a known issue and does not fail the target
 TOP_DIRECTED := corner-meet:1 corner-ckpt-full:1 corner-cap-lower:1 corner-replay-flush:1 corner-park-release:1 \

@@ -176,6 +176,8 @@ struct Config {
   int reset_cycles = 2;
   uint64_t watchdog = 2000;
   bool check_caps = false;
+  // fixed mode at this level from reset, with adaptation stopped (0 keeps the reset mode)
+  int fixed_level = 0;
   int apb_interval = 97;
   bool measure_rename = false;
   std::string measure_name = "rename";

@@ -91,6 +91,15 @@ bool configure(Config &cfg) {
     cfg.miss_min = 100;
     cfg.miss_max = 300;
     cfg.watchdog = 4000;
+  } else if (test == "caps-low") {
+    // every thread held at a low fixed level, so that the caps are below the structure sizes
+    cfg.program_length = 2500;
+    cfg.max_cycles = 60000;
+    cfg.fixed_level = 8;
+    cfg.p_miss = 0.1;
+    cfg.miss_min = 20;
+    cfg.miss_max = 60;
+    cfg.watchdog = 4000;
   } else if (test == "measure-1t") {
     // branches at 35% give groups of three and four checkpoint requests
     rate_mix(cfg);

@@ -257,6 +257,11 @@ void Env::do_reset(int cycles) {
   for (int t = 0; t < NUM_THREADS; t++) apb_read(GW_LEVEL(t), APB_LEVEL, 0, t);
   apb_read(0x0F0, APB_ERROR);
   apb_read(GW_RATIO0, APB_EXPECT, GW_RATIO0_RESET);
+  if (cfg_.fixed_level) {
+    apb_write(GW_EPOCH, 0);
+    for (int t = 0; t < NUM_THREADS; t++) apb_write(GW_FIXED_LEVEL(t), uint32_t(cfg_.fixed_level));
+    apb_write(GW_CTRL, (GW_CTRL_RESET & ~GW_CTRL_MISS_HOLD_EN & ~GW_CTRL_MODE_MASK) | GW_CTRL_MODE_FIXED);
+  }
   if (caps_) caps_->on_reset();
 }
 
