@@ -584,20 +584,7 @@ std::string option(int argc, char **argv, const std::string &name, const std::st
 
 // no exceptions, mispredicts, misses or backpressure unless a mix asks for them
 void quiet_base(Config &cfg) {
-  const int weights[8] = {55, 10, 3, 0, 18, 8, 6, 0};
-  std::copy(weights, weights + 8, cfg.weight);
-  cfg.p_mispredict = 0;
-  cfg.p_dec_exc = 0;
-  cfg.p_exec_exc = 0;
-  cfg.p_miss = 0;
-  cfg.p_conflict = 0;
-  cfg.p_pair_conflict = 0;
-  cfg.p_withhold = 0;
-  cfg.p_short_group = 0;
-  cfg.p_unit_busy = 0;
-  cfg.p_release = 1.0;
-  cfg.release_delay = 1;
-  cfg.apb_interval = 0;
+  rate_mix(cfg);
   cfg.program_length = 100000000;
   cfg.watchdog = 4000;
 }

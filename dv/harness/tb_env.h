@@ -194,6 +194,9 @@ struct Config {
   std::shared_ptr<CapsPlan> caps;
 };
 
+// the quiet integer mix of the rename targets, shared by the cap runs
+void rate_mix(Config &cfg);
+
 struct PregState {
   uint64_t value = 0;
   uint64_t pending = 0;

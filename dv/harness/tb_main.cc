@@ -16,10 +16,8 @@
 
 using namespace gwtb;
 
-namespace {
-
 // integer mix for the rename targets: ALU and branch 65%, loads, stores, a few MUL and FPU
-void rate_mix(Config &cfg) {
+void gwtb::rate_mix(Config &cfg) {
   const int weights[8] = {55, 10, 3, 0, 18, 8, 6, 0};
   std::memcpy(cfg.weight, weights, sizeof weights);
   cfg.p_mispredict = 0;
@@ -35,6 +33,8 @@ void rate_mix(Config &cfg) {
   cfg.release_delay = 1;
   cfg.apb_interval = 0;
 }
+
+namespace {
 
 bool configure(Config &cfg) {
   const std::string &test = cfg.test;

@@ -91,29 +91,31 @@ Its F and D results are checked against an independent model by
 ## Measured results
 
 Targets are the specification's. Every figure names the make target that
-measured it, on seed 1 of the full build unless the seeds are given.
+measured it, on the full build.
 
 | Target | Specification | Measured | Make target |
 | --- | --- | --- | --- |
-| Renames per cycle, one thread, free resources, 100,000 cycles | 4 | 3.846, worst of seeds 1 and 2 (missed) | `make test-top-measure` (measure-1t) |
-| Renames per cycle, four threads, ALU mix, no misses, 100,000 cycles | at least 3.6 | 3.998, seeds 1 and 2 | `make test-top-measure` (measure-4t) |
-| Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.01, over 208 mispredicts | `make test-top-measure` (measure-mispredict) |
-| Rename slots lost by other threads during a mispredict | 0 | 0 over 598 window cycles | `make test-top-measure` (measure-mispredict) |
-| Neighbors' commits with thread 0 in a 300-cycle miss chain | at least 85% | 99.9% | `make test-top-measure` (measure-isolation) |
-| Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes | 10 of 10 mixes | `make measure-caps` (sweep in STEP 40, 40 epochs of 512 cycles) |
-| Neighbors' commits, thread 0 in a 300-cycle miss chain, per-thread mode at reset settings, ALU, L2-hit, FP and two neighbors | at least 85% | lowest 0.996 (ALU), 0.997 (L2), 1.000 (FP), 0.999 (two), seeds 1 to 3 | `make measure-isolation` |
+| Renames per cycle, one thread, free resources, 100,000 cycles, 35% branches | 4 | 3.967, worst of seeds 1 to 3 (missed) | `make test-top-measure` (measure-1t) |
+| Renames per cycle, four threads, ALU mix, no misses, 100,000 cycles | at least 3.6 | 4.000, worst of seeds 1 to 3 | `make test-top-measure` (measure-4t) |
+| Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.00 to 3.01, over 653 mispredicts on seeds 1 to 3 | `make test-top-measure` (measure-mispredict) |
+| Rename slots lost by other threads during a mispredict | 0 | 0 on seeds 1 to 3 | `make test-top-measure` (measure-mispredict) |
+| Neighbors' commits with thread 0 in a 300-cycle miss chain, ALU neighbors | at least 85% | 99.4%, seed 1 | `make test-top-measure` (measure-isolation) |
+| The same with ALU, L2-hit, FP and two neighbors, per-thread mode at reset settings, 32,000-cycle windows | at least 85% | lowest 0.996 (ALU), 0.997 (L2), 1.000 (FP), 0.999 (two), seeds 1 to 3 | `make measure-isolation` |
+| Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes | 10 of 10 mixes, with a sweep in STEP 40 over 40 epochs of 512 cycles (the sweep in STEP 8 was not completed) | `make measure-caps` |
 | Line and branch coverage | 90% | not measured | none |
 
 | Check | Result | Make target |
 | --- | --- | --- |
 | Murphi, message model | 554,885 states, no error | `make model` |
 | Murphi, cycle model | 322,980 states, no error | `make model` |
-| Register ownership, small build | bounded proof to depth 6, 6 cover points reached | `make formal` |
-| Unit and top-level tests | all pass | `make test` |
-| Top-level runs on the small build | 10 of 10 pass | `make test-top-small` |
-| Mutants (29 rows) | 15 killed (7 unit-testbench rows, M02, M04 to M08, M11, M15), M01 waived as equivalent, M03 survived, 12 small-build rows not run yet | `make mutants-ci` |
-| CI wall time | not measured | `time bash .ci/run` |
-| Global level trace over 40 epochs, miss hold after MISS_DELAY, uncapped thread | pass | `make test-top-caps` |
+| Register ownership, small build | bounded proof to depth 6, 6 cover points reached (not run again after the free-list and checkpoint changes) | `make formal` |
+| Top-level random runs, every-cycle invariant checks on | 22 runs, 1,056,051 cycles over 22 seeds, all pass | `make test-top-random` |
+| Directed top-level tests | 5 of 11 pass, 6 listed as known failing | `make test-top-directed` |
+| Cap controller at the top: global trace over 40 epochs, miss hold after MISS_DELAY, uncapped thread, isolation on seed 1 | pass | `make test-top-caps` |
+| Top-level runs on the small build | 12 of 12 pass | `make test-top-small` |
+| Mutants (28 rows, deliberate test bugs) | 26 killed, 2 waived as equivalent (M01, M19) | `make mutants-ci` |
+| Soak, 100 seeds of one million cycles | not run | `make soak` |
+| CI wall time | see below | `bash .ci/run` |
 
 `make pnr` lays out the small build unit by unit (each unit a layout top, one
 config and SDC), because the small build maps to about 125,000 cells. The
