@@ -115,7 +115,7 @@ measured it, on the full build.
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` |
 | Mutants (28 rows, deliberate test bugs) | 26 killed, 2 waived as equivalent (M01, M19) | `make mutants-ci` |
 | Soak, 100 seeds of one million cycles | not run | `make soak` |
-| CI wall time | see below | `bash .ci/run` |
+| CI wall time | 51 min 41 s on a clean clone with an empty HOME, 8 cores shared with other runs; that run preceded the caps-low test and the M19 waiver and failed only in its mutant part, on M19 and M29 | `bash .ci/run` |
 
 `make pnr` lays out the small build unit by unit (each unit a layout top, one
 config and SDC), because the small build maps to about 125,000 cells. The
