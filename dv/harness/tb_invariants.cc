@@ -33,31 +33,6 @@ std::string text(uint64_t value) { return std::to_string(value); }
 
 }  // namespace
 
-R1View unpack_r1_view(const uint32_t *words, int element) {
-  Unpacker u(words, element, R1_SLOT_W);
-  R1View slot;
-  slot.valid = u.take(1);
-  slot.thread = int(u.take(THREAD_W));
-  slot.second = u.take(1);
-  slot.seq = int(u.take(SEQ_W));
-  slot.ftag = uint16_t(u.take(FTAG_W));
-  slot.cls = uint8_t(u.take(CLASS_W));
-  u.take(4 * AREF_W);
-  slot.ckpt_request = u.take(1);
-  slot.dec_exc = u.take(1);
-  u.take(CAUSE_W + PAYLOAD_W);
-  slot.int_dst = u.take(1);
-  slot.fp_dst = u.take(1);
-  slot.is_load = u.take(1);
-  slot.is_store = u.take(1);
-  slot.needs_sched = u.take(1);
-  slot.takes_ckpt = u.take(1);
-  slot.ckpt = int(u.take(CKPT_W));
-  slot.preg = int(u.take(PREG_W));
-  slot.rob = int(u.take(ROB_W));
-  return slot;
-}
-
 Invariants::Invariants(Env &env) : env_(env) { reset(); }
 
 void Invariants::reset() {
@@ -208,7 +183,7 @@ void Invariants::end_cycle() {
 
   // the group of this cycle is allocated at its end
   for (int s = 0; s < RENAME_WIDTH; s++) {
-    const R1View &slot = r1_[s];
+    const R1Slot &slot = r1_[s];
     if (!slot.valid) continue;
     ThreadState &th = env_.th_[slot.thread];
     auto found = th.by_ftag.find(slot.ftag);
@@ -297,7 +272,7 @@ void Invariants::read_r1() {
   std::fill(std::begin(took_), std::end(took_), 0);
   int branches = 0;
   for (int s = 0; s < RENAME_WIDTH; s++) {
-    r1_[s] = unpack_r1_view(words(env_.top_->o_r1_slot), s);
+    r1_[s] = unpack_r1_slot(words(env_.top_->o_r1_slot), s);
     if (!r1_[s].valid) continue;
     used_++;
     took_[r1_[s].thread]++;
@@ -602,7 +577,7 @@ void Invariants::check_caps() {
     Counts counts = count(t);
     bool alloc[R_COUNT] = {};
     for (int s = 0; s < RENAME_WIDTH; s++) {
-      const R1View &slot = r1_[s];
+      const R1Slot &slot = r1_[s];
       if (!slot.valid || slot.thread != t) continue;
       alloc[R_ROB] = true;
       alloc[R_INT] |= slot.int_dst;
@@ -793,7 +768,7 @@ void Invariants::measure_lost_slots() {
     bool ckpt = !exc && next.op.ckpt;
     int share[R_COUNT] = {};
     for (int s = 0; s < RENAME_WIDTH; s++) {
-      const R1View &slot = r1_[s];
+      const R1Slot &slot = r1_[s];
       if (!slot.valid || slot.thread != u) continue;
       share[R_INT] += slot.int_dst;
       share[R_FP] += slot.fp_dst;

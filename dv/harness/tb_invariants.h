@@ -8,29 +8,6 @@
 
 namespace gwtb {
 
-// one slot of the R1 group as brought out by the wrapper
-struct R1View {
-  bool valid = false;
-  int thread = 0;
-  bool second = false;
-  int seq = 0;
-  uint16_t ftag = 0;
-  uint8_t cls = 0;
-  bool ckpt_request = false;
-  bool dec_exc = false;
-  bool int_dst = false;
-  bool fp_dst = false;
-  bool is_load = false;
-  bool is_store = false;
-  bool needs_sched = false;
-  bool takes_ckpt = false;
-  int ckpt = 0;
-  int preg = 0;
-  int rob = 0;
-};
-
-R1View unpack_r1_view(const uint32_t *words, int element);
-
 class Invariants {
  public:
   explicit Invariants(Env &env);
@@ -109,7 +86,7 @@ class Invariants {
   std::vector<Track> tracked_[NUM_THREADS];
   std::vector<Instance> units_;
   int unreleased_[NUM_THREADS] = {};
-  R1View r1_[RENAME_WIDTH];
+  R1Slot r1_[RENAME_WIDTH];
   int took_[NUM_THREADS] = {};
   int used_ = 0;
 

@@ -135,6 +135,20 @@ R1Slot unpack_r1_slot(const uint32_t *words, int element) {
   slot.second = u.take(1);
   slot.seq = u.take(SEQ_W);
   slot.ftag = u.take(FTAG_W);
+  slot.cls = uint8_t(u.take(CLASS_W));
+  u.take(4 * AREF_W);
+  slot.ckpt_request = u.take(1);
+  slot.dec_exc = u.take(1);
+  u.take(CAUSE_W + PAYLOAD_W);
+  slot.int_dst = u.take(1);
+  slot.fp_dst = u.take(1);
+  slot.is_load = u.take(1);
+  slot.is_store = u.take(1);
+  slot.needs_sched = u.take(1);
+  slot.takes_ckpt = u.take(1);
+  slot.ckpt = int(u.take(CKPT_W));
+  slot.preg = int(u.take(PREG_W));
+  slot.rob = int(u.take(ROB_W));
   return slot;
 }
 

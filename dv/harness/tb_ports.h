@@ -260,6 +260,18 @@ struct R1Slot {
   bool second = false;
   int seq = 0;
   uint16_t ftag = 0;
+  uint8_t cls = 0;
+  bool ckpt_request = false;
+  bool dec_exc = false;
+  bool int_dst = false;
+  bool fp_dst = false;
+  bool is_load = false;
+  bool is_store = false;
+  bool needs_sched = false;
+  bool takes_ckpt = false;
+  int ckpt = 0;
+  int preg = 0;
+  int rob = 0;
 };
 
 void pack_dec_uop(uint32_t *words, int element, const DecUop &uop);
