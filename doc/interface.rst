@@ -682,7 +682,10 @@ MISS_DELAY cycles is held at the caps of MISS_LEVEL while that lasts and for
 MISS_HOLD cycles after, if MISS_HOLD_EN is set. When every unparked thread
 but one is held, that thread runs uncapped.
 
-The fetch-gating hint of a thread is high while it is parking, parked or has
-a recovery event pending, in the cycle after its share failed a cap check,
-and, when GATE_MISS_EN is set, while its reorder buffer head is a load that
-has missed.
+The fetch-gating hint of a thread is high in cycle c when the thread is
+parking or parked, when it has a recovery event pending, when the cap check of
+its own share failed in cycle c-1 (whether or not the thread was given slots
+in c-1), and, when GATE_MISS_EN is set, when its oldest micro-op not reported
+on the commit port up to and including cycle c is a load whose miss was
+reported before c and whose fill was not reported before c. It is low in
+every other cycle.
