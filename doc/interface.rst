@@ -432,8 +432,10 @@ the commit port in c+2. A micro-op that completes with an exception in cycle c
 gives its TRAP flush in c+2 at the earliest. Flush and trap port fields are
 zero while their valid is low.
 
-While ``i_park[t]`` is high thread t is never selected for rename, and its
-decode ready is low from the next cycle. The park flush is in the cycle after
+Thread t is not selected for rename in a cycle when ``i_park[t]`` was high
+in the cycle before, and its decode ready is low in those cycles. A group of t
+selected in the cycle in which ``i_park[t]`` rises is killed by the park flush
+of the next cycle. The park flush is in the cycle after
 ``i_park[t]`` is first seen high. ``o_parked[t]`` rises once every occupancy of
 the thread is zero, committed stores included, and falls in the cycle after
 ``i_park[t]`` falls. An unparked thread keeps its architectural state and
