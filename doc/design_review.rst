@@ -56,7 +56,7 @@ the cases R2-1 to R2-5.
        stale fetch tag as restart point and the faulting micro-op runs again.
      - data corruption
      - The flush carries a redirect flag, clear when the thread held nothing.
-     - ``make test-top-directed`` (dr05-trap-park, failing and listed in :doc:`known_issues`), ``make test-top-random`` (traps and parks; the harness checks every PARK flush's redirect and fetch tag).
+     - ``make test-top-directed`` (dr05-trap-park), ``make test-top-random`` (traps and parks; the harness checks every PARK flush's redirect and fetch tag).
    * - DR-06
      - Decode ready depended on decode valid through about 25 gate levels.
      - timing
@@ -107,7 +107,7 @@ the cases R2-1 to R2-5.
      - data corruption
      - A full flush is computed from the state after that cycle's commits, and
        commit decisions of the thread are blocked in the flush cycle.
-     - ``make test-rename`` (full flushes with commits in the flush cycle), ``make test-top-directed`` (dr13-park-commit, failing and listed in :doc:`known_issues`), ``make test-top-random`` (parks under traffic).
+     - ``make test-rename`` (full flushes with commits in the flush cycle), ``make test-top-directed`` (dr13-park-commit), ``make test-top-random`` (parks under traffic).
    * - DR-14
      - A load selected in the cycle of its producer's status carries a stale
        slot bit in its delay line.

@@ -529,9 +529,7 @@ run are printed on the ``summary`` line and totalled by the runner.
      - see below
    * - ``test-top-directed``
      - the eleven directed tests on seed 1, with the known failing list
-     - 100 s
-     - the four measurements
-     - 6 s
+     - 10 s
    * - ``test-top-caps`` (``dv/caps/measure.mk``)
      - ``caps-trace``, ``caps-hold`` and ``caps-uncapped`` on seed 1, and
        the four isolation runs on seed 1
@@ -648,6 +646,17 @@ random tests run unchanged. Each test adds the checks of its own rule and ends
 with FAIL if the case it aims at was never reached, so a test that drifts away
 from its case does not pass silently.
 
+A mark on a program index (mispredict, miss, conflict, held result) can be
+limited to the first correct-path instance of the index. It is spent by the
+first instance that transfers into the rename queue, not by an instance that
+decode had made and lost to a flush before its transfer. After a
+mispredicted branch or a micro-op that will trap, a test can replace the
+decode model's random wrong path with a list of its own micro-ops, with marks
+of their own, after which decode presents nothing more on that thread until
+the flush. This puts held loads and branches on a path that the flush must
+kill. With ``--verbose`` every cycle also prints, per thread, the slots taken
+in R1 and the micro-ops queued.
+
 Where a case needs events of several threads in one cycle, the test repeats it
 in rounds and sweeps the release times of the held results over a few cycles,
 and it counts the rounds in which the events met. The sweep does not depend on
@@ -686,13 +695,24 @@ no directed test is about. It also runs these checks in every cycle:
        branch with its target, A restarts at the index after the branch, B's
        trap names the FDIV with its cause and B has committed exactly the
        micro-ops before it. In the cycle of every flush of A or B and the
-       next one, C and D together rename ``min(4, qC + qD)`` micro-ops, with
-       q their queued micro-ops.
+       next one, no thread that is not flushed in that cycle and has no
+       mispredict resolved in the previous one loses a slot, by the rule of
+       the ``mispredict_lost_slots`` measurement below: a thread with queued
+       micro-ops that takes fewer than ``min(4, queued)`` while the group has
+       a free slot, took a slot or shares the group with fewer than two
+       threads, and whose next micro-op fits its caps and every pool with the
+       margins given there. The caps are those of the thread's level while
+       two or more threads are unparked, with the holdings of the cycle's
+       commits still counted.
    * - ``corner-ckpt-full``
      - requirement corner case 2
      - Thread 0 renames a held missed load and 20 branches that wait on it
        while threads 1 to 3 run streams without branches, then each thread
-       holds a load and four branches. All caps are lifted (fixed mode,
+       holds a load and four checkpoints. Thread 2 holds its first branch,
+       which mispredicts, and three branches on its wrong path, and thread 3
+       holds four branches on the wrong path of its load, which traps. Both
+       wrong paths wait on a held missed load of their own, so that no
+       checkpoint is freed before the restore or the trap. All caps are lifted (fixed mode,
        level 128). With every checkpoint held, a thread with a branch at its
        queue head renames nothing, and the threads without one together
        rename as many micro-ops as their two largest shares offer.
@@ -717,15 +737,19 @@ no directed test is about. It also runs these checks in every cycle:
    * - ``corner-replay-flush``
      - requirement corner case 4
      - Thread A runs two loads that miss with held fills and three
-       dependents, behind a mispredicted branch on a held DIV (three rounds)
-       or without it (three rounds, parked). Thread B runs loads that miss
-       for 10 to 40 cycles or conflict once, each with a dependent. When
-       both threads have cancelled micro-ops waiting to be issued again, the
-       DIV result is released or A is parked. The flush must kill waiting
-       dependents of A, and every replay of B in flight at the flush must
-       commit. A then runs 300 loads that hit, each with a dependent, and
-       their issue bundles must carry every one of the ten shadow slot bits.
-       The slot announcement check of every cycle covers the loads of the
+       dependents, on the wrong path of a mispredicted branch on a held DIV
+       (three rounds) or on the correct path (three rounds, parked). Thread B
+       runs loads that miss for 10 to 40 cycles or conflict once, each with
+       a dependent. When both threads have cancelled micro-ops waiting to be
+       issued again, the DIV result is released or A is parked. The flush
+       must kill waiting dependents of A, and every replay of B in flight at
+       the flush must commit. A then runs 300 loads, every second one
+       conflicting on its first issue, each with a dependent. Its loads must
+       issue in every one of the ten shadow slots, so no slot is left held,
+       and the issue bundles of its micro-ops must carry every one of the ten
+       slot bits. A bit can be missing from a bundle only when its load hit
+       in the select cycle, so the conflicts make the bits visible. The slot
+       announcement and poison checks of every cycle cover the loads of the
        killed rounds.
    * - ``corner-park-release``
      - requirement corner case 5
@@ -795,6 +819,48 @@ no directed test is about. It also runs these checks in every cycle:
        micro-ops are branches too. Decode ends a group after a restart at the
        next group boundary. Every slot must see at least 20 mispredicts. The
        number of R1 groups that take four checkpoints is printed.
+
+.. list-table:: Corner cases and review rows (``make test-top-directed``, seed 1)
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - State
+   * - Requirement corner case 1, a mispredict with an older commit of the
+       thread and a trap on another
+     - ``corner-meet``
+     - passes, the three events met in 3 of 40 rounds
+   * - Requirement corner case 2, all 16 checkpoints held
+     - ``corner-ckpt-full``
+     - passes, rename resumed after a resolution (4 times), a restore (1)
+       and a full flush (1)
+   * - Requirement corner case 3, a cap lowered mid-group
+     - ``corner-cap-lower``
+     - passes
+   * - Requirement corner case 4, a flush while load dependents wait in
+       replay
+     - ``corner-replay-flush``
+     - passes, 15 waiting dependents killed by 6 flushes, 19 replays of B
+       in flight at them
+   * - Requirement corner case 5, a parked thread releasing everything
+     - ``corner-park-release``
+     - passes
+   * - DR-01
+     - ``dr01-late-restore``
+     - passes
+   * - DR-05
+     - ``dr05-trap-park``
+     - passes
+   * - DR-13
+     - ``dr13-park-commit``
+     - passes
+   * - R2-2
+     - ``r2-2-park-queue``
+     - fails and is listed in :doc:`known_issues`, because thread 0 is in
+       the R1 group in the cycle in which its ``i_park`` rises
+   * - R2-4
+     - ``r2-4-div-bound``
+     - passes
 
 The directed tests run on seed 1 in ``make test-top-directed``. A directed test
 that fails while its case is open with a designer is listed by name in

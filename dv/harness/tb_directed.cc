@@ -37,11 +37,7 @@ Directed::Directed(const Config &cfg) : cfg_(cfg), rng_(mix64(cfg.seed * 11 + 5)
   for (int t = 0; t < NUM_THREADS; t++) {
     gate_[t] = INT64_MAX;
     limit_[t] = INT64_MAX;
-    for (int f = 0; f < 2; f++) {
-      for (int a = 0; a < ARCH_REGS; a++) arch_[t][f][a] = initial_reg_value(t, f, a);
-    }
-    mem_[t].assign(MEM_BYTES, 0);
-    for (int b = 0; b < MEM_BYTES; b++) mem_[t][b] = initial_mem_byte(t, b);
+    state_[t].reset(t);
   }
 }
 
@@ -54,21 +50,7 @@ int64_t Directed::append(int thread, ProgOp op, Mark mark) {
   op.index = length(thread);
   op.imm = mix64(uint64_t(thread) << 32 ^ uint64_t(op.index));
   if ((op.dec_exc || op.exec_exc) && op.cause == 0) op.cause = uint8_t(1 + op.index % 15);
-  auto &arch = arch_[thread];
-  for (int s = 0; s < 3; s++) op.exp_src[s] = op.src[s].valid ? arch[op.src[s].fp][op.src[s].areg] : 0;
-  if (!op.dec_exc && !op.exec_exc) {
-    uint64_t offset = op_offset(op.exp_src[0], op.imm, op.size);
-    if (op.cls == LOAD) {
-      uint64_t value = 0;
-      for (unsigned b = 0; b < op.size; b++) value |= uint64_t(mem_[thread][offset + b]) << (8 * b);
-      op.exp_result = value;
-    } else if (op.cls == STORE) {
-      for (unsigned b = 0; b < op.size; b++) mem_[thread][offset + b] = uint8_t(op.exp_src[1] >> (8 * b));
-    } else {
-      op.exp_result = op_result(thread, uint64_t(op.index), op.cls, op.src, op.exp_src);
-    }
-    if (has_dst(op.dst)) arch[op.dst.fp][op.dst.areg] = op.exp_result;
-  }
+  state_[thread].evaluate(thread, op);
   ops_[thread].push_back(op);
   if (mark.mispredict || mark.miss || mark.conflict || mark.delay) marks_[thread][op.index] = mark;
   return op.index;
@@ -151,6 +133,10 @@ void Directed::stream(int thread, int count, const int *weights) {
   }
 }
 
+void Directed::wrong_path(int thread, int64_t after, std::vector<std::pair<ProgOp, Mark>> ops) {
+  scripts_[thread][after] = std::move(ops);
+}
+
 bool Directed::fetch(int thread, int64_t index, ProgOp &op) {
   if (index < 0 || index >= length(thread) || index >= limit_[thread]) return false;
   op = ops_[thread][index];
@@ -168,8 +154,12 @@ void Directed::made(Uop &uop) {
   ftag_payload_[uop.thread][uop.ftag] = uop.payload;
   if (uop.wrong) {
     uop.mispredict = false;
+    follow_script(uop);
     return;
   }
+  auto script = scripts_[uop.thread].find(uop.op.index);
+  script_[uop.thread] = script == scripts_[uop.thread].end() ? nullptr : &script->second;
+  script_pos_[uop.thread] = 0;
   auto found = marks_[uop.thread].find(uop.op.index);
   if (found == marks_[uop.thread].end()) {
     uop.mispredict = false;
@@ -180,9 +170,27 @@ void Directed::made(Uop &uop) {
     uop.mispredict = false;
     return;
   }
-  m.used = true;
   uop.mispredict = m.mispredict && uop.op.ckpt && !uop.op.dec_exc;
   uop_marks_[uop.id] = m;
+}
+
+// a scripted wrong path replaces the decode model's random one
+void Directed::follow_script(Uop &uop) {
+  const auto *script = script_[uop.thread];
+  if (!script) return;
+  size_t &pos = script_pos_[uop.thread];
+  if (pos == script->size()) {
+    withheld_.insert(uop.id);
+    return;
+  }
+  ProgOp op = script->at(pos).first;
+  const Mark &m = script->at(pos).second;
+  pos++;
+  op.index = -1;
+  op.check_src = false;
+  op.imm = uop.op.imm;
+  uop.op = op;
+  if (m.miss || m.conflict || m.delay) uop_marks_[uop.id] = m;
 }
 
 int Directed::present(int thread, int count) {
@@ -191,6 +199,7 @@ int Directed::present(int thread, int count) {
   while (allowed < count) {
     const Uop &uop = *th.pending[allowed];
     if (!uop.wrong && uop.op.index >= gate_[thread]) break;
+    if (uop.wrong && withheld_.count(uop.id)) break;
     allowed++;
   }
   return group(thread, allowed);
@@ -201,7 +210,8 @@ bool Directed::park(int thread, bool want) {
   bool request = park_req_[thread];
   if (request && !env_->th_[thread].park) park_rise_[thread] = now();
   if (request && check_park_rename_ && r1_now_[thread]) {
-    fail("t" + std::to_string(thread) + " renames in a cycle in which its i_park is high");
+    fail("t" + std::to_string(thread) + " renames " + std::to_string(r1_now_[thread]) + " in a cycle in which its i_park is high" +
+         (park_rise_[thread] == now() ? ", the cycle in which it rises" : ""));
   }
   return request;
 }
@@ -247,11 +257,30 @@ void Directed::release(uint64_t uop_id, uint64_t at) {
   if (present) exec->due = at;
 }
 
+// the live correct-path instance of a program index
+const Uop *Directed::live_op(int t, int64_t index) const {
+  for (auto &uop : env_->th_[t].live) {
+    if (!uop->wrong && uop->op.index == index) return uop.get();
+  }
+  return nullptr;
+}
+
+void Directed::release_op(int t, int64_t index, uint64_t at) {
+  if (const Uop *uop = live_op(t, index)) release(uop->id, at);
+}
+
+int Directed::never_committed(const std::vector<UopPtr> &list) {
+  int count = 0;
+  for (auto &uop : list) count += uop->commit_cycle == NO_CYCLE;
+  return count;
+}
+
 bool Directed::unit_holds(uint64_t uop_id) const { return held_exec_.count(uop_id) != 0; }
 
 // view
 
 uint64_t Directed::now() const { return env_->cycle_; }
+uint64_t Directed::since_reset() const { return env_->since_reset_; }
 ThreadState &Directed::thread(int t) const { return env_->th_[t]; }
 bool Directed::flushed(int t) const { return env_->flush_valid_[t]; }
 const FlushPort &Directed::flush_port(int t) const { return env_->flush_[t]; }
@@ -368,6 +397,75 @@ int Directed::held(int t, int res, bool upper) const {
   return count;
 }
 
+// t took fewer slots than it had queued, though its next micro-op fits every cap and pool with a margin
+bool Directed::lost_slot(int t) const {
+  int took = r1_now_[t];
+  if (took >= std::min(queued_[t], RENAME_WIDTH) || r1_total() >= RENAME_WIDTH) return false;
+  int threads = 0;
+  for (int u = 0; u < NUM_THREADS; u++) threads += r1_now_[u] > 0;
+  if (took == 0 && threads >= 2) return false;
+
+  const Uop *next = nullptr;
+  int position = 0;
+  for (auto &uop : env_->th_[t].live) {
+    if ((renamed(*uop) && r1_cycle(*uop) != now()) || uop->transfer_cycle >= now()) continue;
+    if (position++ == took) {
+      next = uop.get();
+      break;
+    }
+  }
+  if (!next || !env_->th_[t].seq_known) return false;
+  const ProgOp &op = next->op;
+  bool exc = op.dec_exc;
+  bool int_dst = !exc && has_dst(op.dst) && !op.dst.fp;
+  bool fp_dst = !exc && has_dst(op.dst) && op.dst.fp;
+
+  // caps, with this cycle's commits still counted
+  int unparked = 0;
+  for (int u = 0; u < NUM_THREADS; u++) unparked += !thread(u).park_prev;
+  int share[NUM_RES] = {};
+  for (auto &uop : r1_list_[t]) {
+    const ProgOp &mine = uop->op;
+    bool mine_exc = mine.dec_exc;
+    share[RES_INT] += !mine_exc && has_dst(mine.dst) && !mine.dst.fp;
+    share[RES_FP] += !mine_exc && has_dst(mine.dst) && mine.dst.fp;
+    share[RES_LQ] += !mine_exc && mine.cls == LOAD;
+    share[RES_SQ] += !mine_exc && mine.cls == STORE;
+    share[RES_CKPT] += takes_ckpt(*uop);
+  }
+  share[RES_ROB] = share[RES_SCHED] = took + 1;
+  share[RES_INT] += int_dst;
+  share[RES_FP] += fp_dst;
+  share[RES_LQ] += !exc && op.cls == LOAD;
+  share[RES_SQ] += !exc && op.cls == STORE;
+  share[RES_CKPT] += takes_ckpt(*next);
+  for (int r = 0; r < NUM_RES && unparked > 1; r++) {
+    if (held(t, r, true) + share[r] > int(cap(t, r))) return false;
+  }
+
+  // shared pools: two free registers in every bank of the file, and margins for what the ports do not show
+  auto banks_free = [&](bool fp) {
+    const uint32_t *free = fp ? gwtb::words(env_->top_->o_fp_free) : gwtb::words(env_->top_->o_int_free);
+    int per_bank[4] = {};
+    for (int p = 1; p < (fp ? FP_PREGS : INT_PREGS); p++) per_bank[p % 4] += int(get_bits(free, p, 1));
+    return *std::min_element(per_bank, per_bank + 4) >= 2;
+  };
+  if (int_dst && (r1_int_ + 1 > RENAME_WIDTH || !banks_free(false))) return false;
+  if (fp_dst && (r1_fp_ + 1 > RENAME_WIDTH || !banks_free(true))) return false;
+  int total[NUM_RES] = {};
+  for (int u = 0; u < NUM_THREADS; u++) {
+    for (int r = 0; r < NUM_RES; r++) total[r] += held(u, r, true);
+  }
+  int group = r1_total();
+  if (takes_ckpt(*next) && (total[RES_CKPT] + r1_ckpt_now_ + 2 > res_size[RES_CKPT] || r1_ckpt_now_ + 1 > 2)) {
+    return false;
+  }
+  int bank = env_->expected_seq(*next) % ROB_BANKS;
+  if (r1_bank_[bank] + 1 > 2 || total[RES_ROB] + group + 8 > res_size[RES_ROB]) return false;
+  return total[RES_SCHED] + group + 2 <= res_size[RES_SCHED] && total[RES_LQ] + group + 1 <= res_size[RES_LQ] &&
+         total[RES_SQ] + group + 1 <= res_size[RES_SQ];
+}
+
 // register block
 
 void Directed::write_reg(uint32_t addr, uint32_t data) { env_->apb_write(addr, data); }
@@ -399,6 +497,13 @@ uint32_t Directed::cap(int t, int res) const { return cap_of(level_[t], res); }
 // every cycle, after the reference has taken the cycle's outputs
 
 void Directed::track_r1() {
+  // a mark is spent by the first instance that enters the rename queue, not by one dropped before it
+  for (int t = 0; t < NUM_THREADS; t++) {
+    for (auto &uop : env_->th_[t].live) {
+      if (uop->transfer_cycle + 1 != now() || uop->wrong || !uop_marks_.count(uop->id)) continue;
+      marks_[t][uop->op.index].used = true;
+    }
+  }
   for (int t = 0; t < NUM_THREADS; t++) {
     r1_now_[t] = 0;
     r1_list_[t].clear();
@@ -411,10 +516,16 @@ void Directed::track_r1() {
     }
   }
   r1_ckpt_now_ = 0;
+  r1_int_ = 0;
+  r1_fp_ = 0;
+  std::fill(std::begin(r1_bank_), std::end(r1_bank_), 0);
   const uint32_t *slot_words = gwtb::words(env_->top_->o_r1_slot);
   for (int s = 0; s < RENAME_WIDTH; s++) {
     R1Slot slot = unpack_r1_slot(slot_words, s);
     if (!slot.valid) continue;
+    r1_int_ += slot.int_dst;
+    r1_fp_ += slot.fp_dst;
+    r1_bank_[slot.rob % ROB_BANKS]++;
     auto found = env_->th_[slot.thread].by_ftag.find(slot.ftag);
     if (found == env_->th_[slot.thread].by_ftag.end()) {
       if (!flushed(slot.thread)) {
@@ -433,6 +544,13 @@ void Directed::track_r1() {
     r1_[uop.id] = now();
     r1_now_[slot.thread]++;
     r1_ckpt_now_ += takes_ckpt(uop);
+  }
+  if (cfg_.verbose) {
+    std::printf("  r1");
+    for (int t = 0; t < NUM_THREADS; t++) {
+      if (r1_now_[t] || queued_[t]) std::printf(" t%d %d of %d", t, r1_now_[t], queued_[t]);
+    }
+    std::printf("\n");
   }
 }
 
@@ -665,7 +783,7 @@ class Meet : public Directed {
       quiet_ = 0;
     } else if (state_ == 1) {
       int64_t base = SIZE * round_;
-      const Uop *x = find(A, base), *w = find(A, base + 1), *y = find(B, base + 2);
+      const Uop *x = live_op(A, base), *w = live_op(A, base + 1), *y = live_op(B, base + 2);
       if (x && w && y && unit_holds(x->id) && unit_holds(w->id) && unit_holds(y->id)) {
         int kx = round_ % 4, ky = (round_ / 4) % 5;
         uint64_t at = now() + 4;
@@ -694,13 +812,6 @@ class Meet : public Directed {
   }
 
  private:
-  const Uop *find(int t, int64_t index) {
-    for (auto &uop : thread(t).live) {
-      if (!uop->wrong && uop->op.index == index) return uop.get();
-    }
-    return nullptr;
-  }
-
   void meet() {
     meets_++;
     UopPtr branch_uop = uop_by_ftag(A, flush_port(A).ftag);
@@ -725,18 +836,17 @@ class Meet : public Directed {
     }
   }
 
-  // C and D take every slot that A and B cannot use while they recover
+  // no thread loses a slot while A or B recovers
   void check_neighbors() {
-    bool recovery = (flushed(A) || flushed(B));
+    bool recovery = flushed(A) || flushed(B);
     if (recovery) neighbor_until_ = now() + 1;
     if (now() > neighbor_until_ || round_ >= ROUNDS) return;
-    if (!recovery && (r1_slots(A) || r1_slots(B))) return;
-    int expected = std::min(4, std::min(4, queued(C)) + std::min(4, queued(D)));
-    int got = r1_slots(C) + r1_slots(D);
     checked_++;
-    if (got < expected) {
-      fail("C and D rename " + std::to_string(got) + " micro-ops while they hold " + std::to_string(queued(C)) +
-           " and " + std::to_string(queued(D)) + " in their queues, during a recovery of A or B");
+    for (int t = 0; t < NUM_THREADS; t++) {
+      if (flushed(t) || thread(t).mispredict_cycle + 1 == now() || !lost_slot(t)) continue;
+      fail("t" + std::to_string(t) + " renames " + std::to_string(r1_slots(t)) + " of " + std::to_string(queued(t)) +
+           " queued in a group of " + std::to_string(r1_total()) + " during a recovery of A or B, with room in " +
+           "every cap and pool");
     }
   }
 
@@ -777,13 +887,17 @@ class CheckpointsFull : public Directed {
     for (int t = 1; t < NUM_THREADS; t++) stream(t, 40, NO_BRANCH);
     for (int t = 0; t < NUM_THREADS; t++) first_[t] = length(t);
 
-    // four threads hold four each
+    // four threads hold four each, t2 and t3 partly on a wrong path that waits on a held load of its own
     const int extra[4] = {8, 3, 3, 3};
     for (int t = 0; t < NUM_THREADS; t++) {
       ProgOp head = load(5, 1);
       if (t == 3) head = with_exc(head);
       load_[1][t] = append(t, head, held_miss());
-      for (int i = 0; i < 4; i++) append(t, branch(5), t == 2 && i == 0 ? wrong_branch() : Mark());
+      if (t == 3) wrong_path(t, load_[1][t], held_branches(4));
+      for (int i = 0; i < 4; i++) {
+        int64_t index = append(t, branch(5), t == 2 && i == 0 ? wrong_branch() : Mark());
+        if (t == 2 && i == 0) wrong_path(t, index, held_branches(3));
+      }
       if (t) {
         for (int i = 0; i < 6; i++) append(t, alu(10 + i, 1, 2));
       }
@@ -878,6 +992,12 @@ class CheckpointsFull : public Directed {
   }
 
  private:
+  static std::vector<std::pair<ProgOp, Mark>> held_branches(int count) {
+    std::vector<std::pair<ProgOp, Mark>> ops = {{load(9, 1), held_miss()}};
+    for (int i = 0; i < count; i++) ops.emplace_back(branch(9), Mark());
+    return ops;
+  }
+
   // the decode model may hold micro-ops past the gate, so only transferred ones count
   bool idle(int t) const { return thread(t).live.empty(); }
   bool waiting(int t) const { return head_before(t) && takes_ckpt(*head_before(t)); }
@@ -889,11 +1009,7 @@ class CheckpointsFull : public Directed {
     return true;
   }
 
-  void release_load(int phase, int t) {
-    for (auto &uop : thread(t).live) {
-      if (!uop->wrong && uop->op.index == load_[phase][t]) release(uop->id, now() + 1);
-    }
-  }
+  void release_load(int phase, int t) { release_op(t, load_[phase][t], now() + 1); }
 
   // with every checkpoint held, threads whose head is not a branch keep renaming
   void check_others() {
@@ -988,11 +1104,7 @@ class CapLowered : public Directed {
         }
         break;
       case 4:
-        if (now() == drop_at_ + 40) {
-          for (auto &uop : thread(0).live) {
-            if (!uop->wrong && uop->op.index == SIZE * round_) release(uop->id, now() + 1);
-          }
-        }
+        if (now() == drop_at_ + 40) release_op(0, SIZE * round_, now() + 1);
         if (now() > drop_at_ + 40 && thread(0).next_commit >= SIZE * (round_ + 1) && thread(0).live.empty()) {
           if (!renamed_since_) fail("t0 never renamed under the lowered cap");
           write_reg(GW_FIXED_LEVEL(0), HIGH);
@@ -1098,25 +1210,26 @@ class ReplayFlush : public Directed {
   static constexpr int A = 0, B = 1, ROUNDS = 6, SIZE = 8;
 
   explicit ReplayFlush(const Config &cfg) : Directed(cfg) {
+    // the loads and dependents sit on the branch's wrong path, or on the correct path for a park
     for (int k = 0; k < ROUNDS; k++) {
+      std::vector<std::pair<ProgOp, Mark>> loads = {{load(5, 1), held_miss()}, {load(6, 2), held_miss()},
+                                                    {alu(7, 5, 1), Mark()},      {alu(8, 6, 2), Mark()},
+                                                    {alu(11, 5, 6), Mark()}};
       if (k % 2 == 0) {
         append(A, div(9, 1, 2), held_unit());
-        append(A, branch(9), wrong_branch());
+        wrong_path(A, append(A, branch(9), wrong_branch()), loads);
+      } else {
+        for (auto &entry : loads) append(A, entry.first, entry.second);
       }
-      append(A, load(5, 1), held_miss());
-      append(A, load(6, 2), held_miss());
-      append(A, alu(7, 5, 1));
-      append(A, alu(8, 6, 2));
-      append(A, alu(11, 5, 6));
-      append(A, alu(12, 1, 2));
-      if (k % 2) {
-        append(A, alu(13, 1, 2));
-        append(A, alu(14, 1, 2));
-      }
+      while (length(A) % SIZE) append(A, alu(12 + int(length(A) % 3), 1, 2));
     }
+    // a first issue that conflicts keeps the slot bit in a dependent selected in the status cycle
     after_rounds_ = length(A);
+    Mark conflict;
+    conflict.conflict = true;
+    conflict.once = true;
     for (int i = 0; i < 300; i++) {
-      append(A, load(13 + i % 6, 1 + i % 3));
+      append(A, load(13 + i % 6, 1 + i % 3), i % 2 ? conflict : Mark());
       append(A, alu(20 + i % 6, 13 + i % 6, 1));
     }
     for (int i = 0; i < 1500; i++) {
@@ -1140,10 +1253,9 @@ class ReplayFlush : public Directed {
     replay_.update(cancelled_now());
     if (phase2_) {
       for (auto &entry : issues()) {
-        if (entry.second.thread != A || !entry.second.poison) continue;
-        for (int b = 0; b < NUM_SLOTS; b++) {
-          if ((entry.second.poison >> b) & 1) bits_ |= 1u << b;
-        }
+        if (entry.second.thread != A) continue;
+        bits_ |= entry.second.poison;
+        if (entry.second.cls == LOAD) slots_ |= 1u << (5 * (entry.first - 3) + int((since_reset() - 1) % 5));
       }
     }
 
@@ -1158,9 +1270,7 @@ class ReplayFlush : public Directed {
       case 1:
         if (!replay_.of(A).empty() && !replay_.of(B).empty()) {
           if (round_ % 2 == 0) {
-            for (auto &uop : thread(A).live) {
-              if (!uop->wrong && uop->op.index == SIZE * round_) release(uop->id, now() + 1);
-            }
+            release_op(A, SIZE * round_, now() + 1);
           } else {
             park_req_[A] = true;
           }
@@ -1188,14 +1298,15 @@ class ReplayFlush : public Directed {
   }
 
   void last_checks() override {
-    int unfinished = 0;
-    for (auto &uop : must_complete_) unfinished += uop->commit_cycle == NO_CYCLE;
+    int unfinished = never_committed(must_complete_);
     if (unfinished) fail(std::to_string(unfinished) + " micro-ops of B in replay at a flush of A never committed");
-    std::printf("replay: %d flushes killed %d waiting dependents of A, %zu replays of B in flight, poison bits %03x\n",
-                flushes_, killed_, must_complete_.size(), bits_);
+    std::printf("replay: %d flushes killed %d waiting dependents of A, %zu replays of B in flight, slots of the "
+                "loads of A after the flushes %03x, poison bits %03x\n",
+                flushes_, killed_, must_complete_.size(), slots_, bits_);
     need(killed_mispredict_ >= 1, "a restore of A killing dependents that wait in replay");
     need(killed_park_ >= 1, "a park of A killing dependents that wait in replay");
     need(!must_complete_.empty(), "replays of B in flight at a flush of A");
+    need(slots_ == (1u << NUM_SLOTS) - 1, "loads of A in every shadow slot after the flushes");
     need(bits_ == (1u << NUM_SLOTS) - 1, "dependents of A on every shadow slot after the flushes");
   }
 
@@ -1220,6 +1331,7 @@ class ReplayFlush : public Directed {
   int killed_mispredict_ = 0;
   int killed_park_ = 0;
   bool phase2_ = false;
+  uint32_t slots_ = 0;
   uint32_t bits_ = 0;
 };
 
@@ -1317,9 +1429,7 @@ class ParkRelease : public Directed {
       case 8:
         if (apb_idle()) {
           int which = state_ == 6 ? 0 : 1;
-          for (auto &uop : thread(0).live) {
-            if (!uop->wrong && uop->op.index == pool_load_[which]) release(uop->id, now() + 1);
-          }
+          release_op(0, pool_load_[which], now() + 1);
           pools_checked_++;
           gate_[0] = part_[2];
           state_ = state_ == 6 ? 7 : 9;
@@ -1337,8 +1447,7 @@ class ParkRelease : public Directed {
   }
 
   void last_checks() override {
-    int lost = 0;
-    for (auto &uop : others_) lost += uop->commit_cycle == NO_CYCLE;
+    int lost = never_committed(others_);
     if (lost) fail(std::to_string(lost) + " micro-ops that other threads held at the park never committed");
     std::printf("park: t0 held %d reorder buffer entries at the park, %zu micro-ops of the others in flight, "
                 "%d free lists counted\n", held_at_park_, others_.size(), pools_checked_);
@@ -1403,7 +1512,7 @@ class LateRestore : public Directed {
       state_ = 1;
       wait_ = 0;
     } else if (state_ == 1) {
-      const Uop *head = find(SIZE * round_), *unit = find(SIZE * round_ + 1);
+      const Uop *head = live_op(A, SIZE * round_), *unit = live_op(A, SIZE * round_ + 1);
       if (head && unit && unit_holds(head->id) && unit_holds(unit->id)) {
         uint64_t at = now() + 8;
         release(head->id, at);
@@ -1429,12 +1538,6 @@ class LateRestore : public Directed {
   }
 
  private:
-  const Uop *find(int64_t index) {
-    for (auto &uop : thread(A).live) {
-      if (!uop->wrong && uop->op.index == index) return uop.get();
-    }
-    return nullptr;
-  }
   int env_commit_thread(int c) const { return commit_valid(c) ? commit(c).thread : -1; }
   int env_commit_rob(int c) const { return commit(c).rob; }
 

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "tb_env.h"
+#include "tb_program.h"
 
 namespace gwtb {
 
@@ -20,7 +21,7 @@ struct Mark {
   bool conflict = false;
   // fill or DIV/FDIV latency after the status or issue, HOLD until released, 0 for the model's own
   uint64_t delay = 0;
-  // only the first correct-path instance of the index
+  // only the first correct-path instance that enters the rename queue
   bool once = false;
   bool used = false;
 };
@@ -55,6 +56,8 @@ class Directed : public ProgramSource {
   // program
   int64_t append(int thread, ProgOp op, Mark mark = Mark());
   int64_t length(int thread) const { return int64_t(ops_[thread].size()); }
+  // the wrong path after the correct-path op at index, then nothing until the flush
+  void wrong_path(int thread, int64_t after, std::vector<std::pair<ProgOp, Mark>> ops);
   static ProgOp alu(int dst, int src0, int src1 = -1);
   static ProgOp branch(int src, bool ckpt = true);
   static ProgOp load(int dst, int base, bool fp = false);
@@ -71,6 +74,7 @@ class Directed : public ProgramSource {
 
   // view of the engine and the reference
   uint64_t now() const;
+  uint64_t since_reset() const;
   ThreadState &thread(int t) const;
   bool flushed(int t) const;
   const FlushPort &flush_port(int t) const;
@@ -86,6 +90,9 @@ class Directed : public ProgramSource {
   uint16_t spec_cancel() const;
   UopPtr uop_by_ftag(int t, uint16_t ftag) const;
   void release(uint64_t uop_id, uint64_t at);
+  const Uop *live_op(int t, int64_t index) const;
+  void release_op(int t, int64_t index, uint64_t at);
+  static int never_committed(const std::vector<UopPtr> &list);
   bool unit_holds(uint64_t uop_id) const;
   const Uop *head_before(int t) const { return head_before_[t].get(); }
 
@@ -100,6 +107,7 @@ class Directed : public ProgramSource {
   const Uop *queue_head(int t) const;
   int ckpt_held(int t) const;
   int held(int t, int res, bool upper) const;
+  bool lost_slot(int t) const;
 
   // register block
   void write_reg(uint32_t addr, uint32_t data);
@@ -131,8 +139,13 @@ class Directed : public ProgramSource {
   void track_commits();
   void check_ckpt_indices();
   void check_ckpt_resume();
+  void follow_script(Uop &uop);
 
   std::map<uint64_t, Mark> uop_marks_;
+  std::map<int64_t, std::vector<std::pair<ProgOp, Mark>>> scripts_[NUM_THREADS];
+  const std::vector<std::pair<ProgOp, Mark>> *script_[NUM_THREADS] = {};
+  size_t script_pos_[NUM_THREADS] = {};
+  std::set<uint64_t> withheld_;
   std::map<uint16_t, uint32_t> ftag_payload_[NUM_THREADS];
   std::map<uint64_t, Exec *> held_exec_;
   int queued_[NUM_THREADS] = {};
@@ -147,11 +160,13 @@ class Directed : public ProgramSource {
 
   std::vector<ProgOp> ops_[NUM_THREADS];
   std::map<int64_t, Mark> marks_[NUM_THREADS];
-  uint64_t arch_[NUM_THREADS][2][ARCH_REGS];
-  std::vector<uint8_t> mem_[NUM_THREADS];
+  ProgramState state_[NUM_THREADS];
   std::map<uint64_t, uint64_t> r1_;
   int r1_now_[NUM_THREADS] = {};
   int r1_ckpt_now_ = 0;
+  int r1_int_ = 0;
+  int r1_fp_ = 0;
+  int r1_bank_[ROB_BANKS] = {};
 };
 
 bool configure_directed(Config &cfg);

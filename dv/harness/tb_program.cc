@@ -113,6 +113,31 @@ void random_op(Rng &rng, const Config &cfg, ProgOp &op, bool junk) {
   op.cause = (op.dec_exc || op.exec_exc) ? rng.range(1, 15) : 0;
 }
 
+void ProgramState::reset(int thread) {
+  for (int f = 0; f < 2; f++) {
+    for (int a = 0; a < ARCH_REGS; a++) reg[f][a] = initial_reg_value(thread, f, a);
+  }
+  mem.assign(MEM_BYTES, 0);
+  for (int b = 0; b < MEM_BYTES; b++) mem[b] = initial_mem_byte(thread, b);
+}
+
+void ProgramState::evaluate(int thread, ProgOp &op) {
+  for (int s = 0; s < 3; s++) op.exp_src[s] = op.src[s].valid ? reg[op.src[s].fp][op.src[s].areg] : 0;
+  if (op.dec_exc || op.exec_exc) return;
+
+  uint64_t offset = op_offset(op.exp_src[0], op.imm, op.size);
+  if (op.cls == LOAD) {
+    uint64_t value = 0;
+    for (unsigned b = 0; b < op.size; b++) value |= uint64_t(mem[offset + b]) << (8 * b);
+    op.exp_result = value;
+  } else if (op.cls == STORE) {
+    for (unsigned b = 0; b < op.size; b++) mem[offset + b] = uint8_t(op.exp_src[1] >> (8 * b));
+  } else {
+    op.exp_result = op_result(thread, uint64_t(op.index), op.cls, op.src, op.exp_src);
+  }
+  if (has_dst(op.dst)) reg[op.dst.fp][op.dst.areg] = op.exp_result;
+}
+
 RandomProgram::RandomProgram(const Config &cfg) : cfg_(cfg) {
   for (int t = 0; t < NUM_THREADS; t++) tcfg_[t] = thread_config(cfg, t);
   reset();
@@ -123,11 +148,7 @@ void RandomProgram::reset() {
   for (int t = 0; t < NUM_THREADS; t++) {
     rng_[t] = Rng(mix64(cfg_.seed * 131 + t * 7 + generation_ * 1000003));
     ops_[t].clear();
-    for (int f = 0; f < 2; f++) {
-      for (int a = 0; a < ARCH_REGS; a++) arch_[t][f][a] = initial_reg_value(t, f, a);
-    }
-    mem_[t].assign(MEM_BYTES, 0);
-    for (int b = 0; b < MEM_BYTES; b++) mem_[t][b] = initial_mem_byte(t, b);
+    state_[t].reset(t);
   }
 }
 
@@ -146,24 +167,7 @@ void RandomProgram::generate(int thread) {
     op.chain = true;
   }
 
-  auto &arch = arch_[thread];
-  for (int s = 0; s < 3; s++) {
-    const AReg &src = op.src[s];
-    op.exp_src[s] = src.valid ? arch[src.fp][src.areg] : 0;
-  }
-  if (!op.dec_exc && !op.exec_exc) {
-    uint64_t offset = op_offset(op.exp_src[0], op.imm, op.size);
-    if (op.cls == LOAD) {
-      uint64_t value = 0;
-      for (unsigned b = 0; b < op.size; b++) value |= uint64_t(mem_[thread][offset + b]) << (8 * b);
-      op.exp_result = value;
-    } else if (op.cls == STORE) {
-      for (unsigned b = 0; b < op.size; b++) mem_[thread][offset + b] = uint8_t(op.exp_src[1] >> (8 * b));
-    } else {
-      op.exp_result = op_result(thread, uint64_t(op.index), op.cls, op.src, op.exp_src);
-    }
-    if (has_dst(op.dst)) arch[op.dst.fp][op.dst.areg] = op.exp_result;
-  }
+  state_[thread].evaluate(thread, op);
   ops_[thread].push_back(op);
 }
 

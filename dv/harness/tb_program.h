@@ -12,6 +12,16 @@ uint64_t initial_reg_value(int thread, bool fp, int areg);
 uint8_t initial_mem_byte(int thread, uint64_t offset);
 void random_op(Rng &rng, const Config &cfg, ProgOp &op, bool junk);
 
+// registers and memory of one thread as its program is written, in program order
+struct ProgramState {
+  void reset(int thread);
+  // sets the expected source values and result of op, then applies it
+  void evaluate(int thread, ProgOp &op);
+
+  uint64_t reg[2][ARCH_REGS];
+  std::vector<uint8_t> mem;
+};
+
 // random programs whose semantics the reference model can evaluate
 class RandomProgram : public ProgramSource {
  public:
@@ -29,8 +39,7 @@ class RandomProgram : public ProgramSource {
   uint64_t generation_ = 0;
   Rng rng_[NUM_THREADS];
   std::vector<ProgOp> ops_[NUM_THREADS];
-  uint64_t arch_[NUM_THREADS][2][ARCH_REGS];
-  std::vector<uint8_t> mem_[NUM_THREADS];
+  ProgramState state_[NUM_THREADS];
 };
 
 }  // namespace gwtb
