@@ -295,6 +295,14 @@ int Directed::commits_of(int t) const {
   return count;
 }
 
+// the oldest micro-op of t on the commit port, which takes a thread's commits in slot order
+const Uop *Directed::first_commit(int t) const {
+  for (int c = 0; c < COMMIT_WIDTH; c++) {
+    if (env_->cmt_valid_[c] && env_->cmt_[c].thread == t) return uop_by_ftag(t, env_->cmt_[c].ftag).get();
+  }
+  return nullptr;
+}
+
 bool Directed::commit_valid(int c) const { return env_->cmt_valid_[c]; }
 const CommitPort &Directed::commit(int c) const { return env_->cmt_[c]; }
 
@@ -1588,9 +1596,10 @@ class ParkCases : public Directed {
     if (now() == 200 || now() == 1500) park_req_[3] = true;
     if (park_req_[3] && parked(3)) park_req_[3] = false;
     if (expect_handler_ >= 0 && commits_of(0)) {
-      if (last_commit_index_[0] < expect_handler_) {
-        fail("t0 commits index " + std::to_string(last_commit_index_[0]) + " before its handler " +
-             std::to_string(expect_handler_));
+      const Uop *first = first_commit(0);
+      if (!first || first->wrong || first->op.index != expect_handler_) {
+        fail("the first commit of t0 after the trap is " + (first ? describe(*first) : std::string("unknown")) +
+             ", not its handler at index " + std::to_string(expect_handler_));
       }
       expect_handler_ = -1;
     }

@@ -81,6 +81,7 @@ class Directed : public ProgramSource {
   bool trapped(int t) const;
   const TrapPort &trap_port(int t) const;
   int commits_of(int t) const;
+  const Uop *first_commit(int t) const;
   bool commit_valid(int c) const;
   const CommitPort &commit(int c) const;
   bool parked(int t) const;
