@@ -829,7 +829,7 @@ no directed test is about. It also runs these checks in every cycle:
    * - Requirement corner case 1, a mispredict with an older commit of the
        thread and a trap on another
      - ``corner-meet``
-     - passes, the three events met in 3 of 40 rounds
+     - passes, the three events met in 3 cycles over 40 rounds
    * - Requirement corner case 2, all 16 checkpoints held
      - ``corner-ckpt-full``
      - passes, rename resumed after a resolution (4 times), a restore (1)

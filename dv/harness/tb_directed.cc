@@ -210,8 +210,9 @@ bool Directed::park(int thread, bool want) {
   bool request = park_req_[thread];
   if (request && !env_->th_[thread].park) park_rise_[thread] = now();
   if (request && check_park_rename_ && r1_now_[thread]) {
-    fail("t" + std::to_string(thread) + " renames " + std::to_string(r1_now_[thread]) + " in a cycle in which its i_park is high" +
-         (park_rise_[thread] == now() ? ", the cycle in which it rises" : ""));
+    std::string when = park_rise_[thread] == now() ? ", the cycle in which it rises" : "";
+    fail("t" + std::to_string(thread) + " renames " + std::to_string(r1_now_[thread]) +
+         " in a cycle in which its i_park is high" + when);
   }
   return request;
 }
@@ -870,7 +871,9 @@ class Meet : public Directed {
     }
   }
 
-  std::string env_describe(const Uop &uop) { return (uop.wrong ? "a wrong-path micro-op" : "index " + std::to_string(uop.op.index)); }
+  std::string env_describe(const Uop &uop) {
+    return uop.wrong ? "a wrong-path micro-op" : "index " + std::to_string(uop.op.index);
+  }
 
   int round_ = 0;
   int state_ = 0;
