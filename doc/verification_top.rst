@@ -712,10 +712,11 @@ no directed test is about. It also runs these checks in every cycle:
        which mispredicts, and three branches on its wrong path, and thread 3
        holds four branches on the wrong path of its load, which traps. Both
        wrong paths wait on a held missed load of their own, so that no
-       checkpoint is freed before the restore or the trap. All caps are lifted (fixed mode,
-       level 128). With every checkpoint held, a thread with a branch at its
-       queue head renames nothing, and the threads without one together
-       rename as many micro-ops as their two largest shares offer.
+       checkpoint is freed before the restore or the trap. All caps are
+       lifted (fixed mode, level 128). With every checkpoint held, a thread
+       with a branch at its queue head renames nothing, and the threads
+       without one together rename as many micro-ops as their two largest
+       shares offer.
        ``OCC_CKPT`` reads 16 for the one thread and 4 for each of the four.
        The held loads are then released one at a time, so that the
        checkpoints are freed by correct resolutions, by a restore (a
