@@ -137,7 +137,7 @@ the cases R2-1 to R2-5.
      - Ready falls in the cycle after the park input rises, the flush follows a
        cycle later, and the restart point is the reorder buffer head or else
        the rename queue head.
-     - ``make test-top-directed`` (r2-2-park-queue, failing and listed in :doc:`known_issues`), ``make test-top-random`` (parks under traffic; the harness fails a PARK flush with redirect clear while a micro-op of the thread is live or queued).
+     - ``make test-top-directed`` (r2-2-park-queue), ``make test-top-random`` (parks under traffic; the harness fails a PARK flush with redirect clear while a micro-op of the thread is live or queued).
    * - R2-3
      - A long-latency micro-op carries the bit of a load that hit. The slot is
        reused by a load that misses, and the cancel drops the micro-op, which

@@ -45,17 +45,6 @@ Tests and checks
 
    * - Item
      - Reason
-   * - Directed test ``r2-2-park-queue`` (``make test-top-directed``, seed 1)
-     - Failing, listed in ``dv/harness/known_failing.txt``. Thread 0 is in the
-       R1 group in the cycle in which its ``i_park`` rises (cycles 110, 207,
-       248 and 348 after reset), although :doc:`interface` (Recovery) says
-       that a thread is never selected for rename while ``i_park`` is high.
-       The park flush of the next cycle names the right micro-op, so nothing
-       wrong is seen at the commit or flush ports. Either the engine selects
-       one cycle too long or the specification must give the one-cycle delay
-       that it gives for decode ready. The case is with the design team
-       (gw_flush and gw_tsel), so review row R2-2 has no passing directed
-       test.
    * - Fetch gate high with no visible cause (every-cycle fetch gate check)
      - The rule that the gate is low when no park, recovery, cap failure or
        missed load can explain it fails about once every 10,000 to 50,000

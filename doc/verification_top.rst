@@ -800,7 +800,8 @@ no directed test is about. It also runs these checks in every cycle:
        thread has nothing in the reorder buffer must carry ``redirect`` and
        the fetch tag of a micro-op that never reached R1. The test needs such
        a flush and one that names a micro-op transferred in the cycle in
-       which ``i_park`` rose.
+       which ``i_park`` rose. No micro-op of thread 0 may be in R1 in a cycle
+       after one in which ``i_park[0]`` was high.
    * - ``r2-4-div-bound``
      - R2-4
      - Threads 1 to 3 run streams of MUL and FPU micro-ops. From cycle 300
@@ -857,8 +858,7 @@ no directed test is about. It also runs these checks in every cycle:
      - passes
    * - R2-2
      - ``r2-2-park-queue``
-     - fails and is listed in :doc:`known_issues`, because thread 0 is in
-       the R1 group in the cycle in which its ``i_park`` rises
+     - passes
    * - R2-4
      - ``r2-4-div-bound``
      - passes

@@ -208,11 +208,11 @@ int Directed::present(int thread, int count) {
 bool Directed::park(int thread, bool want) {
   if ((cfg_.park_from_start >> thread) & 1) return want;
   bool request = park_req_[thread];
-  if (request && !env_->th_[thread].park) park_rise_[thread] = now();
-  if (request && check_park_rename_ && r1_now_[thread]) {
-    std::string when = park_rise_[thread] == now() ? ", the cycle in which it rises" : "";
+  bool before = env_->th_[thread].park;
+  if (request && !before) park_rise_[thread] = now();
+  if (before && check_park_rename_ && r1_now_[thread]) {
     fail("t" + std::to_string(thread) + " renames " + std::to_string(r1_now_[thread]) +
-         " in a cycle in which its i_park is high" + when);
+         " in a cycle after one in which its i_park was high");
   }
   return request;
 }
