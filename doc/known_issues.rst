@@ -57,15 +57,6 @@ Tests and checks
        rather than the engine. No case has been traced to a unit yet, so
        corner cases 1, 2 and 4 of the requirements and review rows DR-05,
        DR-13 and R2-2 have no passing directed test.
-   * - Fetch gate high with no visible cause (every-cycle fetch gate check)
-     - The rule that the gate is low when no park, recovery, cap failure or
-       missed load can explain it fails about once every 10,000 to 50,000
-       cycles (first seen in ``stress`` seed 1, gate of t3 in cycle 7,944
-       after reset). It is not yet known whether the engine or the
-       testbench's view of the reorder buffer head is wrong. The check stays
-       in and is listed as ``check fetch-gate-low`` in
-       ``dv/harness/known_failing.txt``, which turns its failures into a
-       count on the ``invariants`` line.
    * - Stall split between ``STALL_CAP`` and ``STALL_POOL``
      - Not checked at the top, because the pools that R1 compares are not
        seen at the ports.

@@ -450,13 +450,16 @@ four ``STALL_*`` registers of every thread must read these counts. Whether a
 stall is charged to a cap or to a free pool is not checked, because the pools
 that R1 compares are not seen at the ports.
 
-The fetch gate of a thread must be high when ``i_park`` was high in the two
-previous cycles, and when ``GATE_MISS_EN`` is set and its oldest micro-op has
-been a missed load in each of the three previous cycles. It must be low when,
-in the current and the three previous cycles, ``i_park`` was low, the thread
-was not parked, had no flush and no mispredicting resolution, had no missed
-load at its head, and reported no stall in the two previous cycles, which
-covers a failed cap check.
+The fetch gate of a thread in cycle c must be high when ``i_park`` was high
+in cycles c-2 and c-1, and when ``GATE_MISS_EN`` is set and its oldest
+micro-op was a missed load in each of cycles c-3 to c. It must be low when,
+in every cycle from c-3 to c+1, ``i_park`` was low and the thread had no
+flush, no mispredicting resolution and no missed load at its head, it was not
+parked in c, and it reported no stall in c-2 or c-1, which covers a failed
+cap check. The oldest micro-op is taken after the commits reported in the
+cycle. A missed load counts as missed up to and including the cycle of its
+fill, because the fill is an input of that cycle and the gate is driven from
+flops.
 
 Tests
 -----

@@ -162,7 +162,7 @@ void Invariants::end_cycle() {
     park_in_[0][t] = (top.i_park >> t) & 1;
     flushed_[0][t] = env_.flush_valid_[t];
     mispredict_in_[0][t] = false;
-    stalled_[0][t] = false;
+    stalled_[0][t] = ((top.o_stall >> (t * NUM_STALLS)) & 0xF) != 0;
   }
 
   read_r1();
@@ -444,12 +444,13 @@ void Invariants::sweep() {
                               }),
                units_.end());
 
-  // the head of each thread, for the miss hold and the fetch gate
+  // the head of each thread, for the miss hold and the fetch gate.
+  // a fill takes effect at the edge that ends its cycle, so the load still counts as missed in that cycle.
   for (int t = 0; t < NUM_THREADS; t++) {
     bool missed = false;
     if (!tracked_[t].empty()) {
       const Track &head = tracked_[t].front();
-      missed = head.is_load && head.missed && head.uop->complete_cycle == NO_CYCLE;
+      missed = head.is_load && head.missed && (head.uop->complete_cycle == NO_CYCLE || head.uop->complete_cycle >= now_);
     }
     head_missed_[0][t] = missed;
     miss_run_[t] = missed ? miss_run_[t] + 1 : 0;
@@ -612,7 +613,6 @@ void Invariants::check_stalls() {
   for (int t = 0; t < NUM_THREADS; t++) {
     uint32_t bits = (pulses >> (t * NUM_STALLS)) & 0xF;
     if (bits & (bits - 1)) fail("t" + text(t) + " reports more than one stall cause in a cycle");
-    stalled_[0][t] = bits != 0;
 
     int queue = queued(t);
     int head = std::min(queue, RENAME_WIDTH);
@@ -676,15 +676,15 @@ void Invariants::check_fetch_gate() {
       if (k >= 2 && k <= 3) may = may || stalled_[k][t];
     }
     if (park_in_[2][t] && park_in_[3][t]) must = true;
-    if (gate_miss && head_missed_[2][t] && head_missed_[3][t] && head_missed_[4][t]) must = true;
+    if (gate_miss && head_missed_[1][t] && head_missed_[2][t] && head_missed_[3][t] && head_missed_[4][t]) must = true;
     if (must) {
       gate_must_++;
       if (!high) fail("o_fetch_gate of t" + text(t) + " was low while the thread was parking or waited on a missed load");
     } else if (!may) {
       gate_must_not_++;
       if (high) {
-        std::string message = "o_fetch_gate of t" + text(t) + " was high in cycle " + text(now_ - 1) +
-                              " with no park, recovery, cap failure or missed load";
+        std::string message = "o_fetch_gate of t" + text(t) + " was high in cycle " + text(env_.since_reset_ - 1) +
+                              " after reset with no park, recovery, cap failure or missed load";
         if (env_.cfg_.known_checks.find("fetch-gate-low") == std::string::npos) {
           fail(message);
         } else if (known_gate_++ == 0) {
