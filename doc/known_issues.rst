@@ -57,9 +57,27 @@ Tests and checks
        rather than the engine. No case has been traced to a unit yet, so
        corner cases 1, 2 and 4 of the requirements and review rows DR-05,
        DR-13 and R2-2 have no passing directed test.
-   * - Stall split between ``STALL_CAP`` and ``STALL_POOL``
-     - Not checked at the top, because the pools that R1 compares are not
-       seen at the ports.
+   * - Stall split between ``STALL_CAP`` and ``STALL_POOL`` (every-cycle
+       stall split check)
+     - Checked only in cycles that the caps decide for sure. Whether a
+       ``STALL_POOL`` cycle really ran out of a pool is not checked, because
+       the pools that R1 compares (pre-selected registers, rows and
+       checkpoints) are not seen at the ports.
+   * - Fetch gate after a miss (:doc:`interface`, Cap levels)
+     - Weakness of the specification. It does not say from which cycle a
+       missed load at the head gates fetch, until when (fill or commit), or
+       whether a cap check of a thread that got no slot counts. The
+       testbench counts the load as missed through its fill cycle, which is
+       what the engine does. A sentence is proposed for the specification.
+   * - Lost rename slots during a mispredict (``make test-top-measure``)
+     - Weakness. With four threads the group is full in nearly every window
+       cycle (3 cycles with a free slot over seeds 1 to 3), so only the
+       two-thread runs ``measure-mispredict-2t`` can see a lost slot, and
+       they give 12 to 14 such cycles per seed.
+   * - Isolation of one thread's events (every-cycle isolation check)
+     - The hash taken around a flush covers the reference model only and
+       cannot fail on the engine. The requirement is checked at the ports by
+       the exact occupancy, source tag, commit and ownership checks.
    * - Cap check near a miss hold (every-cycle caps check)
      - A thread that may be held at the miss caps is checked against the
        larger of its own and the ``MISS_LEVEL`` caps, and no thread is

@@ -31,7 +31,7 @@ are in ``dv/harness`` and were written from :doc:`interface` alone.
      - caps
    * - ``o_stall``
      - stall cause of the R1 cycle, behind the ``STALL_*`` counters
-     - stall counters, fetch gate
+     - stall counters and split, fetch gate
 
 Every test is a random or program-driven run with a fixed seed. It ends with
 PASS once every thread has committed its whole program, all stores are
@@ -69,7 +69,7 @@ Structure
    * - Every-cycle checks
      - ``tb_invariants.h``, ``tb_invariants.cc``
      - register ownership, occupancy, caps, isolation, completion count,
-       stall causes, fetch gate, lost slots
+       stall causes and their cap or pool split, fetch gate, lost slots
    * - Stream length
      - ``tb_length.h``, ``tb_length.cc``
      - ends the programs after ``--run-cycles``
@@ -446,9 +446,25 @@ the thread took nothing or the group was full, that ``STALL_CAP`` is given
 only while two threads can be unparked, and that ``STALL_CKPT`` is given only
 when the next queued micro-op requests a checkpoint. The causes are counted
 from the last write of each counter, and at the end of every drained test the
-four ``STALL_*`` registers of every thread must read these counts. Whether a
-stall is charged to a cap or to a free pool is not checked, because the pools
-that R1 compares are not seen at the ports.
+four ``STALL_*`` registers of every thread must read these counts.
+
+The split between ``STALL_CAP`` and ``STALL_POOL`` is checked from the caps
+alone, because the pools that R1 compares (the pre-selected registers, rows
+and checkpoints) are not seen at the ports. The demand of the share is the
+thread's micro-ops in R1 plus the next queued one, the micro-op at which the
+share ended. When that demand on top of the thread's holdings exceeds one of
+its integer, FP, reorder buffer, load queue or store queue caps for sure, the
+cause must be ``STALL_CAP`` or ``STALL_CKPT``, which comes first in the
+order. When it fits all six caps for sure and the next micro-op requests no
+checkpoint, the cause must not be ``STALL_CAP``. "For sure" means both
+readings of the holdings agree (at the start of the cycle, and after its
+commits and kills), the caps are certainly in force for the first rule (as
+for the caps check below), the larger of the own and ``MISS_LEVEL`` caps is
+taken for the first rule and the smaller for the second while the thread may
+be held, the scheduler is taken at its upper bound, and no level change or
+register write happened in the eight previous cycles. Cycles that neither
+rule decides are not checked. The ``invariants`` line counts the decided
+cycles (``split_cap`` and ``split_fit``).
 
 The fetch gate of a thread in cycle c must be high when ``i_park`` was high
 in cycles c-2 and c-1, and when ``GATE_MISS_EN`` is set and its oldest
@@ -493,7 +509,7 @@ Tests
    * - ``iss``
      - four log programs with mispredicts, misses and conflicts
    * - ``measure-1t``, ``measure-4t``, ``measure-mispredict``,
-       ``measure-isolation``
+       ``measure-mispredict-2t``, ``measure-isolation``
      - the measurements below
    * - ``caps-trace``, ``caps-hold``, ``caps-uncapped``, ``caps-mix``,
        ``isolation-alu``, ``isolation-l2``, ``isolation-fp``,
@@ -527,14 +543,12 @@ run are printed on the ``summary`` line and totalled by the runner.
      - ``iss`` 1 and 2, after building the logs
      - 12 s
    * - ``test-top-measure``
-     - the rate and mispredict measurements on seeds 1 to 3, isolation on
-       seed 1
+     - the rate and mispredict measurements on seeds 1 to 3 (the mispredict
+       measurements with four and with two threads), isolation on seed 1
      - see below
    * - ``test-top-directed``
      - the eleven directed tests on seed 1, with the known failing list
      - 100 s
-     - the four measurements
-     - 6 s
    * - ``test-top-caps`` (``dv/caps/measure.mk``)
      - ``caps-trace``, ``caps-hold`` and ``caps-uncapped`` on seed 1, and
        the four isolation runs on seed 1
@@ -841,7 +855,8 @@ can be traced to checkpoints, caps, free pools or slots.
        is reported, with the mean.
      - at most 4 cycles
    * - ``mispredict_lost_slots``
-     - the ``mispredict_to_r1`` run. In every cycle from a mispredicting
+     - the ``mispredict_to_r1`` run, and ``measure-mispredict-2t``, the same
+       mix with threads 0 and 1 only. In every cycle from a mispredicting
        ``i_resolve`` to the first new-path micro-op of that thread in R1,
        each other thread that lost a slot is counted (see below).
      - 0
@@ -862,34 +877,32 @@ can be traced to checkpoints, caps, free pools or slots.
      - Target
      - Result
    * - ``rename_1t``
-     - 1 and 2
-     - 3.846 micro-ops per cycle at worst (seed 2), 3.848 (seed 1)
+     - 1 to 3
+     - 3.967 micro-ops per cycle at worst (seed 3), 3.970 and 3.972 (seeds 1
+       and 2)
      - 4.0
      - missed
    * - ``rename_4t``
-     - 1 and 2
-     - 3.998 micro-ops per cycle (seed 1), 3.998 (seed 2)
+     - 1 to 3
+     - 4.000 micro-ops per cycle on every seed
      - 3.6
      - met
    * - ``mispredict_to_r1``
-     - 1
-     - 4 cycles at most, 3.01 on average, 208 of 208 within 4
+     - 1 to 3, four and two threads
+     - 4 cycles at most, 3.00 to 3.01 on average, 967 of 967 within 4
      - 4
      - met
    * - ``mispredict_lost_slots``
-     - 1
-     - 0 slots over 598 window cycles
+     - 1 to 3, four and two threads
+     - 0 slots over 2,798 window cycles, 42 of them with a free slot in the
+       group
      - 0
      - met
    * - ``isolation``
-     - not run on this branch
-     - 0.999 in the former run
+     - 1
+     - 0.994
      - 0.85
      - met
-
-Seed 3 of the rate targets and seeds 2 and 3 of the mispredict target were not
-run on this branch because of the time the simulation took on the shared
-machine. The make target runs all of them.
 
 The rate and mispredict measurements run on seeds 1 to 3, and the worst value
 of each is the result. Every rate window is 100,000 cycles long and starts
@@ -916,7 +929,16 @@ mispredict window when all of these hold:
 
 The margins stand in for the pre-selected registers, rows and checkpoints,
 which are not seen at the ports, so a slot lost at the very edge of a pool or
-cap is not counted.
+cap is not counted. Checkpoints are counted as held at the start of the cycle,
+because a checkpoint freed by a resolution can be taken only in the next
+cycle.
+
+A slot can be lost only in a cycle in which the group has a free slot, and
+the ``MEASURE`` line gives the number of such window cycles as
+``open_cycles``. With four threads on the ``rename_4t`` mix the group is
+nearly always full (0, 0 and 3 of 615, 598 and 664 window cycles on seeds 1
+to 3), so the four-thread runs can hardly fail this target. The two-thread
+runs leave 12 to 14 window cycles per seed with a free slot.
 
 In ``rename_1t`` about 10% of the four-entry queue heads hold three or four
 checkpoint requests (seed 1: 8,918 with three and 987 with four), and R1
@@ -945,25 +967,129 @@ The testbench takes these readings where :doc:`interface` leaves room.
 * Two issues on one port may share a result cycle when the earlier one is
   killed or cancelled by the cycle of the later issue, because the units drop
   it and it never uses the completion bus.
+* A load that missed is still the missed head of its thread in the cycle of
+  its fill, because the fill is an input of that cycle and the fetch gate is
+  driven from flops. It stops gating fetch from the next cycle, not at its
+  commit.
+* A thread that takes no slot in a cycle still has a share that stops at the
+  micro-op at its queue head, so a cap that this micro-op would exceed is the
+  cause of that cycle, ahead of a free pool or the slots.
+
+Requirements coverage
+---------------------
+
+The table maps every invariant and corner case of the requirements, and the
+checks earlier listed as not made, to the check or test that makes it. Every
+check named here was shown to fail by running a scratch copy of the harness
+with its expectation deliberately broken, outside the repository, on the run
+given in the last column. No switch for this exists in the harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 12 32
+
+   * - Requirement
+     - Check or test
+     - State
+     - Broken expectation and what it gave
+   * - Every physical register is exactly one of free, mapped or in flight
+     - register ownership, every cycle of every run. Also the bounded proof
+       of ``make formal`` on the small build.
+     - checked
+     - every live destination counted twice: ``smoke`` 1 fails in cycle 2
+   * - No thread ever exceeds its cap
+     - caps, every cycle of every run, with the level of ``o_level``.
+       ``caps-trace``, ``caps-hold`` and ``caps-uncapped`` against the
+       level of the cap model (``make test-top-caps``). ``caps-low`` on the
+       small build.
+     - checked, scheduler and checkpoints against bounds only
+     - caps at three quarters: ``caps`` 1 fails (32 INT above a cap of 30)
+   * - An event on one thread never changes another's mappings, occupancy
+       or order
+     - at the ports: exact ``OCC_*`` of every thread in every cycle, source
+       tags of every issue, commit order, ``dst_preg`` and values. The
+       isolation hash checks the reference model itself and cannot see the
+       engine.
+     - checked through the port checks
+     - ``OCC_ROB`` expected one higher after another thread's flush:
+       ``stress`` 1 fails in cycle 16
+   * - Every issued micro-op completes exactly once despite replays
+     - completion count, every cycle of every run
+     - checked
+     - cancelled issues not counted as dropped: ``stress`` 1 fails at the
+       commit of a replayed load
+   * - Corner case 1, a mispredict with an older commit and a trap on another
+       thread
+     - ``corner-meet``
+     - known failing
+     - not tried
+   * - Corner case 2, all 16 checkpoints held
+     - ``corner-ckpt-full``. ``measure-1t`` reaches it (``STALL_CKPT``)
+       without a check of the resume.
+     - known failing
+     - not tried
+   * - Corner case 3, a cap lowered below a thread's holdings mid-group
+     - ``corner-cap-lower``
+     - passes
+     - not tried
+   * - Corner case 4, a flush while load dependents sit in replay
+     - ``corner-replay-flush``
+     - known failing
+     - not tried
+   * - Corner case 5, a parked thread releasing everything
+     - ``corner-park-release``, and the parked check of every run with parks
+     - passes
+     - not tried
+   * - Stall counters
+     - stall causes every cycle, ``STALL_*`` reads at the end of every
+       drained run
+     - checked
+     - a stall expected only two micro-ops short: ``smoke`` 1 fails in cycle
+       13
+   * - ``STALL_CAP`` against ``STALL_POOL``
+     - stall split, every cycle that the caps decide
+     - checked where decided
+     - ``STALL_POOL`` in place of ``STALL_CAP`` in either rule: ``caps`` 1
+       fails in cycle 65 and 82
+   * - Fetch gate outside park
+     - fetch gate, every cycle of every run
+     - checked
+     - a failed cap check not accepted: ``stress`` 1 fails in cycle 78. The
+       fill cycle not counted as missed: ``stress`` 1 fails in cycle 3,014
+   * - Cap levels after an epoch end
+     - ``caps-trace``, ``LEVEL`` against the cap model in the middle of 40
+       epochs. No random run reaches an epoch end at the reset EPOCH.
+     - checked in ``make test-top-caps``
+     - model STEP one larger: ``caps-trace`` 1 fails in epoch 2
+   * - Miss hold, ``MISS_LEVEL`` after ``MISS_DELAY`` for ``MISS_HOLD``
+     - ``caps-hold`` against the hold estimated from the ports. In every
+       random run with ``MISS_HOLD_EN`` set, the stall split also fails on
+       a ``STALL_CAP`` outside the possible hold of a thread, which bounds
+       both ends of the hold within four cycles.
+     - checked
+     - model hold from 24 cycles earlier or to 48 cycles later:
+       ``caps-hold`` 1 fails. Invariant hold window 24 cycles late at
+       either end: ``stress`` 1 fails in cycles 72 and 122
+   * - No rename slot lost by other threads during a mispredict
+     - ``mispredict_lost_slots`` of ``measure-mispredict`` and
+       ``measure-mispredict-2t`` (``make test-top-measure``), MISSED on any
+       lost slot
+     - checked, see the measurement above
+     - full groups counted as lost: ``measure-mispredict`` 1 gives 983 and
+       MISSED
 
 Not checked
 -----------
 
 These parts of :doc:`interface` are not checked by the testbench:
 
-* cap levels after an epoch ends, the level algorithms of every ``MODE`` and
-  the miss hold, because no test has a checked reference for them (the
-  every-cycle caps check takes the level from ``o_level``),
-* whether a stall is charged to a cap or to a free pool,
-* the upper side of the caps, that is, whether a thread is stopped when its
-  share would exceed a cap,
-* APB writes other than the ``MISS_HOLD_EN`` write of the ``caps`` test,
-  ``i_pstrb`` and writes to counters,
-* the fetch gate, except that it is high while a thread is parked,
-* the stall counters, which are only printed,
-* the upper side of the scheduler and checkpoint caps. Cap levels after an
-  epoch end, the miss hold and the upper side of the other caps are checked
-  by the cap runs of :doc:`verification_caps` only,
+* whether a thread is stopped early, below its cap, except through the
+  stall split,
+* ``STALL_POOL`` against the pools themselves, and the split in cycles that
+  the caps do not decide,
+* the upper side of the scheduler and checkpoint caps,
+* the level algorithms outside the cap runs, because the every-cycle caps
+  check takes the level from ``o_level``,
 * APB writes other than the ``MISS_HOLD_EN`` write of the ``caps`` test and
   the cap controller settings of the cap runs, ``i_pstrb`` and writes to
   counters,

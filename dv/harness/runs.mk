@@ -13,7 +13,8 @@ TOP_RANDOM_LIMITS := --min-cycles 1000000 --min-seeds 20 --kinds $(TOP_KINDS)
 
 # each rate target on three seeds, the worst of them is reported
 TOP_MEASURE := measure-1t:1 measure-1t:2 measure-1t:3 measure-4t:1 measure-4t:2 measure-4t:3 \
-  measure-mispredict:1 measure-mispredict:2 measure-mispredict:3 measure-isolation:1
+  measure-mispredict:1 measure-mispredict:2 measure-mispredict:3 \
+  measure-mispredict-2t:1 measure-mispredict-2t:2 measure-mispredict-2t:3 measure-isolation:1
 
 # soak outside CI: 100 seeds of a million cycles each over every kind
 SOAK_KINDS := smoke single stress reset caps parks smoke@rand stress@rand parks@rand caps@rand

@@ -16,7 +16,9 @@ constexpr int LEVEL_W = 9;
 constexpr int NUM_STALLS = 4;
 constexpr uint64_t NEVER = ~uint64_t(0);
 const char *res_label[7] = {"INT", "FP", "ROB", "SCHED", "LQ", "SQ", "CKPT"};
-const int res_size[7] = {131, 64, 192, 64, 64, 48, 16};
+// structure sizes of the build: the in-flight registers beyond the architectural ones, and the queues
+const int res_size[7] = {INT_PREGS - 1 - NUM_THREADS * (ARCH_REGS - 1), FP_PREGS - NUM_THREADS * ARCH_REGS,
+                         ROB_ENTRIES, SCHED_ENTRIES, LQ_ENTRIES, SQ_ENTRIES, NUM_CHECKPOINTS};
 enum { CAUSE_CAP, CAUSE_POOL, CAUSE_CKPT, CAUSE_SLOT };
 
 template <class T>
@@ -60,6 +62,11 @@ void Invariants::reset() {
     ckpt_alloc_[t] = ckpt_freed_[t] = ckpt_expect_[t] = 0;
     std::fill(std::begin(stall_count_[t]), std::end(stall_count_[t]), 0u);
   }
+  for (int t = 0; t < NUM_THREADS; t++) {
+    level_prev_[t] = 0;
+    level_change_[t] = 0;
+  }
+  config_write_ = 0;
   occ_sampled_ = false;
   since_reset_ = 0;
   gate_prev_ = parked_prev_ = 0;
@@ -105,11 +112,16 @@ uint32_t Invariants::cap(int thread, int res, bool held) const {
                        ratio1 & 0xFF, (ratio1 >> 8) & 0xFF, (ratio1 >> 16) & 0xFF};
   uint32_t level = uint32_t(field(env_.top_->o_level, thread * LEVEL_W, LEVEL_W));
   uint32_t value = std::min<uint32_t>(level * ratio[res] / 8, res_size[res]);
-  if (held) {
-    uint32_t miss = std::min<uint32_t>((reg(GW_MISS_LEVEL) & 0x1FF) * ratio[res] / 8, res_size[res]);
-    value = std::max(value, miss);
-  }
+  if (held) value = std::max(value, miss_cap(res));
   return value;
+}
+
+uint32_t Invariants::miss_cap(int res) const {
+  uint32_t ratio0 = reg(GW_RATIO0);
+  uint32_t ratio1 = reg(GW_RATIO1);
+  uint32_t ratio[7] = {ratio0 & 0xFF, (ratio0 >> 8) & 0xFF, (ratio0 >> 16) & 0xFF, ratio0 >> 24,
+                       ratio1 & 0xFF, (ratio1 >> 8) & 0xFF, (ratio1 >> 16) & 0xFF};
+  return std::min<uint32_t>((reg(GW_MISS_LEVEL) & 0x1FF) * ratio[res] / 8, res_size[res]);
 }
 
 // held at the miss caps, allowing a few cycles either side of the rule's edges
@@ -140,6 +152,12 @@ void Invariants::begin_cycle() {
       occ_rtl_[t][r] = int(field(top.o_occ, (t * R_COUNT + r) * OCC_W, OCC_W));
     }
     begin_print_[t] = fingerprint(t);
+    Counts start = count(t);
+    for (int r = 0; r < R_COUNT; r++) held_start_[t][r] = start.held[r];
+    sched_upper_start_[t] = start.sched_upper;
+    uint32_t level = uint32_t(field(top.o_level, t * LEVEL_W, LEVEL_W));
+    if (level != level_prev_[t]) level_change_[t] = now_;
+    level_prev_[t] = level;
   }
   occ_sampled_ = true;
   check_ownership();
@@ -253,6 +271,7 @@ void Invariants::snoop_apb() {
   uint32_t addr = top.i_paddr;
   if (top.i_pwrite) {
     if (addr < 0x100) {
+      config_write_ = now_;
       uint32_t &value = regs_[(addr / 4) & 63];
       for (int b = 0; b < 4; b++) {
         if ((top.i_pstrb >> b) & 1) value = (value & ~(0xFFu << (8 * b))) | (top.i_pwdata & (0xFFu << (8 * b)));
@@ -648,6 +667,13 @@ void Invariants::check_stalls() {
     if (((bits >> CAUSE_CAP) & 1) && !caps_possible) {
       fail("t" + text(t) + " reports STALL_CAP while caps are not in force");
     }
+    int split = split_expect(t, count(t));
+    if (split > 0 && !((bits >> CAUSE_CAP) & 1) && !((bits >> CAUSE_CKPT) & 1)) {
+      fail("t" + text(t) + " stall report " + text(bits) + " where its next micro-op exceeds a cap for sure");
+    }
+    if (split < 0 && ((bits >> CAUSE_CAP) & 1)) {
+      fail("t" + text(t) + " reports STALL_CAP where its next micro-op fits every cap for sure");
+    }
     if ((bits >> CAUSE_CKPT) & 1) {
       const ThreadState &th = env_.th_[t];
       size_t next = tracked_[t].size() + size_t(took_[t]);
@@ -656,6 +682,60 @@ void Invariants::check_stalls() {
       if (!request) fail("t" + text(t) + " reports STALL_CKPT where its share ended at no checkpoint request");
     }
   }
+}
+
+// cap or pool: 1 when the share surely stopped at a cap, -1 when the next micro-op surely fits every cap,
+// 0 when the reference cannot tell. Both readings of the holdings are tried, those at the start of the
+// cycle and those after its commits, and the caps settle for eight cycles after a level change or a write.
+int Invariants::split_expect(int thread, const Counts &after) {
+  const ThreadState &th = env_.th_[thread];
+  size_t next_index = tracked_[thread].size() + size_t(took_[thread]);
+  if (next_index >= th.live.size()) return 0;
+  if (now_ < level_change_[thread] + 8 || now_ < config_write_ + 8) return 0;
+
+  // prefix demand: this cycle's share plus the micro-op where it ended
+  const Uop &next = *th.live[next_index];
+  bool exc = next.op.dec_exc;
+  int demand[R_COUNT] = {};
+  for (auto &slot : r1_) {
+    if (!slot.valid || slot.thread != thread) continue;
+    demand[R_ROB]++;
+    demand[R_INT] += slot.int_dst;
+    demand[R_FP] += slot.fp_dst;
+    demand[R_LQ] += slot.is_load;
+    demand[R_SQ] += slot.is_store;
+    demand[R_SCHED] += slot.needs_sched;
+  }
+  demand[R_ROB]++;
+  demand[R_INT] += !exc && has_dst(next.op.dst) && !next.op.dst.fp;
+  demand[R_FP] += !exc && has_dst(next.op.dst) && next.op.dst.fp;
+  demand[R_LQ] += !exc && next.op.cls == LOAD;
+  demand[R_SQ] += !exc && next.op.cls == STORE;
+  demand[R_SCHED] += !exc;
+
+  bool held = possibly_held(thread);
+  bool capped = false;
+  for (int u = 0; u < NUM_THREADS; u++) {
+    if (u != thread && unparked_for_sure(u) && !possibly_held(u)) capped = true;
+  }
+  if (capped) {
+    for (int r : {R_INT, R_FP, R_ROB, R_LQ, R_SQ}) {
+      if (uint32_t(after.held[r] + demand[r]) > cap(thread, r, held)) {
+        split_cap_++;
+        return 1;
+      }
+    }
+  }
+
+  if (!exc && next.op.ckpt) return 0;
+  for (int r : {R_INT, R_FP, R_ROB, R_LQ, R_SQ, R_SCHED}) {
+    int start = r == R_SCHED ? sched_upper_start_[thread] : held_start_[thread][r];
+    uint32_t limit = cap(thread, r, false);
+    if (held) limit = std::min(limit, miss_cap(r));
+    if (uint32_t(std::max(start, after.held[r]) + demand[r]) > limit) return 0;
+  }
+  split_fit_++;
+  return -1;
 }
 
 // the fetch gate outside park: recovery pending, a failed cap check, a missed load at the head.
@@ -717,6 +797,7 @@ void Invariants::measure_lost_slots() {
                  windows_.end());
   if (windows_.empty()) return;
   window_cycles_++;
+  open_cycles_ += used_ < RENAME_WIDTH;
 
   const Vgw_tb_top &top = *env_.top_;
   int threads_in_group = 0;
@@ -747,6 +828,8 @@ void Invariants::measure_lost_slots() {
     total_sched += counts[t].sched_upper;
     total_lq += counts[t].held[R_LQ];
     total_sq += counts[t].held[R_SQ];
+    // a checkpoint freed in this cycle can be taken only in the next
+    counts[t].held[R_CKPT] = std::max(counts[t].held[R_CKPT], held_start_[t][R_CKPT]);
     total_ckpt += counts[t].held[R_CKPT];
   }
 
@@ -808,11 +891,13 @@ void Invariants::measure_lost_slots() {
 void Invariants::print() {
   std::printf(
       "invariants cycles=%llu cap_checks=%llu cap_skips=%llu completions=%llu replays=%llu flush_snapshots=%llu "
-      "stall_compares=%llu stall_skips=%llu gate_high=%llu gate_low=%llu known_gate_low=%llu\n",
+      "stall_compares=%llu stall_skips=%llu split_cap=%llu split_fit=%llu gate_high=%llu gate_low=%llu "
+      "known_gate_low=%llu\n",
       static_cast<unsigned long long>(checked_cycles_), static_cast<unsigned long long>(cap_checks_),
       static_cast<unsigned long long>(cap_skips_), static_cast<unsigned long long>(completions_),
       static_cast<unsigned long long>(replays_), static_cast<unsigned long long>(flush_snapshots_),
       static_cast<unsigned long long>(stall_compares_), static_cast<unsigned long long>(stall_skips_),
+      static_cast<unsigned long long>(split_cap_), static_cast<unsigned long long>(split_fit_),
       static_cast<unsigned long long>(gate_must_), static_cast<unsigned long long>(gate_must_not_),
       static_cast<unsigned long long>(known_gate_));
   std::printf("groups by checkpoints taken: 0:%llu 1:%llu 2:%llu 3:%llu 4:%llu\n",
@@ -830,8 +915,11 @@ void Invariants::print() {
   if (env_.cfg_.measure_mispredict) {
     bool met = window_cycles_ > 0 && lost_slots_ == 0;
     if (!met) env_.target_missed_ = true;
-    std::printf("MEASURE name=mispredict_lost_slots value=%llu target=0 unit=slots window_cycles=%llu result=%s\n",
-                static_cast<unsigned long long>(lost_slots_), static_cast<unsigned long long>(window_cycles_),
+    std::printf(
+        "MEASURE name=mispredict_lost_slots value=%llu target=0 unit=slots window_cycles=%llu open_cycles=%llu "
+        "result=%s\n",
+        static_cast<unsigned long long>(lost_slots_), static_cast<unsigned long long>(window_cycles_),
+        static_cast<unsigned long long>(open_cycles_),
                 window_cycles_ == 0 ? "incomplete" : met ? "met" : "missed");
     if (!first_lost_.empty()) std::printf("first lost slot: %s\n", first_lost_.c_str());
   }

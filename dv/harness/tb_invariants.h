@@ -64,8 +64,10 @@ class Invariants {
   Counts count(int thread) const;
   uint32_t reg(uint32_t addr) const;
   uint32_t cap(int thread, int res, bool possibly_held) const;
+  uint32_t miss_cap(int res) const;
   bool possibly_held(int thread) const;
   bool unparked_for_sure(int thread) const;
+  int split_expect(int thread, const Counts &after);
   int queued(int thread) const;
 
   void snoop_apb();
@@ -110,6 +112,11 @@ class Invariants {
   int ckpt_freed_[NUM_THREADS] = {};
   int ckpt_expect_[NUM_THREADS] = {};
   int occ_rtl_[NUM_THREADS][R_COUNT] = {};
+  int held_start_[NUM_THREADS][R_COUNT] = {};
+  int sched_upper_start_[NUM_THREADS] = {};
+  uint32_t level_prev_[NUM_THREADS] = {};
+  uint64_t level_change_[NUM_THREADS] = {};
+  uint64_t config_write_ = 0;
   bool occ_sampled_ = false;
   uint64_t since_reset_ = 0;
   uint32_t gate_prev_ = 0;
@@ -136,6 +143,8 @@ class Invariants {
   uint64_t replays_ = 0;
   uint64_t stall_compares_ = 0;
   uint64_t stall_skips_ = 0;
+  uint64_t split_cap_ = 0;
+  uint64_t split_fit_ = 0;
   uint64_t gate_must_ = 0;
   uint64_t gate_must_not_ = 0;
   uint64_t known_gate_ = 0;
@@ -143,6 +152,7 @@ class Invariants {
   uint64_t head_branches_[5] = {};
   uint64_t lost_slots_ = 0;
   uint64_t window_cycles_ = 0;
+  uint64_t open_cycles_ = 0;
   uint64_t flush_snapshots_ = 0;
   std::string first_lost_;
   int reported_ = 0;

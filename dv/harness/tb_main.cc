@@ -129,6 +129,14 @@ bool configure(Config &cfg) {
     cfg.max_cycles = 60000;
     cfg.p_mispredict = 0.2;
     cfg.measure_mispredict = true;
+  } else if (test == "measure-mispredict-2t") {
+    // with one neighbor the group often has free slots, so a slot lost to the recovery can be seen
+    rate_mix(cfg);
+    cfg.active_mask = 0x3;
+    cfg.program_length = 3000;
+    cfg.max_cycles = 60000;
+    cfg.p_mispredict = 0.2;
+    cfg.measure_mispredict = true;
   } else if (test == "measure-isolation") {
     rate_mix(cfg);
     cfg.chain_mask = 0x1;

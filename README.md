@@ -97,8 +97,8 @@ measured it, on the full build.
 | --- | --- | --- | --- |
 | Renames per cycle, one thread, free resources, 100,000 cycles, 35% branches | 4 | 3.967, worst of seeds 1 to 3 (missed) | `make test-top-measure` (measure-1t) |
 | Renames per cycle, four threads, ALU mix, no misses, 100,000 cycles | at least 3.6 | 4.000, worst of seeds 1 to 3 | `make test-top-measure` (measure-4t) |
-| Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.00 to 3.01, over 653 mispredicts on seeds 1 to 3 | `make test-top-measure` (measure-mispredict) |
-| Rename slots lost by other threads during a mispredict | 0 | 0 on seeds 1 to 3 | `make test-top-measure` (measure-mispredict) |
+| Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.00 to 3.01, over 967 mispredicts on seeds 1 to 3, four and two threads | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) |
+| Rename slots lost by other threads during a mispredict | 0 | 0 on seeds 1 to 3, four and two threads (42 window cycles with a free slot) | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) |
 | Neighbors' commits with thread 0 in a 300-cycle miss chain, ALU neighbors | at least 85% | 99.4%, seed 1 | `make test-top-measure` (measure-isolation) |
 | The same with ALU, L2-hit, FP and two neighbors, per-thread mode at reset settings, 32,000-cycle windows | at least 85% | lowest 0.996 (ALU), 0.997 (L2), 1.000 (FP), 0.999 (two), seeds 1 to 3 | `make measure-isolation` |
 | Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes | 10 of 10 mixes, with a sweep in STEP 40 over 40 epochs of 512 cycles (the sweep in STEP 8 was not completed) | `make measure-caps` |
