@@ -456,10 +456,10 @@ share ended. When that demand on top of the thread's holdings exceeds one of
 its integer, FP, reorder buffer, load queue or store queue caps for sure, the
 cause must be ``STALL_CAP`` or ``STALL_CKPT``, which comes first in the
 order. When it fits all six caps for sure and the next micro-op requests no
-checkpoint, the cause must not be ``STALL_CAP``. "For sure" means both
-readings of the holdings agree (at the start of the cycle, and after its
-commits and kills), the caps are certainly in force for the first rule (as
-for the caps check below), the larger of the own and ``MISS_LEVEL`` caps is
+checkpoint, the cause must not be ``STALL_CAP``. "For sure" means the rule
+holds for both readings of the holdings (at the start of the cycle, and after
+its commits and kills), the caps are certainly in force for the first rule (as
+for the caps check above), the larger of the own and ``MISS_LEVEL`` caps is
 taken for the first rule and the smaller for the second while the thread may
 be held, the scheduler is taken at its upper bound, and no level change or
 register write happened in the eight previous cycles. Cycles that neither
@@ -575,12 +575,13 @@ fail the target. Each such run must have its line in :doc:`known_issues`.
 ``make soak`` writes the runs, the cycles, the failures and the commit to
 ``build/top/soak/summary.txt``.
 
-On this branch ``test-top-random`` passed its 22 runs with 1,055,790 cycles
-in all, at four runs at a time on the shared machine, before its seeds were
-made distinct. The seven runs whose seeds changed were then run on their own
-and passed. Each run took 60 to 125 s at about 500 cycles
-per second, so the whole list takes about 5 minutes at eight runs at a time
-on an idle machine of that speed. The soak has not been run yet. The binary is
+On this branch ``test-top-random`` passed its 22 runs with 1,056,051 cycles
+in all, at three runs at a time on the shared machine, with the fetch gate
+check failing on any error and the stall split check on. The runs decided
+the split in about 2.0 million cycles and judged the gate low in about
+740,000. Each run took 28 to 125 s at about 500 to 1,000 cycles per second,
+so the whole list takes about 5 minutes at eight runs at a time on an idle
+machine of that speed. The soak has not been run yet. The binary is
 ``build/top/obj/Vgw_tb_top``, and logs of the make targets are kept in
 ``build/top/logs``. A test stops at its first error unless
 ``--max-errors`` says otherwise. The options below change a test's settings,
@@ -979,10 +980,11 @@ Requirements coverage
 ---------------------
 
 The table maps every invariant and corner case of the requirements, and the
-checks earlier listed as not made, to the check or test that makes it. Every
-check named here was shown to fail by running a scratch copy of the harness
-with its expectation deliberately broken, outside the repository, on the run
-given in the last column. No switch for this exists in the harness.
+checks earlier listed as not made, to the check or test that makes it. Each
+check with an entry in the last column was shown to fail by running a
+scratch copy of the harness, outside the repository, with its expectation
+deliberately broken, on the run given there. No switch for this exists in
+the harness. The directed tests were not tried this way.
 
 .. list-table::
    :header-rows: 1
