@@ -469,7 +469,8 @@ void Invariants::sweep() {
     bool missed = false;
     if (!tracked_[t].empty()) {
       const Track &head = tracked_[t].front();
-      missed = head.is_load && head.missed && (head.uop->complete_cycle == NO_CYCLE || head.uop->complete_cycle >= now_);
+      uint64_t done = head.uop->complete_cycle;
+      missed = head.is_load && head.missed && (done == NO_CYCLE || done >= now_);
     }
     head_missed_[0][t] = missed;
     miss_run_[t] = missed ? miss_run_[t] + 1 : 0;
