@@ -92,9 +92,6 @@ Tests and checks
      - Not run. The simulation runs at about 1,700 cycles per second on the
        full build, so 100 seeds of one million cycles take about 16 hours
        of one core, which did not fit beside the other runs.
-   * - Top-level ISS runs with the every-cycle checks
-     - ``make test-top-iss`` runs in CI. It was not run by hand after the
-       checks were added.
    * - Reorder buffer changes (per-bank commit reads, destination written
        at R1)
      - Tested only at the top level (``make test``). ``gw_rob`` has no unit
