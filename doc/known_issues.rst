@@ -45,18 +45,21 @@ Tests and checks
 
    * - Item
      - Reason
-   * - Fetch gate high with no visible cause (every-cycle fetch gate check)
-     - The rule that the gate is low when no park, recovery, cap failure or
-       missed load can explain it fails about once every 10,000 to 50,000
-       cycles (first seen in ``stress`` seed 1, gate of t3 in cycle 7,944
-       after reset). It is not yet known whether the engine or the
-       testbench's view of the reorder buffer head is wrong. The check stays
-       in and is listed as ``check fetch-gate-low`` in
-       ``dv/harness/known_failing.txt``, which turns its failures into a
-       count on the ``invariants`` line.
-   * - Stall split between ``STALL_CAP`` and ``STALL_POOL``
-     - Not checked at the top, because the pools that R1 compares are not
-       seen at the ports.
+   * - Stall split between ``STALL_CAP`` and ``STALL_POOL`` (every-cycle
+       stall split check)
+     - Checked only in cycles that the caps decide for sure. Whether a
+       ``STALL_POOL`` cycle really ran out of a pool is not checked, because
+       the pools that R1 compares (pre-selected registers, rows and
+       checkpoints) are not seen at the ports.
+   * - Lost rename slots during a mispredict (``make test-top-measure``)
+     - Weakness. With four threads the group is full in nearly every window
+       cycle (3 cycles with a free slot over seeds 1 to 3), so only the
+       two-thread runs ``measure-mispredict-2t`` can see a lost slot, and
+       they give 12 to 14 such cycles per seed.
+   * - Isolation of one thread's events (every-cycle isolation check)
+     - The hash taken around a flush covers the reference model only and
+       cannot fail on the engine. The requirement is checked at the ports by
+       the exact occupancy, source tag, commit and ownership checks.
    * - Cap check near a miss hold (every-cycle caps check)
      - A thread that may be held at the miss caps is checked against the
        larger of its own and the ``MISS_LEVEL`` caps, and no thread is
@@ -71,9 +74,6 @@ Tests and checks
      - Not run. The simulation runs at about 1,700 cycles per second on the
        full build, so 100 seeds of one million cycles take about 16 hours
        of one core, which did not fit beside the other runs.
-   * - Top-level ISS runs with the every-cycle checks
-     - ``make test-top-iss`` runs in CI. It was not run by hand after the
-       checks were added.
    * - Reorder buffer changes (per-bank commit reads, destination written
        at R1)
      - Tested only at the top level (``make test``). ``gw_rob`` has no unit
