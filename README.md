@@ -108,9 +108,9 @@ measured it, on the full build.
 | --- | --- | --- |
 | Murphi, message model | 554,885 states, no error | `make model` |
 | Murphi, cycle model | 322,980 states, no error | `make model` |
-| Register ownership, small build | bounded proof to depth 6, 6 cover points reached (not run again after the free-list and checkpoint changes) | `make formal` |
+| Register ownership, small build | bounded proof to depth 6 passes (66 s), 6 cover points reached within 4 steps, among them a mispredict restore and a full flush each with commits of the same thread | `make formal` |
 | Top-level random runs, every-cycle invariant checks on | 22 runs, 1,056,051 cycles over 22 seeds, all pass | `make test-top-random` |
-| Directed top-level tests | 5 of 11 pass, 6 listed as known failing | `make test-top-directed` |
+| Directed top-level tests | 11 of 11 pass | `make test-top-directed` |
 | Cap controller at the top: global trace over 40 epochs, miss hold after MISS_DELAY, uncapped thread, isolation on seed 1 | pass | `make test-top-caps` |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` |
 | Mutants (28 rows, deliberate test bugs) | 26 killed, 2 waived as equivalent (M01, M19) | `make mutants-ci` |
