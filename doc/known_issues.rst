@@ -45,6 +45,11 @@ Tests and checks
 
    * - Item
      - Reason
+   * - Neighbor rule of ``corner-meet``
+     - Weakness. The rule allows a neighbor fewer slots when at most two
+       threads may share a group, but in all 132 cycles that the test checks
+       the engine filled all four slots, so that part of the rule has never
+       been exercised.
    * - Stall split between ``STALL_CAP`` and ``STALL_POOL`` (every-cycle
        stall split check)
      - Checked only in cycles that the caps decide for sure. Whether a
@@ -79,9 +84,12 @@ Tests and checks
      - Tested only at the top level (``make test``). ``gw_rob`` has no unit
        testbench.
    * - Formal proof of register ownership (``make formal``)
-     - Bounded at depth 6 on the small build, which does not reach a commit
-       or a restore. No unbounded proof. Not run again after the free-list
-       supply and the checkpoint changes.
+     - Bounded at depth 6 on the small build. The cover run reaches a
+       restore and a full flush with commits of the same thread within 4
+       steps, so both are inside the bound, but longer sequences (a
+       checkpoint held across several restores, a park) are not. A run at
+       depth 12 did not finish its seventh step in 18 minutes and was
+       stopped. No unbounded proof.
    * - Commit-log parser
      - Trap records come out with privilege 0. The top-level harness takes the
        privilege of the last retired instruction instead.
