@@ -48,12 +48,13 @@ SYNTH_UNITS ?= gw_rat gw_sched gw_busy gw_rob gw_freelist gw_acct gw_tsel gw_cap
                gw_replay gw_flush
 SYNTH_JOBS  ?= 3
 unit_netlist = $(FULL_DIR)/$(1)/results/asap7/gw_full/base/1_2_yosys.v
-FULL_NETLISTS = $(foreach unit,$(SYNTH_UNITS) gw_top,$(call unit_netlist,$(unit)))
+TOP_STA_NETLIST = $(FULL_DIR)/gw_top/gw_top_sta.v
+FULL_NETLISTS = $(foreach unit,$(SYNTH_UNITS),$(call unit_netlist,$(unit))) $(TOP_STA_NETLIST)
 
 ENGINE_UNITS = $(patsubst gw_%,u_%,$(PNR_UNITS))
 
 synth: synth-netlist
-	$(call netlist_sta,$(FULL_DIR),$(FULL_NETLISTS),gw_top,$(ENGINE_UNITS))
+	$(MAKE) --no-print-directory synth-sta
 
 synth-netlist:
 	@mkdir -p $(FULL_DIR)
@@ -66,8 +67,14 @@ synth-unit-%:
 	  WORK_HOME=$(FULL_DIR)/$* GW_BLACKBOXES="$(if $(filter gw_top,$*),$(SYNTH_UNITS))" \
 	  $(call unit_netlist,$*)'
 
+# Yosys writes the parameters of the empty unit boxes into gw_top as
+# instance overrides, which OpenSTA cannot read, so they are dropped.
+$(TOP_STA_NETLIST): $(call unit_netlist,gw_top)
+	awk '/^  gw_[a-z_]+ #\($$/ { cell = $$1; skip = 1; next } \
+	  skip && /^  \) u_[a-z_]+ \($$/ { print "  " cell " " $$2 " ("; skip = 0; next } !skip' $< > $@
+
 # timing of existing netlists
-synth-sta:
+synth-sta: $(TOP_STA_NETLIST)
 	$(call netlist_sta,$(FULL_DIR),$(FULL_NETLISTS),gw_top,$(ENGINE_UNITS))
 
 # one unit of the full build as its own top, its ports under the SDC budgets
