@@ -46,27 +46,31 @@ module gw_flush
     logic [TARGET_W-1:0] target;
   } mispredict_t;
 
-  mispredict_t [NUM_RESOLVE-1:0] mispredict_r;
-  mispredict_t [NUM_RESOLVE-1:0] mispredict_nxt;
-  trap_req_t   [NUM_THREADS-1:0] trap_r;
-  logic        [NUM_THREADS-1:0] park_r;
-  logic        [NUM_THREADS-1:0] park_seen_r;
-  logic        [NUM_THREADS-1:0] park_defer_r;
-  logic        [NUM_THREADS-1:0] park_defer_nxt;
-  logic        [NUM_THREADS-1:0] parking_r;
-  logic        [NUM_THREADS-1:0] parking_nxt;
-  logic        [NUM_THREADS-1:0] parked_r;
-  logic        [NUM_THREADS-1:0] parked_nxt;
+  mispredict_t [NUM_RESOLVE-1:0]                  mispredict_r;
+  mispredict_t [NUM_RESOLVE-1:0]                  mispredict_nxt;
+  logic        [NUM_RESOLVE-1:0]                  match_r;
+  logic        [NUM_RESOLVE-1:0]                  match_nxt;
+  logic        [NUM_RESOLVE-1:0][NUM_RESOLVE-1:0] beaten_r;
+  logic        [NUM_RESOLVE-1:0][NUM_RESOLVE-1:0] beaten_nxt;
+  trap_req_t   [NUM_THREADS-1:0]                  trap_r;
+  logic        [NUM_THREADS-1:0]                  park_r;
+  logic        [NUM_THREADS-1:0]                  park_seen_r;
+  logic        [NUM_THREADS-1:0]                  park_defer_r;
+  logic        [NUM_THREADS-1:0]                  park_defer_nxt;
+  logic        [NUM_THREADS-1:0]                  parking_r;
+  logic        [NUM_THREADS-1:0]                  parking_nxt;
+  logic        [NUM_THREADS-1:0]                  parked_r;
+  logic        [NUM_THREADS-1:0]                  parked_nxt;
 
-  logic        [NUM_RESOLVE-1:0] mispredict_live;
-  logic        [NUM_RESOLVE-1:0] mispredict_win;
-  logic        [NUM_THREADS-1:0] trap_go;
-  logic        [NUM_THREADS-1:0] park_go;
-  logic        [NUM_THREADS-1:0] park_flush;
-  logic        [NUM_THREADS-1:0] mispredict_go;
-  mispredict_t [NUM_THREADS-1:0] mispredict_sel;
-  logic        [NUM_THREADS-1:0] pend;
-  seq_t        [NUM_THREADS-1:0] oldest_seq;
+  logic        [NUM_RESOLVE-1:0]                  mispredict_live;
+  logic        [NUM_RESOLVE-1:0]                  mispredict_win;
+  logic        [NUM_THREADS-1:0]                  trap_go;
+  logic        [NUM_THREADS-1:0]                  park_go;
+  logic        [NUM_THREADS-1:0]                  park_flush;
+  logic        [NUM_THREADS-1:0]                  mispredict_go;
+  mispredict_t [NUM_THREADS-1:0]                  mispredict_sel;
+  logic        [NUM_THREADS-1:0]                  pend;
+  seq_t        [NUM_THREADS-1:0]                  oldest_seq;
 
   // event capture
   always_comb begin
@@ -79,24 +83,37 @@ module gw_flush
     end
   end
 
+  // checkpoint owner and order compared at capture
+  // The flush cycle then reads only the valid bit of the checkpoint, to keep the flush decision,
+  // which fans out to every entry of the window, a few gates deep. A checkpoint is rewritten
+  // only after a free, and a free in the capture cycle reaches the pre-selection a cycle later,
+  // so a branch that holds its checkpoint at capture sees the same owner and sequence number in
+  // the flush cycle.
+  always_comb begin
+    for (int r = 0; r < NUM_RESOLVE; r++) begin
+      match_nxt[r] = i_ckpt_owner[i_resolve[r].ckpt] == i_resolve[r].thread &&
+          i_ckpt_seq[i_resolve[r].ckpt] == i_resolve[r].seq;
+      for (int o = 0; o < NUM_RESOLVE; o++) begin
+        beaten_nxt[r][o] = o != r && i_resolve[o].thread == i_resolve[r].thread &&
+            (seq_younger(i_resolve[r].seq, i_resolve[o].seq) ||
+             (i_resolve[r].seq == i_resolve[o].seq && o < r));
+      end
+    end
+  end
+
   // mispredicts whose checkpoint still names the branch
   always_comb begin
     for (int r = 0; r < NUM_RESOLVE; r++) begin
-      mispredict_live[r] = mispredict_r[r].valid && i_ckpt_valid[mispredict_r[r].ckpt] &&
-          i_ckpt_owner[mispredict_r[r].ckpt] == mispredict_r[r].thread &&
-          i_ckpt_seq[mispredict_r[r].ckpt] == mispredict_r[r].seq;
+      mispredict_live[r] = mispredict_r[r].valid && match_r[r] &&
+          i_ckpt_valid[mispredict_r[r].ckpt];
     end
 
     // of two live mispredicts of one thread the older wins
     for (int r = 0; r < NUM_RESOLVE; r++) begin
       mispredict_win[r] = mispredict_live[r];
       for (int o = 0; o < NUM_RESOLVE; o++) begin
-        if (o != r && mispredict_live[o] && mispredict_r[o].thread == mispredict_r[r].thread) begin
-          if (seq_younger(
-                  mispredict_r[r].seq, mispredict_r[o].seq
-              ) || (mispredict_r[r].seq == mispredict_r[o].seq && o < r)) begin
-            mispredict_win[r] = 1'b0;
-          end
+        if (mispredict_live[o] && beaten_r[r][o]) begin
+          mispredict_win[r] = 1'b0;
         end
       end
     end
@@ -197,6 +214,8 @@ module gw_flush
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mispredict_r <= '0;
+      match_r      <= '0;
+      beaten_r     <= '0;
       trap_r       <= '0;
       park_r       <= '0;
       park_seen_r  <= '0;
@@ -205,6 +224,8 @@ module gw_flush
       parked_r     <= '0;
     end else begin
       mispredict_r <= mispredict_nxt;
+      match_r      <= match_nxt;
+      beaten_r     <= beaten_nxt;
       trap_r       <= i_trap_req;
       park_r       <= i_park;
       park_seen_r  <= park_r;
@@ -227,6 +248,15 @@ module gw_flush
       o_trap_valid[t] |-> o_flush_valid[t] && o_flush[t].full);
     a_parked_while_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_parked[t] |-> o_park_active[t]);
+  end
+
+  // the early compare agrees with the table as it stands in the flush cycle
+  for (genvar r = 0; r < NUM_RESOLVE; r++) begin : g_resolve_checks
+    a_live_as_table :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mispredict_live[r] == (mispredict_r[r].valid && i_ckpt_valid[mispredict_r[r].ckpt] &&
+        i_ckpt_owner[mispredict_r[r].ckpt] == mispredict_r[r].thread &&
+        i_ckpt_seq[mispredict_r[r].ckpt] == mispredict_r[r].seq));
   end
 
   // each resolution port drives its own restore port
