@@ -86,7 +86,7 @@ module gw_rob
 
   // entry views
   logic         [    ROB_ENTRIES-1:0]                         valid_r;
-  logic         [    ROB_ENTRIES-1:0]                         valid_nxt;
+  logic         [    ROB_ENTRIES-1:0]                         kept;
   logic         [    ROB_ENTRIES-1:0]                         complete_r;
   logic         [    ROB_ENTRIES-1:0]                         exc_r;
   logic         [    ROB_ENTRIES-1:0]                         missed_r;
@@ -472,7 +472,7 @@ module gw_rob
     end
 
     assign valid_r[e]    = ctl_r.valid;
-    assign valid_nxt[e]  = ctl_nxt.valid;
+    assign kept[e]       = ctl_r.valid && !commit_hit && !kill_hit;
     assign complete_r[e] = ctl_r.complete;
     assign exc_r[e]      = ctl_r.exc;
     assign missed_r[e]   = ctl_r.missed;
@@ -484,15 +484,24 @@ module gw_rob
     assign dst_r[e]      = data_r.dst;
   end
 
-  // row pre-selection from the next free vector
+  // row pre-selection
+  // Rows are searched among the entries left after this cycle's commits and kills that are not on
+  // offer now, so the search does not wait for R1. An offer that R1 leaves stays on offer, and only
+  // the check of the two offers against the claims follows the R1 slots.
   always_comb begin
     for (int b = 0; b < ROB_BANKS; b++) begin
-      logic [ROB_ROWS-1:0] free;
-      logic                low_found;
-      logic                high_found;
-      row_t                low_row;
-      row_t                high_row;
-      for (int r = 0; r < ROB_ROWS; r++) free[r] = !valid_nxt[entry_idx(row_t'(r), bank_t'(b))];
+      logic [          ROB_ROWS-1:0] free;
+      logic [ROB_BANK_PRESELECT-1:0] stays;
+      logic                          low_found;
+      logic                          high_found;
+      row_t                          low_row;
+      row_t                          high_row;
+
+      for (int r = 0; r < ROB_ROWS; r++) free[r] = !kept[entry_idx(row_t'(r), bank_t'(b))];
+      for (int k = 0; k < ROB_BANK_PRESELECT; k++) begin
+        if (pre_valid_r[b][k]) free[pre_row_r[b][k]] = 1'b0;
+      end
+
       low_found  = 1'b0;
       high_found = 1'b0;
       low_row    = '0;
@@ -509,10 +518,31 @@ module gw_rob
           high_row   = row_t'(r);
         end
       end
-      pre_valid_nxt[b][0] = low_found;
-      pre_row_nxt[b][0]   = low_row;
-      pre_valid_nxt[b][1] = high_found && (high_row != low_row);
-      pre_row_nxt[b][1]   = high_row;
+
+      // offers not claimed in R1
+      for (int k = 0; k < ROB_BANK_PRESELECT; k++) begin
+        stays[k] = pre_valid_r[b][k];
+        for (int i = 0; i < RENAME_WIDTH; i++) begin
+          if (i_r1[i].valid && r1_pos[i].bank == bank_t'(b) && r1_pos[i].row == pre_row_r[b][k]) begin
+            stays[k] = 1'b0;
+          end
+        end
+      end
+
+      if (stays[0] && stays[1]) begin
+        pre_valid_nxt[b] = pre_valid_r[b];
+        pre_row_nxt[b]   = pre_row_r[b];
+      end else if (stays[0] || stays[1]) begin
+        pre_valid_nxt[b][0] = 1'b1;
+        pre_row_nxt[b][0]   = stays[0] ? pre_row_r[b][0] : pre_row_r[b][1];
+        pre_valid_nxt[b][1] = low_found;
+        pre_row_nxt[b][1]   = low_row;
+      end else begin
+        pre_valid_nxt[b][0] = low_found;
+        pre_row_nxt[b][0]   = low_row;
+        pre_valid_nxt[b][1] = high_found && (high_row != low_row);
+        pre_row_nxt[b][1]   = high_row;
+      end
     end
   end
 

@@ -20,6 +20,14 @@ State
      - resolution port
      - a mispredicted resolution: thread, sequence number, checkpoint and
        target (valid reset to 0)
+   * - ``match_r``
+     - resolution port
+     - the checkpoint named by the resolution was owned by its thread and held
+       its sequence number in the registration cycle (reset to 0)
+   * - ``beaten_r``
+     - pair of resolution ports
+     - the other resolution of the pair is of the same thread and older, or
+       of the same sequence number on a lower port (reset to 0)
    * - ``trap_r``
      - thread
      - ``i_trap_req`` of the previous cycle (reset to 0)
@@ -54,9 +62,16 @@ of a thread one is applied in this order:
    thread and holds the branch's sequence number. Otherwise it is dropped. Of
    two live mispredicts of one thread the older wins, by ``seq_younger``.
 
-The mispredict checks use the checkpoint table as it stands in the flush
-cycle, so a checkpoint freed in the registration cycle by a restore, a full
-flush or a correct resolution drops the event.
+The owner and sequence number of the checkpoint, and the order of the two
+resolutions, are compared in the registration cycle and kept in ``match_r`` and
+``beaten_r``. The flush cycle reads only the valid bit of the checkpoint, so
+the flush decision, which fans out to every entry of the window, is a few gates
+deep. A checkpoint freed in the registration cycle by a restore, a full flush
+or a correct resolution is invalid in the flush cycle and drops the event. Its
+owner and sequence number cannot change in between, because a checkpoint is
+written again only after a free, and a free reaches the checkpoint
+pre-selection one cycle later. The outcome is therefore the same as a check of
+the whole table in the flush cycle, which ``a_live_as_table`` asserts.
 
 .. list-table:: Outputs in the flush cycle
    :header-rows: 1
@@ -129,6 +144,10 @@ Assertions
        valid.
    * - ``a_trap_is_full``
      - A trap output comes with a full flush of its thread.
+   * - ``a_live_as_table``
+     - A mispredict is live exactly when its checkpoint, as it stands in the
+       flush cycle, is valid, owned by its thread and holds its sequence
+       number.
    * - ``a_restore_live``
      - A restore names a valid checkpoint owned by its thread.
    * - ``a_restore_flushes``

@@ -42,7 +42,7 @@ State
        0)
    * - ``pre_valid_r``, ``pre_row_r``
      - bank
-     - two pre-selected free rows (reset to rows 0 and ``ROB_ROWS - 1``, both
+     - two rows on offer to R1 (reset to rows 0 and ``ROB_ROWS - 1``, both
        valid)
    * - ``commit_r``
      - commit slot
@@ -78,18 +78,22 @@ Timing
      - ``o_commit`` shows the micro-ops decided in the previous cycle.
 
 A completion that arrives in cycle c can be decided in c+1 and appears on
-``o_commit`` in c+2. ``o_pre_valid`` and ``o_pre_row`` are registered from the
-free vector as it will stand after the current cycle's claims, commits and
-flushes, so a row freed in cycle c can be pre-selected in c+1 and claimed at the
-end of c+1.
+``o_commit`` in c+2. A row freed by a commit or a flush in cycle c can be
+offered in c+1 and claimed at the end of c+1.
 
 Allocation
 ----------
 
-Each bank presents its lowest free row as row 0 and its highest free row as
-row 1. Row 1 is valid only when the two differ. ``gw_acct`` gives row 0 of a
-bank to the first thread of the group that uses the bank, and row 1 to the
-second thread when both use it. The unit claims exactly the entries named in
+Each bank offers two free rows on ``o_pre_row``, and row 1 is valid only when
+row 0 is. ``gw_acct`` gives row 0 of a bank to the first thread of the group
+that uses the bank, and row 1 to the second thread when both use it.
+
+An offer that R1 does not claim stays on offer in the next cycle, moved to row
+0 if row 0 was claimed. Free places are filled from the lowest and the highest
+row of the bank that is free after the cycle's commits and flushes and not on
+offer, the lowest first. This search does not depend on the R1 slots, which
+arrive late in the cycle, so only the comparison of the two offers with the
+claimed rows lies behind R1. The unit claims exactly the entries named in
 ``i_r1[i].rob`` and does not check them against the pre-selection outside
 simulation.
 
