@@ -3,7 +3,7 @@ Implementation
 
 The engine is implemented with the OpenROAD flow scripts on the ASAP7 PDK, at
 one clock of 384 MHz (2604 ps). The full build is synthesized and timed at
-full size. The small build is laid out unit by unit, because at about 125,000
+full size. The small build is laid out unit by unit, because at about 140,000
 cells it is well past the size that routes in an hour on a 24 GB machine. Every
 unit is laid out from the same ``syn/config.mk`` and ``syn/constraint.sdc``.
 
@@ -221,53 +221,212 @@ script writes these reports into the ``sta`` folder of the run.
    * - ``setup_WC_paths.rpt``, ``hold_BC_paths.rpt``
      - the worst full paths, cell by cell
 
-.. list-table:: Small build before placement (``make small-sta``)
+Small build
+~~~~~~~~~~~
+
+The small build was synthesized with its units kept as modules (``make
+gate-netlist``) on the RTL of commit 1570f38 and timed with ``make small-sta``.
+The port binding of the scheduler, which failed by 216 ps on an earlier RTL,
+now has 1,562 ps of slack (``bind_count_r`` to ``bind_count_r``, 19 logic
+levels). Synthesis took 846 s and timing 43 s.
+
+.. list-table:: Small build before placement, commit 1570f38 (``make small-sta``)
    :header-rows: 1
 
    * - Item
      - Value
-   * - Cells
-     - 124,983
-   * - Flops
-     - 8,328
-   * - Cell area
-     - 14,308 um2
+   * - Cells, flops, cell area
+     - 140,436, 8,677, 16,289 um2
    * - Worst setup slack, WC / BC
-     - -216.0 ps / 1070.1 ps
-   * - Failing setup endpoints, WC
-     - 40
+     - -639.5 ps / 1021.3 ps
+   * - Failing setup endpoints, WC / BC
+     - 2,171 / 0
    * - Worst hold slack, WC / BC
      - 73.8 ps / 36.7 ps
 
-Every failing endpoint of the small build lies on one path group. Its logic
-grows with the scheduler, so the same group is expected to fail by more in the
-full build.
-
-.. list-table:: Failing paths before placement, WC
+.. list-table:: Small build per unit, commit 1570f38 (``make small-sta``, ps)
    :header-rows: 1
 
-   * - Build
+   * - Unit
+     - Cells
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+   * - gw_acct
+     - 21,137
+     - -372.2
+     - 1021.3
+     - 101.3
+     - 50.6
+   * - gw_busy
+     - 21,323
+     - -286.9
+     - 1208.8
+     - 183.6
+     - 90.9
+   * - gw_capctl
+     - 10,167
+     - 827.9
+     - 1759.3
+     - 103.8
+     - 49.9
+   * - gw_csr
+     - 3,811
+     - -110.3
+     - 1297.2
+     - 104.2
+     - 51.7
+   * - gw_flush
+     - 1,649
+     - 1835.1
+     - 1900.0
+     - 110.4
+     - 52.9
+   * - gw_freelist
+     - 6,359
+     - -639.5
+     - 1044.2
+     - 104.1
+     - 51.0
+   * - gw_rat
+     - 15,775
+     - -148.6
+     - 1263.7
+     - 73.8
+     - 36.7
+   * - gw_replay
+     - 2,457
+     - 814.3
+     - 1517.5
+     - 104.0
+     - 50.9
+   * - gw_rob
+     - 19,641
+     - -283.1
+     - 1210.6
+     - 101.6
+     - 50.7
+   * - gw_sched
+     - 21,656
+     - 365.3
+     - 1300.1
+     - 101.1
+     - 49.5
+   * - gw_tsel
+     - 16,461
+     - -9.9
+     - 1341.4
+     - 104.2
+     - 51.1
+   * - output ports
+     - 0
+     - 881.9
+     - 1101.8
+     - 144.0
+     - 97.3
+
+A unit's figure is that of the worst path captured in it. No path fails at BC
+or on hold.
+
+Every failing endpoint at WC lies on a path that starts at the mispredict
+registers of gw_flush (``mispredict_r``, which Yosys names
+``u_flush/o_restore``), where the checkpoint of the branch is compared and the
+flush of its thread decided. The flush valid then enters the R1 grant of
+gw_acct, which takes a flushed thread out of the group, and the grant feeds the
+free-list and checkpoint pre-selection, the ROB claims, gw_busy and the stall
+counters of gw_csr. The worst path spends 590 ps in gw_flush, 1,850 ps in
+gw_acct and 800 ps in gw_freelist.
+
+.. list-table:: Ten worst setup path groups at WC, commit 1570f38 (``make small-sta``)
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Logic levels
      - Start point
      - End point
-     - Slack
-     - Logic levels
-     - Logic
-   * - small
-     - ``u_sched.valid_r``
-     - ``u_sched.port_r``
-     - -216.0 ps
-     - 55
-     - Port binding at dispatch. The waiting entries of each port are
-       counted over the whole scheduler, then the four slots of the group
-       choose their ports one after the other, each adding to the count of
-       the port chosen by the slot before.
+     - Failing endpoints
+   * - -639.5
+     - 69
+     - ``u_flush/o_restore``
+     - ``u_freelist.u_int/o_pre``
+     - 20
+   * - -617.3
+     - 68
+     - ``u_flush/o_restore``
+     - ``u_freelist.u_fp/o_pre``
+     - 20
+   * - -613.3
+     - 67
+     - ``u_flush/o_restore``
+     - ``u_freelist.u_int/o_pre_valid``
+     - 4
+   * - -553.5
+     - 66
+     - ``u_flush/o_restore``
+     - ``u_freelist.u_fp/o_pre_valid``
+     - 4
+   * - -412.3
+     - 66
+     - ``u_flush/o_restore``
+     - ``u_freelist.u_fp/mask_r``
+     - 96
+   * - -409.4
+     - 66
+     - ``u_flush/o_restore``
+     - ``u_freelist.u_int/mask_r``
+     - 96
+   * - -372.2
+     - 63
+     - ``u_flush/o_restore``
+     - ``u_acct/u_ckpt/o_pre_valid``
+     - 4
+   * - -356.7
+     - 64
+     - ``u_flush/o_restore``
+     - ``u_acct/u_ckpt/o_pre``
+     - 8
+   * - -351.4
+     - 62
+     - ``u_flush/o_restore``
+     - ``u_freelist.u_int/inflight_r``
+     - 48
+   * - -319.1
+     - 62
+     - ``u_flush/o_restore``
+     - ``u_freelist.u_fp/inflight_r``
+     - 48
+
+The full list has 44 failing groups, among them ``u_rob/ckpt_tail_r``
+(-283.1 ps, 62 levels), ``u_busy/int_poison_r`` (-286.9 ps, 59 levels),
+``u_rat/r2_src_preg_r`` (-148.6 ps, 58 levels), ``u_csr/stall_count_r``
+(-110.3 ps, 55 levels) and ``u_tsel/rq_uop_r`` (-9.9 ps, 53 levels).
+
+The flush term of the R1 grant (``eligible`` in gw_acct, and the same term in
+gw_freelist_file and gw_rat) is redundant, because gw_tsel already keeps a
+thread with ``flush_pend`` set out of R1 and ``flush_pend`` is set whenever a
+flush is. Timed again with every path through the outputs of gw_flush
+excluded (an OpenSTA run with ``set_false_path -through u_flush/o_*`` on the
+same netlist, not a make target), the small build fails only on the R1 grant
+into the free-list pre-selection: from ``u_acct/held_r`` to
+``u_freelist.u_int/o_pre`` at -263.3 ps (66 levels) and to
+``u_freelist.u_int/mask_r`` at -54.1 ps. Both are changes to gw_acct and
+gw_freelist_file, which were not made here (see :doc:`known_issues`).
+
+The ALU wakeup and select loop stays in one cycle. Its worst path runs from
+the entry flops of the scheduler (``valid_r``) through the pickers, the tag
+broadcast and the compare to the source-ready flops (``u_wakeup/o_ready``),
+with 36 logic levels and 974.8 ps of slack at WC. The same loop into the
+poison flops has 35 levels and 946.5 ps.
+
 
 Full build
 ----------
 
-The figures of this section were measured on the RTL of commit 9df2d17 (the
-RTL of b1e6449 differs only in formatting), before any of the area and timing
-changes made since. They stand until the next full run replaces them.
+The sizes and synthesis runs of this section were measured on the RTL of
+commit 9df2d17 (the RTL of b1e6449 differs only in formatting), before any of
+the area and timing changes made since. The unit timing was measured on commit
+1570f38.
 
 Size per unit
 ~~~~~~~~~~~~~
@@ -431,67 +590,146 @@ below, at a load of 30 to 48, so the times are wall times under that load.
      - more than 63 minutes
      - 1.0 GB so far
 
-Timing of gw_busy alone
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The whole engine could not be timed, because the other units had not been
-synthesized. gw_busy was timed as its own top (``make synth-unit-sta-gw_busy``),
-so its ports carry the quarter-cycle budgets of the SDC rather than the logic
-of its neighbors. Timing took 151 s and 1.1 GB.
-
-.. list-table:: gw_busy of the full build before placement (``make synth-unit-sta-gw_busy``)
-   :header-rows: 1
-
-   * - Item
-     - Value
-   * - Cells, flops, cell area
-     - 199,361, 4,917, 20,690 um2
-   * - Worst setup slack, WC / BC
-     - 731.1 ps / 1022.4 ps
-   * - Worst hold slack, WC / BC
-     - 162.8 ps / 81.4 ps
-   * - Failing endpoints
-     - none
-
-.. list-table:: Worst path groups of gw_busy alone, setup at WC
-   :header-rows: 1
-
-   * - Slack
-     - Logic levels
-     - Start point
-     - End point
-     - Logic
-   * - 731.1 ps
-     - 20
-     - ``i_ds`` (source tags)
-     - ``o_src_poison``
-     - Dispatch ready lookup, 448:1 read of the poison bits and the same-cycle
-       bypass from the tag buses
-   * - 769.2 ps
-     - 18
-     - ``i_ds``
-     - ``o_src_ready``
-     - The same lookup, ready bit
-   * - 1370.6 ps
-     - 15
-     - ``i_cancel_mask``
-     - ``int_poison_r``
-     - Cancel and clear update of the table
-   * - 1374.1 ps
-     - 15
-     - ``i_wake_tag``
-     - ``fp_ready_r``
-     - Wake bus write into the table
-
-The lookup itself takes about 570 ps, the cycle less both budgets and the
-slack. In the engine it starts at the DS slot flops of gw_rat and ends in the
-source-ready flops of the scheduler, so its margin depends on the scheduler's
-entry write, which is not yet timed.
-
 In the hierarchical run Yosys held the whole design and ran the coarse passes
 twice, once before the hierarchy was chosen and once after, and it grew to
 7.1 GB against 3.9 GB for the flat run. Unit by unit, no process holds more
 than one unit.
+
+Timing of the units as their own tops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit netlist of a full-build run of commit 1570f38 (``make synth``, unit
+by unit) was timed as its own top with ``make synth-unit-sta-UNIT``. Each port
+then carries the quarter-cycle budget of the SDC (651 ps on every input and
+output). That budget is pessimistic for an input that is driven by a flop of
+the neighbor, which arrives after a clock-to-output of about 100 ps, and
+optimistic for an input that the neighbor computes late in the cycle, such as
+the R1 slots that gw_acct drives. The whole-engine timing, with every unit in
+one netlist, is not part of this section.
+
+.. list-table:: Full build, units as their own tops, commit 1570f38 (``make synth-unit-sta-UNIT``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Failing endpoints WC
+     - Worst group at WC (levels)
+   * - gw_rob
+     - 247,626
+     - 13,962
+     - 28,295
+     - -297.1 / 861.8
+     - 101.5 / 49.9
+     - 1,304
+     - ``i_seq_next`` to ``o_pre_valid`` (65)
+   * - gw_rat
+     - 207,310
+     - 13,432
+     - 23,921
+     - 987.3 / 1152.2
+     - 73.8 / 36.7
+     - 0
+     - ``i_flush`` to ``o_ds_kill`` (7)
+   * - gw_busy
+     - 199,361
+     - 4,917
+     - 20,690
+     - 731.1 / 1022.4
+     - 162.8 / 81.4
+     - 0
+     - ``i_ds`` to ``o_src_poison`` (20)
+   * - gw_freelist
+     - 131,556
+     - 9,480
+     - 14,635
+     - 493.2 / 1235.5
+     - 105.8 / 52.0
+     - 0
+     - ``i_flush`` to ``u_int.o_pre`` (37)
+   * - gw_acct
+     - 45,382
+     - 1,827
+     - 4,905
+     - -951.9 / 228.7
+     - 112.6 / 55.1
+     - 1,802
+     - ``i_head_uop`` to ``o_r1`` (51)
+   * - gw_tsel
+     - 40,046
+     - 2,874
+     - 4,507
+     - 1189.9 / 1250.2
+     - 98.6 / 48.8
+     - 0
+     - ``i_flush_pend`` to ``o_fetch_gate`` (3)
+   * - gw_capctl
+     - 16,107
+     - 537
+     - 1,926
+     - 172.1 / 1088.2
+     - 101.2 / 49.8
+     - 0
+     - ``i_commit`` to ``trial_level_r`` (50)
+   * - gw_csr
+     - 6,410
+     - 893
+     - 873
+     - 810.3 / 1061.8
+     - 99.5 / 49.1
+     - 0
+     - ``i_paddr`` to ``o_prdata`` (11)
+   * - gw_flush
+     - 5,707
+     - 308
+     - 636
+     - 617.4 / 970.4
+     - 107.1 / 52.4
+     - 0
+     - ``i_ckpt_seq`` to ``o_flush_port`` (23)
+   * - gw_replay
+     - 4,555
+     - 391
+     - 534
+     - 452.9 / 888.1
+     - 103.2 / 50.9
+     - 0
+     - ``i_flush`` to ``o_miss`` (26)
+
+gw_sched had not finished synthesis when this was written.
+
+The other units pass as their own tops. The worst groups of gw_capctl and
+gw_csr start at registers of their neighbors (the commit apply stage of
+gw_rob, the APB inputs), so they gain in the engine. The worst group of
+gw_replay runs from ``i_flush`` through the unit to ``o_miss``, which gw_rob
+registers after another 990 ps, so that path depends on how early the flush
+decision of gw_flush is ready in the engine.
+
+Two units fail as their own tops. Which of their paths also fail in the
+engine follows from where their inputs come from.
+
+* gw_rob. Every failing group starts at ``i_seq_next``, the sequence number
+  register of gw_acct (``seq_alloc_r``). Its paths run through the commit
+  decision into the entry valid bits, the row pre-selection and the commit
+  read-out. With the register's clock-to-output in place of the input budget
+  they have about 240 ps of slack, and the worst path from a flop of gw_rob
+  to a flop of gw_rob has 239.3 ps. These paths do not fail in the engine.
+  The R1 slots, on the other hand, reached the pre-selection flops 1,049 ps
+  after their arrival, which did not fail against the budget but does in the
+  engine (next item).
+* gw_acct. The R1 grant, from the rename queue heads (``i_head_uop``, flops
+  of gw_tsel) to the R1 slots (``o_r1``), takes 2,254 ps inside the unit.
+  After the clock-to-output of gw_tsel it leaves about 250 ps in the cycle
+  for every unit that registers an R1 slot. The R1 paths into the checkpoint
+  table of gw_acct itself fail in the engine by about 30 ps, and those into
+  gw_rat, gw_freelist and gw_rob (before the change below) by about 350,
+  700 and 800 ps. The grant into ``o_take`` takes 1,763 ps, and with
+  the 580 ps that gw_tsel needs behind ``i_take`` that path has about 130 ps
+  of slack in the engine. These figures are estimates from the unit runs.
+
 
 Area changes after the full-build measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -533,12 +771,70 @@ checkpoints per cycle. A merged form of the ``gw_busy`` table writes gave
 fewer gates before ABC but more cells after it (198,574 against 190,856), so
 it was not kept (see :doc:`units/gw_busy`).
 
+Changes to the RTL for timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two paths were restructured after the runs above. Neither adds a pipeline
+stage, so the rename, dispatch and mispredict latencies are unchanged.
+
+.. list-table:: Timing changes
+   :header-rows: 1
+
+   * - Unit
+     - Change
+     - Reason
+   * - gw_flush
+     - The owner and sequence number of the checkpoint named by a resolution,
+       and the order of the two resolutions, are compared in the cycle the
+       resolution arrives and registered (``match_r``, ``beaten_r``). The
+       flush cycle reads only the valid bit of the checkpoint.
+     - Every failing path of the small build started at the mispredict
+       registers and spent 590 ps in gw_flush before the flush valid left
+       the unit. The flush valid drives every entry of the ROB, the
+       scheduler and the free-list masks, so its depth counts on every flush
+       path of the full build too.
+   * - gw_rob
+     - Rows on offer to R1 are searched among the entries that are free after
+       the cycle's commits and flushes and not on offer. An offer that R1
+       leaves stays on offer, so only the check of two offers per bank
+       against the claims follows the R1 slots.
+     - The R1 slots from gw_acct arrive late in the cycle (see above), and
+       the search for free rows behind the claims took 1,049 ps of the
+       full build from R1 to the offer flops.
+
+The owner and sequence number of a checkpoint cannot change between the two
+cycles of a mispredict, because a checkpoint is written again only after it
+was freed, and a free reaches the checkpoint pre-selection a cycle later. The
+assertion ``a_live_as_table`` checks the registered compare against the
+whole table in the flush cycle in every simulation.
+
+The changes were checked with the runs below. The full-build tests ran on one
+binary that holds both changes.
+
+.. list-table:: Checks of the timing changes
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make test-top-small``, after each change
+     - 12 passed, 93,974 cycles over 3 seeds
+   * - ``make test-top-smoke``
+     - 3 passed, 5,482 cycles over 2 seeds
+   * - ``make test-top-random``
+     - 22 passed, 1,056,051 cycles over 22 seeds
+   * - ``make lint``, ``make elab``
+     - passed
+   * - ``dv/mutants/run.sh`` on M21 (gw_flush), M02 and M04 (gw_rob)
+     - all three killed by ``test-top-small``
+
+
 Layout of the small build
 -------------------------
 
 ``make unit-sizes`` gives the generic gate count of every unit. The small
-build as a whole maps to 124,983 ASAP7 cells (8,328 flops, 14,308 um2), from
-the flow's synthesis step run by ``make gate-reset``. Layout is therefore run
+build as a whole maps to 140,436 ASAP7 cells (8,677 flops, 16,289 um2) on
+commit 1570f38, from the flow's synthesis step (``make gate-netlist``). Layout
+is therefore run
 per unit. Each unit is the top of its own run, with its ports as pins and the
 same SDC, so every boundary of a unit is timed against the quarter-cycle
 budgets.
@@ -642,8 +938,9 @@ gw_acct does not meet setup as a layout top. After global route its worst
 path runs from ``i_head_uop`` to ``o_r1`` through about 40 cells and misses by
 463 ps at WC. That path is a feed-through of the unit, which the SDC budgets at
 a quarter cycle on each side. In the engine it runs from the rename queue flops
-of gw_tsel to the allocation flops at the end of R1, and the timing of the
-whole small build before placement shows no failure on it.
+of gw_tsel to the allocation flops at the end of R1. On commit 1570f38 the
+whole small build fails on the grant into the free-list pre-selection (see
+the small-build timing above).
 
 Slacks are measured after extraction from the routed wires, with propagated
 clocks. Cells after route include clock buffers, hold buffers and tap cells,
@@ -689,18 +986,20 @@ Not run
 
 The following were not run, or did not finish, in the time available:
 
-* Synthesis of the full build to the end (``make synth``). The unit runs
-  were limited to two at a time on the shared machine, and gw_rat, gw_rob,
-  gw_freelist and the smaller units were still queued.
-* Timing of the full build as one netlist, which needs every unit.
+* Timing of the full build as one netlist (``make synth``). The unit runs of
+  commit 1570f38 were done except for gw_sched, which was still in
+  synthesis.
+* Timing of the small build and full-build timing of gw_flush and gw_rob
+  after the timing changes. The heavy-job slots of the shared machine stayed
+  taken, and the unit synthesis of gw_rob alone took 47 minutes.
 * Detailed route and the checks of gw_acct, which was still routing. Its
   figures above are from global route.
 * Layout of gw_tsel, gw_rat, gw_busy, gw_rob and gw_sched. They are the
   largest units, from about 13,000 to 32,000 gates. Each is within the
   40,000-cell limit, and at the rates above each takes between half an hour
   and two hours.
-* Layout of the small build as one block, because at 124,983 cells it is
-  three times the 40,000-cell limit.
+* Layout of the small build as one block, because at 140,436 cells it is
+  three and a half times the 40,000-cell limit.
 * The reset check on a routed netlist. The small build is not laid out as a
   whole, so the check runs on its synthesized netlist. ``make pnr-check``
   writes the routed netlist of each unit (``5_route.v``), and that of
@@ -708,6 +1007,6 @@ The following were not run, or did not finish, in the time available:
 * The top-level functional test on the netlist (``make gate-top``), which has
   no test yet and fails for that reason.
 
-The figures were taken on the RTL of commit 07e2500, with gw_sched and its
-submodules as they stood before they were committed. Later commits have not
-been run through the flow.
+The layout figures were taken on the RTL of commit 07e2500, with gw_sched and
+its submodules as they stood before they were committed. Later commits have
+not been laid out.

@@ -107,12 +107,20 @@ Implementation
 
    * - Item
      - Reason
-   * - Full-size synthesis and timing (``make synth``)
-     - Not complete. The flow now synthesizes the full build unit by unit,
-       but only ``gw_busy`` finished (55 minutes, 4.1 GB, on a shared
-       machine). A whole-design hierarchical run was ended by the machine
-       running out of memory after 63 minutes in Yosys. No whole-engine
-       timing, worst path groups or mapped cell count exist at full size.
+   * - Full-size timing (``make synth``)
+     - Not complete. Every unit netlist of commit 1570f38 except gw_sched was
+       timed as its own top (``make synth-unit-sta-UNIT``, see
+       :doc:`implementation`). gw_acct fails by 951.9 ps on its R1 grant and
+       gw_rob by 297.1 ps on paths from ``i_seq_next``, which do not fail in
+       the engine. The gw_flush and gw_rob changes for timing have not been
+       through full-size synthesis.
+   * - R1 grant of gw_acct at full size (``make synth-unit-sta-gw_acct``)
+     - Failing, best slack -951.9 ps as a unit top (``i_head_uop`` to
+       ``o_r1``, 51 logic levels). The grant takes 2,254 ps inside the unit,
+       so every unit that registers an R1 slot also fails in the engine, by
+       about 30 ps (checkpoint table) to 700 ps (free-list masks), estimated
+       from the unit runs. The share and cap check of gw_acct needs
+       restructuring.
    * - Size of the full build
      - About 1.1 million generic gates before ABC on the ten units measured
        (see :doc:`implementation`), far above the architecture's estimate of
@@ -121,11 +129,15 @@ Implementation
        largest structures of ``gw_busy`` and ``gw_sched`` (dispatch lookups,
        table writes, issue read-out, age matrix) were not.
    * - Setup slack of the small build before placement (``make small-sta``)
-     - Not measured again after the port binding was taken off the dispatch
-       cycle. The last run gave -216 ps at the slow corner on the binding
-       path (55 logic levels). In Yosys generic gates the longest path of
-       ``gw_sched`` in the small build went from 130 levels (``valid_r`` to
-       ``port_r``) to 43 (``bind_count_r`` to ``bind_count_r``).
+     - Failing. Commit 1570f38 gave -639.5 ps at WC with 2,171 failing
+       endpoints, every one behind the flush decision of gw_flush and the R1
+       grant of gw_acct (69 logic levels on the worst path). The flush
+       decision is now shallower, but the flush valid still enters the R1
+       grant through a term of gw_acct, gw_freelist_file and gw_rat that is
+       redundant with ``flush_pend``. With the flush paths excluded the worst
+       path is the R1 grant into the free-list pre-selection, -263.3 ps from
+       ``u_acct/held_r`` to ``u_freelist.u_int/o_pre``. The small build was not
+       synthesized again after the gw_flush and gw_rob changes.
    * - Layout of every unit and the gate-level top-level test (``make pnr``)
      - Five units pass every layout check on an earlier RTL. gw_tsel, gw_rat,
        gw_busy, gw_rob and gw_sched were not laid out, and no top-level test
@@ -134,4 +146,5 @@ Implementation
      - -463.5 ps after global route on a path from ``i_head_uop`` to
        ``o_r1`` straight through the unit, because the one SDC gives each
        side a quarter cycle. Inside the whole engine the path runs from flop
-       to flop and does not fail before placement.
+       to flop, and on commit 1570f38 the grant into the free-list
+       pre-selection fails there too (item on ``make small-sta`` above).
