@@ -118,7 +118,7 @@ measured it, on the full build.
 | CI wall time | 51 min 41 s on a clean clone with an empty HOME, 8 cores shared with other runs; that run preceded the caps-low test and the M19 waiver and failed only in its mutant part, on M19 and M29 | `bash .ci/run` |
 
 `make pnr` lays out the small build unit by unit (each unit a layout top, one
-config and SDC), because the small build maps to about 125,000 cells. The
+config and SDC), because the small build maps to about 140,000 cells. The
 reset check runs on the synthesized small-build netlist. Synthesis, timing and
 layout results are in `doc/implementation.rst`.
 
