@@ -226,9 +226,10 @@ Small build
 
 The small build was synthesized with its units kept as modules (``make
 gate-netlist``) on the RTL of commit 1570f38 and timed with ``make small-sta``.
-The port binding of the scheduler, which failed by 216 ps on an earlier RTL,
-now has 1,562 ps of slack (``bind_count_r`` to ``bind_count_r``, 19 logic
-levels). Synthesis took 846 s and timing 43 s.
+Synthesis took 846 s and timing 43 s. The port binding of the scheduler,
+which failed by 216 ps on an earlier RTL, now has 1,562 ps of slack
+(``bind_count_r`` to ``bind_count_r``, 19 logic levels), from an OpenSTA query
+of the scheduler's own paths on the same netlist.
 
 .. list-table:: Small build before placement, commit 1570f38 (``make small-sta``)
    :header-rows: 1
@@ -409,11 +410,12 @@ flush is. Timed again with every path through the outputs of gw_flush
 excluded (an OpenSTA run with ``set_false_path -through u_flush/o_*`` on the
 same netlist, not a make target), the small build fails only on the R1 grant
 into the free-list pre-selection: from ``u_acct/held_r`` to
-``u_freelist.u_int/o_pre`` at -263.3 ps (66 levels) and to
-``u_freelist.u_int/mask_r`` at -54.1 ps. Both are changes to gw_acct and
-gw_freelist_file, which were not made here (see :doc:`known_issues`).
+``u_freelist.u_int/o_pre`` at -263.3 ps and to ``u_freelist.u_int/mask_r``
+at -54.1 ps. The fixes for both belong in gw_acct and gw_freelist_file and
+were not made here (see :doc:`known_issues`).
 
-The ALU wakeup and select loop stays in one cycle. Its worst path runs from
+The ALU wakeup and select loop stays in one cycle. In the same query its
+worst path runs from
 the entry flops of the scheduler (``valid_r``) through the pickers, the tag
 broadcast and the compare to the source-ready flops (``u_wakeup/o_ready``),
 with 36 logic levels and 974.8 ps of slack at WC. The same loop into the
@@ -701,13 +703,6 @@ one netlist, is not part of this section.
 
 gw_sched had not finished synthesis when this was written.
 
-The other units pass as their own tops. The worst groups of gw_capctl and
-gw_csr start at registers of their neighbors (the commit apply stage of
-gw_rob, the APB inputs), so they gain in the engine. The worst group of
-gw_replay runs from ``i_flush`` through the unit to ``o_miss``, which gw_rob
-registers after another 990 ps, so that path depends on how early the flush
-decision of gw_flush is ready in the engine.
-
 Two units fail as their own tops. Which of their paths also fail in the
 engine follows from where their inputs come from.
 
@@ -716,7 +711,7 @@ engine follows from where their inputs come from.
   decision into the entry valid bits, the row pre-selection and the commit
   read-out. With the register's clock-to-output in place of the input budget
   they have about 240 ps of slack, and the worst path from a flop of gw_rob
-  to a flop of gw_rob has 239.3 ps. These paths do not fail in the engine.
+  to a flop of gw_rob has 239.3 ps (an OpenSTA query on the same netlist). These paths do not fail in the engine.
   The R1 slots, on the other hand, reached the pre-selection flops 1,049 ps
   after their arrival, which did not fail against the budget but does in the
   engine (next item).
@@ -729,6 +724,14 @@ engine follows from where their inputs come from.
   700 and 800 ps. The grant into ``o_take`` takes 1,763 ps, and with
   the 580 ps that gw_tsel needs behind ``i_take`` that path has about 130 ps
   of slack in the engine. These figures are estimates from the unit runs.
+
+The other units pass as their own tops. The worst group of gw_capctl starts
+at the commit apply register of gw_rob, so it gains in the engine, and that of
+gw_csr at the APB inputs, which keep their budget at the engine's ports. The
+worst group of
+gw_replay runs from ``i_flush`` through the unit to ``o_miss``, which gw_rob
+registers after another 990 ps, so that path depends on how early the flush
+decision of gw_flush is ready in the engine.
 
 
 Area changes after the full-build measurement
