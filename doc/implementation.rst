@@ -825,6 +825,10 @@ binary that holds both changes.
      - 3 passed, 5,482 cycles over 2 seeds
    * - ``make test-top-random``
      - 22 passed, 1,056,051 cycles over 22 seeds
+   * - ``make test-top-measure-known``
+     - unchanged: mispredict to first new-path R1 at most 4 cycles (mean 3.00
+       to 3.01 over 653 mispredicts), no slot lost by other threads, 4.000
+       renames per cycle with four threads, 3.967 with one (known miss)
    * - ``make lint``, ``make elab``
      - passed
    * - ``dv/mutants/run.sh`` on M21 (gw_flush), M02 and M04 (gw_rob)
