@@ -588,9 +588,10 @@ below, at a load of 30 to 48, so the times are wall times under that load.
      - 55 minutes, of which 12 in ABC
      - 4.1 GB
    * - gw_sched alone (``make synth-unit-gw_sched``)
-     - In ABC after 63 minutes, not finished when this was written
+     - In ABC after 63 minutes, stopped. It finished on commit 1570f38 in
+       102 minutes (see `Whole engine`_).
      - more than 63 minutes
-     - 1.0 GB so far
+     - 1.0 GB when stopped
 
 In the hierarchical run Yosys held the whole design and ran the coarse passes
 twice, once before the hierarchy was chosen and once after, and it grew to
@@ -620,6 +621,14 @@ one netlist, is not part of this section.
      - Hold WC / BC (ps)
      - Failing endpoints WC
      - Worst group at WC (levels)
+   * - gw_sched
+     - 259,599
+     - 11,923
+     - 30,151
+     - -453.3 / 453.5
+     - 95.5 / 47.5
+     - 56
+     - ``i_flush`` to ``o_release`` (48)
    * - gw_rob
      - 247,626
      - 13,962
@@ -701,9 +710,11 @@ one netlist, is not part of this section.
      - 0
      - ``i_flush`` to ``o_miss`` (26)
 
-gw_sched had not finished synthesis when this was written.
+The two failing groups of gw_sched run from port to port (``i_flush`` to
+``o_release`` and ``o_kill``), so they are charged two quarter-cycle budgets
+here. The worst path from a flop of gw_sched to a flop of gw_sched has 511.6 ps.
 
-Two units fail as their own tops. Which of their paths also fail in the
+Three units fail as their own tops. Which of their paths also fail in the
 engine follows from where their inputs come from.
 
 * gw_rob. Every failing group starts at ``i_seq_next``, the sequence number
@@ -733,6 +744,204 @@ gw_replay runs from ``i_flush`` through the unit to ``o_miss``, which gw_rob
 registers after another 990 ps, so that path depends on how early the flush
 decision of gw_flush is ready in the engine.
 
+
+Whole engine
+~~~~~~~~~~~~
+
+``make synth`` on commit 1570f38 synthesized the eleven units and gw_top one
+by one, three at a time, and timed the assembled netlist with OpenSTA. It ran
+on a machine shared with other builds at a load of 15 to 21 on 8 cores.
+
+.. list-table:: Full-build synthesis, commit 1570f38 (``make synth``)
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+   * - gw_sched
+     - 102 minutes, of which 72 in ABC
+     - 6.1 GB
+   * - gw_rob
+     - 47 minutes
+     - 5.5 GB
+   * - gw_freelist, gw_busy, gw_acct, gw_rat
+     - 21, 19, 11 and 7 minutes
+     - 3.2, 4.1, 1.4 and 3.7 GB
+   * - the other six units and gw_top
+     - under 5 minutes each
+     - under 1 GB
+   * - all units (``synth-netlist``, ``SYNTH_JOBS=3``)
+     - 102 minutes
+     - 6.1 GB in one process
+   * - timing of the assembled netlist (``synth-sta``)
+     - 4.5 minutes
+     - 5.3 GB
+
+.. list-table:: Whole engine before placement, commit 1570f38 (``make synth``)
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Cells
+     - 1,163,659
+   * - Flops
+     - 60,544
+   * - Cell area
+     - 131,074 um2
+   * - Worst setup slack, WC / BC
+     - -1521.3 ps / 531.1 ps
+   * - Failing setup endpoints, WC
+     - 28,506
+   * - Worst hold slack, WC / BC
+     - 73.8 ps / 36.7 ps
+
+.. list-table:: Whole engine per unit, commit 1570f38 (``make synth``, ``units.txt``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+   * - gw_sched
+     - 259,599
+     - 11,923
+     - 30,151
+     - -257.5 / 1161.4
+     - 95.5 / 47.5
+   * - gw_rob
+     - 247,626
+     - 13,962
+     - 28,295
+     - -847.7 / 942.5
+     - 101.5 / 49.9
+   * - gw_rat
+     - 207,310
+     - 13,432
+     - 23,921
+     - -388.4 / 1176.9
+     - 73.8 / 36.7
+   * - gw_busy
+     - 199,361
+     - 4,917
+     - 20,690
+     - -380.5 / 1169.5
+     - 162.8 / 81.4
+   * - gw_freelist
+     - 131,556
+     - 9,480
+     - 14,635
+     - -977.6 / 879.3
+     - 99.8 / 49.2
+   * - gw_acct
+     - 45,382
+     - 1,827
+     - 4,905
+     - -1521.3 / 531.1
+     - 103.8 / 52.4
+   * - gw_tsel
+     - 40,046
+     - 2,874
+     - 4,507
+     - -49.9 / 1312.0
+     - 98.6 / 48.8
+   * - gw_capctl
+     - 16,107
+     - 537
+     - 1,926
+     - 636.9 / 1654.7
+     - 101.2 / 49.8
+   * - gw_csr
+     - 6,410
+     - 893
+     - 873
+     - -178.5 / 1256.3
+     - 99.5 / 49.1
+   * - gw_flush
+     - 5,707
+     - 308
+     - 636
+     - 1710.9 / 1889.5
+     - 111.7 / 55.4
+   * - gw_replay
+     - 4,555
+     - 391
+     - 534
+     - 222.0 / 1409.0
+     - 103.2 / 50.9
+
+Every failing endpoint at WC is reached from the mispredict capture flops of
+gw_flush (``o_restore``). The flush decision is formed from them in the flush
+cycle and then gates the R1 grant of gw_acct, from where it reaches every unit
+that registers an R1 slot. The ten worst groups are below. The slowest path
+through the grant that does not start at gw_flush is hidden behind them,
+because the report lists only the failing groups.
+
+.. list-table:: Ten worst setup groups at WC, commit 1570f38 (``make synth``, ``setup_WC.txt``)
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+     - Levels
+     - Failing endpoints
+   * - ``u_flush/o_restore``
+     - ``u_acct/sched_free_r``
+     - -1521.3
+     - 105
+     - 9
+   * - ``u_flush/o_restore``
+     - ``u_acct/o_occ``
+     - -1084.8
+     - 93
+     - 28
+   * - ``u_flush/o_restore``
+     - ``u_freelist/u_int.o_pre``
+     - -977.6
+     - 79
+     - 32
+   * - ``u_flush/o_restore``
+     - ``u_freelist/u_fp.o_pre``
+     - -976.4
+     - 76
+     - 32
+   * - ``u_flush/o_restore``
+     - ``u_freelist/u_int.o_pre_valid``
+     - -964.3
+     - 77
+     - 4
+   * - ``u_flush/o_restore``
+     - ``u_freelist/u_fp.o_pre_valid``
+     - -958.9
+     - 74
+     - 4
+   * - ``u_flush/o_restore``
+     - ``u_rob/o_pre_valid``
+     - -847.7
+     - 89
+     - 8
+   * - ``u_flush/o_restore``
+     - ``u_rob/o_pre_row``
+     - -809.6
+     - 87
+     - 48
+   * - ``u_flush/o_restore``
+     - ``u_freelist/u_int.inflight_r``
+     - -577.8
+     - 67
+     - 1,024
+   * - ``u_flush/o_restore``
+     - ``u_fp.mask_r`` of ``u_freelist``
+     - -567.4
+     - 65
+     - 3,072
+
+The engine is about four times the architecture's estimate of 300,000 cells.
+The flop count is close to its estimate of 55,000, so the excess is in the
+logic around the storage: the read and write ports of the tables that every
+rename slot, wakeup bus and commit slot reaches in one cycle (see `Largest
+structures`_).
 
 Area changes after the full-build measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
