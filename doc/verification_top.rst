@@ -527,6 +527,9 @@ run are printed on the ``summary`` line and totalled by the runner.
      - the rate and mispredict measurements on seeds 1 to 3, isolation on
        seed 1
      - see below
+   * - ``measure-rate-20`` (outside CI)
+     - ``measure-1t-20`` on seeds 1 to 3
+     - 3 min per run
    * - ``test-top-directed``
      - the eleven directed tests on seed 1, with the known failing list
      - 100 s
@@ -826,6 +829,10 @@ can be traced to checkpoints, caps, free pools or slots.
        checkpoint requests. Transfers per cycle over cycles 2,000 to
        102,000.
      - at least 4.0
+   * - ``rename_1t_20``
+     - as ``rename_1t`` with 45% ALU and 20% branch (``measure-1t-20``, run
+       by ``make measure-rate-20`` outside CI)
+     - at least 4.0
    * - ``rename_4t``
      - four threads, 55% ALU, 10% branch, 18% loads, 8% stores, 3% MUL,
        6% FPU, over cycles 2,000 to 102,000
@@ -914,6 +921,48 @@ mispredict window when all of these hold:
 The margins stand in for the pre-selected registers, rows and checkpoints,
 which are not seen at the ports, so a slot lost at the very edge of a pool or
 cap is not counted.
+
+Stall diagnostics
+~~~~~~~~~~~~~~~~~
+
+The rate runs print ``rate`` lines that account for every cycle of the window
+in which the thread took fewer than four micro-ops. A checkpoint taken in R1 of
+cycle c and freed at the end of cycle f is out of the pool for f - c cycles,
+its lifetime. The lifetime is split into the four cycles from R1 to the issue
+port (R1, R2, DS, select), the wait for operands and the wait for a port. An
+operand is ready on the port in cycle I + L of its producer, with I the
+producer's issue cycle on the port and L 1 for ALU and branch, 3 for MUL and 4
+for loads and FPU micro-ops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Content
+   * - ``rate window``
+     - cycles of the window and R1 groups by size
+   * - ``rate checkpoints``
+     - checkpoints taken per cycle, mean lifetime, their product, the mean
+       number held per cycle (read from ``OCC_CKPT``, so it checks the
+       product), and the mean operand and port waits
+   * - ``rate checkpoint life histogram``, ``rate checkpoints held per cycle``
+     - the two distributions
+   * - ``rate ckpt stalls``
+     - ``STALL_CKPT`` cycles, and over them the held checkpoints by the state
+       of their branch: between R1 and the issue port, waiting on operands,
+       ready but not on a port, resolving in that cycle. Also the stalls in
+       which the share would have fitted had the resolutions of that cycle
+       been free already.
+   * - ``rate pool stall cycle``
+     - one line per ``STALL_POOL`` cycle with the free integer and FP
+       registers, the reorder buffer, scheduler, load and store queue counts,
+       the scheduler holders (renamed and not yet written, waiting, ready,
+       loads before their status) and the micro-ops that were not taken
+   * - ``rate cycles ready and not on a port``
+     - micro-op cycles in which a micro-op was ready and not issued, and of
+       them the cycles in which a port of its class issued nothing
+
+With ``--verbose`` every ``STALL_CKPT`` cycle is also printed.
 
 In ``rename_1t`` about 10% of the four-entry queue heads hold three or four
 checkpoint requests (seed 1: 8,918 with three and 987 with four), and R1

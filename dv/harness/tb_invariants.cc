@@ -180,6 +180,7 @@ void Invariants::end_cycle() {
     check_fetch_gate();
   }
   measure_lost_slots();
+  probe_rate();
 
   // the group of this cycle is allocated at its end
   for (int s = 0; s < RENAME_WIDTH; s++) {
@@ -395,6 +396,7 @@ void Invariants::observe_units() {
     if (track && track->takes_ckpt && track->ckpt_free == NO_CYCLE && track->uop->kill_cycle == NO_CYCLE) {
       track->ckpt_free = now_;
       ckpt_freed_[thread]++;
+      note_ckpt_free(*track);
     }
   }
 
@@ -805,6 +807,201 @@ void Invariants::measure_lost_slots() {
   }
 }
 
+bool Invariants::in_rate_window() const {
+  const Config &cfg = env_.cfg_;
+  return cfg.measure_rename && now_ >= cfg.measure_from && (cfg.measure_to == 0 || now_ < cfg.measure_to);
+}
+
+// first cycle in which every source of the micro-op can be selected, from its producers' issues
+uint64_t Invariants::operands_ready(const Uop &uop) const {
+  uint64_t ready = 0;
+  for (auto &producer : uop.producer) {
+    if (!producer) continue;
+    if (producer->first_issue == NO_CYCLE) return NEVER;
+    uint64_t at = NEVER;
+    switch (producer->op.cls) {
+      case ALU:
+      case BRANCH:
+        at = producer->first_issue + 1;
+        break;
+      case MUL:
+        at = producer->first_issue + 3;
+        break;
+      case LOAD:
+      case FPU:
+        at = producer->first_issue + 4;
+        break;
+      default:
+        if (producer->complete_cycle != NO_CYCLE) at = producer->complete_cycle + 1;
+        break;
+    }
+    if (at == NEVER) return NEVER;
+    ready = std::max(ready, at);
+  }
+  return ready;
+}
+
+// A checkpoint taken in R1 of cycle c and freed at the end of cycle f is out of the pool for f - c cycles.
+// A branch renamed in c is on its issue port in c + 4 at the earliest, later if it waits on operands or its port.
+void Invariants::note_ckpt_free(const Track &track) {
+  const Config &cfg = env_.cfg_;
+  if (!cfg.measure_rename || track.r1_cycle < cfg.measure_from || track.r1_cycle >= cfg.measure_to) return;
+  uint64_t life = now_ - track.r1_cycle;
+  life_hist_[std::min<uint64_t>(life, LIFE_BINS - 1)]++;
+  life_count_++;
+  life_sum_ += life;
+  uint64_t earliest = track.r1_cycle + 4;
+  uint64_t ready = operands_ready(*track.uop);
+  if (ready != NEVER && ready > earliest) {
+    life_operand_sum_ += ready - earliest;
+    earliest = ready;
+  }
+  uint64_t issue = track.uop->first_issue;
+  if (issue != NO_CYCLE && issue > earliest) life_port_sum_ += issue - earliest;
+}
+
+void Invariants::probe_rate() {
+  if (!in_rate_window()) return;
+  rate_cycles_++;
+  group_sizes_[used_]++;
+  int held = 0;
+  for (int t = 0; t < NUM_THREADS; t++) held += occ_rtl_[t][R_CKPT];
+  held_hist_[std::min(held, NUM_CHECKPOINTS)]++;
+
+  // micro-ops that could be on a port, against an idle port of their class
+  static const uint8_t legal_ports[8] = {0x07, 0x03, 0x04, 0x04, 0x18, 0x10, 0x20, 0x20};
+  uint8_t idle = 0;
+  for (int p = 0; p < NUM_PORTS; p++) idle |= uint8_t(!env_.iss_valid_[p]) << p;
+  for (int t = 0; t < NUM_THREADS; t++) {
+    for (auto &track : tracked_[t]) {
+      if (!track.needs_sched || track.uop->first_issue != NO_CYCLE || now_ < track.r1_cycle + 4) continue;
+      uint64_t ready = operands_ready(*track.uop);
+      if (ready == NEVER || ready > now_) continue;
+      bool port_idle = (legal_ports[track.uop->op.cls & 7] & idle) != 0;
+      ready_waits_++;
+      ready_waits_port_idle_ += port_idle;
+      if (track.takes_ckpt) {
+        branch_waits_++;
+        branch_waits_port_idle_ += port_idle;
+      }
+    }
+  }
+
+  const Vgw_tb_top &top = *env_.top_;
+  uint32_t pulses = top.o_stall;
+  for (int t = 0; t < NUM_THREADS; t++) {
+    uint32_t bits = (pulses >> (t * NUM_STALLS)) & 0xF;
+    const ThreadState &th = env_.th_[t];
+    size_t next = tracked_[t].size() + size_t(took_[t]);
+    if ((bits >> CAUSE_CKPT) & 1) {
+      ckpt_stalls_++;
+      int state[4] = {};
+      for (auto &track : tracked_[t]) {
+        if (!track.takes_ckpt || (track.ckpt_free != NO_CYCLE && track.ckpt_free != now_)) continue;
+        uint64_t ready = operands_ready(*track.uop);
+        int k = track.ckpt_free == now_ ? 3 : now_ < track.r1_cycle + 4 ? 0 : (ready == NEVER || ready > now_) ? 1 : 2;
+        state[k]++;
+      }
+      for (int k = 0; k < 4; k++) ckpt_stall_held_[k] += state[k];
+
+      // the share would have fitted had this cycle's resolutions been free already
+      int queued_now = queued(t) - took_[t];
+      int requests = 0;
+      for (size_t k = next; k < th.live.size() && int(k - next) < std::min(queued_now, RENAME_WIDTH - took_[t]); k++) {
+        requests += th.live[k]->op.ckpt && !th.live[k]->op.dec_exc;
+      }
+      int taken_now = 0;
+      for (int s = 0; s < RENAME_WIDTH; s++) taken_now += r1_[s].valid && r1_[s].takes_ckpt;
+      if (requests + taken_now <= NUM_CHECKPOINTS - held + state[3]) ckpt_stalls_reuse_++;
+      if (env_.cfg_.verbose) {
+        std::printf("rate ckpt stall cycle %llu t%d took %d held %d: renaming %d, waiting on operands %d, ready %d, "
+                    "resolving %d\n",
+                    static_cast<unsigned long long>(now_), t, took_[t], held, state[0], state[1], state[2], state[3]);
+      }
+    }
+    if ((bits >> CAUSE_POOL) & 1) {
+      pool_stalls_++;
+      int int_free = 0;
+      int fp_free = 0;
+      for (int p = 0; p < INT_PREGS; p++) int_free += int(field(top.o_int_free, p, 1));
+      for (int p = 0; p < FP_PREGS; p++) fp_free += int(field(top.o_fp_free, p, 1));
+      int occ[R_COUNT] = {};
+      for (int u = 0; u < NUM_THREADS; u++) {
+        for (int r = 0; r < R_COUNT; r++) occ[r] += occ_rtl_[u][r];
+      }
+      int bank_held[ROB_BANKS] = {};
+      for (int u = 0; u < NUM_THREADS; u++) {
+        for (auto &track : tracked_[u]) bank_held[track.rob % ROB_BANKS]++;
+      }
+      std::string ahead;
+      for (size_t k = next; k < th.live.size() && k < next + RENAME_WIDTH - size_t(took_[t]); k++) {
+        const Uop &uop = *th.live[k];
+        ahead += std::string(" ") + class_name(uop.op.cls) +
+                 (has_dst(uop.op.dst) && !uop.op.dec_exc ? (uop.op.dst.fp ? "/fp" : "/int") : "");
+      }
+
+      // scheduler holders: renamed and not yet written, waiting (ready or not), issued loads before their status
+      int renaming = 0;
+      int waiting = 0;
+      int ready_now = 0;
+      int loads = 0;
+      for (int u = 0; u < NUM_THREADS; u++) {
+        for (auto &track : tracked_[u]) {
+          if (!track.needs_sched) continue;
+          uint64_t issue = track.uop->first_issue;
+          if (now_ < track.r1_cycle + 3) {
+            renaming++;
+          } else if (issue == NO_CYCLE) {
+            waiting++;
+            uint64_t ready = operands_ready(*track.uop);
+            ready_now += ready != NEVER && ready <= now_;
+          } else if (track.is_load && now_ <= issue + 3) {
+            loads++;
+          }
+        }
+      }
+      std::printf("rate pool stall cycle %llu t%d took %d: int free %d, fp free %d, rob %d (banks %d %d %d %d), "
+                  "sched %d (renaming %d, waiting %d of which ready %d, loads before status %d), lq %d, sq %d; "
+                  "next%s\n",
+                  static_cast<unsigned long long>(now_), t, took_[t], int_free, fp_free, occ[R_ROB], bank_held[0],
+                  bank_held[1], bank_held[2], bank_held[3], occ[R_SCHED], renaming, waiting, ready_now, loads,
+                  occ[R_LQ], occ[R_SQ], ahead.c_str());
+    }
+  }
+}
+
+void Invariants::print_rate() const {
+  double cycles = double(std::max<uint64_t>(rate_cycles_, 1));
+  double life = life_count_ ? double(life_sum_) / double(life_count_) : 0.0;
+  double held = 0;
+  for (int k = 0; k <= NUM_CHECKPOINTS; k++) held += double(k) * double(held_hist_[k]);
+  std::printf("rate window cycles=%llu groups by size:", static_cast<unsigned long long>(rate_cycles_));
+  for (int k = 0; k <= RENAME_WIDTH; k++) std::printf(" %d:%llu", k, static_cast<unsigned long long>(group_sizes_[k]));
+  std::printf("\n");
+  std::printf("rate checkpoints taken=%llu per_cycle=%.3f mean_life=%.2f rate_times_life=%.2f mean_held=%.2f "
+              "life_parts rename_to_port=4 operands=%.2f port=%.2f\n",
+              static_cast<unsigned long long>(life_count_), double(life_count_) / cycles, life,
+              double(life_count_) / cycles * life, held / cycles,
+              life_count_ ? double(life_operand_sum_) / double(life_count_) : 0.0,
+              life_count_ ? double(life_port_sum_) / double(life_count_) : 0.0);
+  std::printf("rate checkpoint life histogram:");
+  for (int k = 0; k < LIFE_BINS; k++) {
+    if (life_hist_[k]) std::printf(" %d%s:%llu", k, k == LIFE_BINS - 1 ? "+" : "", static_cast<unsigned long long>(life_hist_[k]));
+  }
+  std::printf("\nrate checkpoints held per cycle:");
+  for (int k = 0; k <= NUM_CHECKPOINTS; k++) std::printf(" %d:%llu", k, static_cast<unsigned long long>(held_hist_[k]));
+  std::printf("\nrate ckpt stalls=%llu, branches holding them: renaming %llu, waiting on operands %llu, ready %llu, "
+              "resolving %llu; fitting with this cycle's resolutions %llu; pool stalls=%llu\n",
+              static_cast<unsigned long long>(ckpt_stalls_), static_cast<unsigned long long>(ckpt_stall_held_[0]),
+              static_cast<unsigned long long>(ckpt_stall_held_[1]), static_cast<unsigned long long>(ckpt_stall_held_[2]),
+              static_cast<unsigned long long>(ckpt_stall_held_[3]), static_cast<unsigned long long>(ckpt_stalls_reuse_),
+              static_cast<unsigned long long>(pool_stalls_));
+  std::printf("rate cycles ready and not on a port: branches %llu (with a branch port idle %llu), all %llu (with a "
+              "legal port idle %llu)\n",
+              static_cast<unsigned long long>(branch_waits_), static_cast<unsigned long long>(branch_waits_port_idle_),
+              static_cast<unsigned long long>(ready_waits_), static_cast<unsigned long long>(ready_waits_port_idle_));
+}
+
 void Invariants::print() {
   std::printf(
       "invariants cycles=%llu cap_checks=%llu cap_skips=%llu completions=%llu replays=%llu flush_snapshots=%llu "
@@ -827,6 +1024,7 @@ void Invariants::print() {
               static_cast<unsigned long long>(head_branches_[0]), static_cast<unsigned long long>(head_branches_[1]),
               static_cast<unsigned long long>(head_branches_[2]), static_cast<unsigned long long>(head_branches_[3]),
               static_cast<unsigned long long>(head_branches_[4]));
+  if (env_.cfg_.measure_rename) print_rate();
   if (env_.cfg_.measure_mispredict) {
     bool met = window_cycles_ > 0 && lost_slots_ == 0;
     if (!met) env_.target_missed_ = true;

@@ -81,6 +81,13 @@ class Invariants {
   void measure_lost_slots();
   uint64_t fingerprint(int thread) const;
 
+  // stall diagnostics of a rename-rate window
+  bool in_rate_window() const;
+  uint64_t operands_ready(const Uop &uop) const;
+  void note_ckpt_free(const Track &track);
+  void probe_rate();
+  void print_rate() const;
+
   Env &env_;
   uint64_t now_ = 0;
   std::vector<Track> tracked_[NUM_THREADS];
@@ -146,6 +153,26 @@ class Invariants {
   uint64_t flush_snapshots_ = 0;
   std::string first_lost_;
   int reported_ = 0;
+
+  // rate window: checkpoint lifetimes from R1 to the free edge and their parts, checkpoints held per cycle,
+  // and the state of the held checkpoints' branches in each STALL_CKPT cycle
+  static constexpr int LIFE_BINS = 48;
+  uint64_t rate_cycles_ = 0;
+  uint64_t life_hist_[LIFE_BINS] = {};
+  uint64_t life_count_ = 0;
+  uint64_t life_sum_ = 0;
+  uint64_t life_operand_sum_ = 0;
+  uint64_t life_port_sum_ = 0;
+  uint64_t held_hist_[NUM_CHECKPOINTS + 1] = {};
+  uint64_t ckpt_stalls_ = 0;
+  uint64_t ckpt_stall_held_[4] = {};
+  uint64_t ckpt_stalls_reuse_ = 0;
+  uint64_t pool_stalls_ = 0;
+  uint64_t group_sizes_[RENAME_WIDTH + 1] = {};
+  uint64_t branch_waits_ = 0;
+  uint64_t branch_waits_port_idle_ = 0;
+  uint64_t ready_waits_ = 0;
+  uint64_t ready_waits_port_idle_ = 0;
 };
 
 }  // namespace gwtb
