@@ -220,13 +220,6 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
      - ``o_restore_seq_next[t] = seq_r[i_flush[t].ckpt] - 1'b1;``
      - ``make test-top-small``
      - killed
-   * - M15
-     - ``gw_acct.sv`` 163
-     - control
-     - ``eligible[t] = i_eligible[t] && !i_flush[t].valid;``
-     - ``eligible[t] = i_eligible[t] && i_flush[t].valid;``
-     - ``make test-top-small``
-     - killed
    * - M16
      - ``gw_acct_share.sv`` 319
      - data
@@ -329,7 +322,9 @@ keeps its initial value only when a thread took all four slots, and then no
 stall bit is set, so the initial value is never read. Neither has been proved
 equivalent by eqy. M22 gave two enumeration values the same encoding, did not
 build and has left the table. M30 has left the table because its line is gone
-from ``gw_freelist_file`` after the mask update was rewritten.
+from ``gw_freelist_file`` after the mask update was rewritten, and M15 (the
+flush term of the eligibility in ``gw_acct``, killed in that run) because its
+line is gone since the share sizing no longer looks at ``i_flush``.
 
 M03 was first run before the every-cycle checks of the top level existed and
 survived. On the final tree it is killed by an assertion of ``gw_acct_ckpt``

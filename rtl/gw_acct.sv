@@ -75,7 +75,6 @@ module gw_acct
   logic                                                                  one_runner;
   logic        [       NUM_THREADS-1:0]                                  capped;
   cap_t        [       NUM_THREADS-1:0][    NUM_RES-1:0]                 cap_eff;
-  logic        [       NUM_THREADS-1:0]                                  eligible;
 
   // miss hold
   logic        [       NUM_THREADS-1:0][     HOLD_W-1:0]                 miss_run_r;
@@ -158,9 +157,8 @@ module gw_acct
     caps_on        = unparked_count >= 2;
     one_runner     = running_count == 1;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      capped[t]   = caps_on && !(one_runner && unparked[t] && !held_r[t]);
-      cap_eff[t]  = held_r[t] ? i_miss_cap : i_cap[t];
-      eligible[t] = i_eligible[t] && !i_flush[t].valid;
+      capped[t]  = caps_on && !(one_runner && unparked[t] && !held_r[t]);
+      cap_eff[t] = held_r[t] ? i_miss_cap : i_cap[t];
     end
   end
 
@@ -209,11 +207,13 @@ module gw_acct
     end
   end
 
+  // A thread with a flush pending is never eligible, and gw_flush raises the pending flag with every
+  // flush, so the flush itself is kept off the grant path.
   gw_acct_share u_share (
       .i_head_valid    (i_head_valid),
       .i_head_uop      (i_head_uop),
       .i_prio_order    (i_prio_order),
-      .i_eligible      (eligible),
+      .i_eligible      (i_eligible),
       .i_seq_next      (seq_alloc_r),
       .i_int_alloc     (int_alloc_r),
       .i_fp_alloc      (fp_alloc_r),
@@ -546,7 +546,7 @@ module gw_acct
 
     a_take_within_heads :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_take[t] != '0 |-> i_head_valid[t][SLOT_IDX_W'(o_take[t]-1'b1)] && eligible[t]);
+      o_take[t] != '0 |-> i_head_valid[t][SLOT_IDX_W'(o_take[t]-1'b1)] && i_eligible[t]);
 
     // no allocation takes a capped thread above a cap
     for (genvar r = 0; r < NUM_RES; r++) begin : g_res

@@ -140,13 +140,14 @@ module gw_freelist_file
   preg_t     [   RENAME_WIDTH-1:0]                   pre_r;
 
   // allocation in R1
+  // R1 never holds a slot of a thread in its flush cycle (a_r1_not_flushed), so the flush is not
+  // looked at here and stays off the path from the grant to the pre-selection.
   always_comb begin
     alloc_all  = '0;
     alloc_slot = '0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
-      slot_alloc[s] = i_r1[s].valid && !i_flush[i_r1[s].thread].valid &&
-          (FP ? i_r1[s].fp_dst : i_r1[s].int_dst);
-      slot_vec[s] = '0;
+      slot_alloc[s] = i_r1[s].valid && (FP ? i_r1[s].fp_dst : i_r1[s].int_dst);
+      slot_vec[s]   = '0;
       if (slot_alloc[s]) begin
         slot_vec[s][i_r1[s].preg] = 1'b1;
       end
@@ -178,7 +179,7 @@ module gw_freelist_file
     ckpt_start = '0;
     start_add  = '0;
     for (int j = 0; j < RENAME_WIDTH; j++) begin
-      if (i_r1[j].valid && !i_flush[i_r1[j].thread].valid && i_r1[j].takes_ckpt) begin
+      if (i_r1[j].valid && i_r1[j].takes_ckpt) begin
         ckpt_start[i_r1[j].ckpt] = 1'b1;
         for (int s = 0; s < RENAME_WIDTH; s++) begin
           start_add[i_r1[j].ckpt][s] = (s > j) && (i_r1[s].thread == i_r1[j].thread);

@@ -112,7 +112,7 @@ module gw_rat
       r2_valid_r <= '0;
     end else begin
       for (int s = 0; s < RENAME_WIDTH; s++) begin
-        r2_valid_r[s] <= i_r1[s].valid && !i_flush[i_r1[s].thread].valid;
+        r2_valid_r[s] <= i_r1[s].valid;
       end
     end
   end

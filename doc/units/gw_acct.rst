@@ -61,8 +61,12 @@ The first thread is the first eligible thread in ``i_prio_order`` with
 next such thread in priority order. No third thread is tried. It takes the
 longest prefix ``n2`` with ``n1 + n2 <= 4`` and ``n2 <= share_max`` whose
 demand, added to the first share's, fits every pool. For the reorder buffer a
-bank used by both threads needs pre-selected rows 0 and 1. A thread whose
-``i_flush[t].valid`` is high is treated as not eligible.
+bank used by both threads needs pre-selected rows 0 and 1. A thread is never
+eligible in its flush cycle, because ``gw_tsel`` clears ``i_eligible`` while
+the flush is pending and ``gw_flush`` raises the pending flag with every
+flush. ``i_flush`` is therefore not looked at by the share sizing, which
+keeps the recovery decision off the grant path, and ``a_flush_takes_nothing``
+checks the rule.
 
 Group assembly
 --------------

@@ -143,9 +143,11 @@ must not free them a second time. The union of all restored masks is removed
 from every in-flight mask. The in-flight masks are disjoint, so only the owner
 of each checkpoint is changed.
 
-An R1 slot of a thread flushed in the same cycle allocates nothing. It cannot
-occur, because ``gw_tsel`` blocks rename of a flushing thread, and an
-assertion flags it.
+R1 never holds a slot of a thread flushed in the same cycle, because
+``gw_tsel`` blocks rename of a flushing thread. The allocation and the
+checkpoint masks therefore do not look at ``i_flush``, which keeps the
+recovery decision off the path from the R1 grant to the pre-selection, and an
+assertion flags such a slot.
 
 Assertions
 ----------

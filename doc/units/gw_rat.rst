@@ -136,9 +136,10 @@ no map and is not moved into DS. ``o_ds_kill[t]`` reports, in
 the flush cycle, the number of slots of t with ``needs_sched`` in R2 and DS
 together, so it can reach eight.
 
-Rename of t is blocked by ``gw_tsel`` in its flush cycle. An R1 slot of t in
-that cycle is still dropped at the R2 register so that it can never write the
-restored maps, and an assertion flags it.
+Rename of t is blocked by ``gw_tsel`` in its flush cycle, so an R1 slot of t
+cannot occur in that cycle. The R2 register takes every valid R1 slot without
+looking at ``i_flush``, which keeps the recovery decision off the R1 path, and
+an assertion flags such a slot.
 
 Assertions
 ----------

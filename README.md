@@ -113,7 +113,7 @@ measured it, on the full build.
 | Directed top-level tests | 5 of 11 pass, 6 listed as known failing | `make test-top-directed` |
 | Cap controller at the top: global trace over 40 epochs, miss hold after MISS_DELAY, uncapped thread, isolation on seed 1 | pass | `make test-top-caps` |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` |
-| Mutants (28 rows, deliberate test bugs) | 26 killed, 2 waived as equivalent (M01, M19) | `make mutants-ci` |
+| Mutants (27 rows, deliberate test bugs) | 25 killed, 2 waived as equivalent (M01, M19) | `make mutants-ci` |
 | Soak, 100 seeds of one million cycles | not run | `make soak` |
 | CI wall time | 51 min 41 s on a clean clone with an empty HOME, 8 cores shared with other runs; that run preceded the caps-low test and the M19 waiver and failed only in its mutant part, on M19 and M29 | `bash .ci/run` |
 
