@@ -16,14 +16,45 @@ Targets and measurements
      - Reason
    * - One-thread rename rate below 4 per cycle (``make
        test-top-measure``, measure-1t)
-     - Missed. Up to four checkpoints are now taken per cycle and the free
-       list offers four registers whenever four are free, and seed 1 gives
-       3.970 over 100,000 cycles (README for the worst of three seeds). The
-       measurement mix has 35% branches, and the thread still waits 1,541
-       cycles with all 16 checkpoints held (``STALL_CKPT``), because a
-       checkpoint is held from R1 until its branch resolves. With 20%
-       branches the same seed gives 3.998, with 45 ``STALL_CKPT`` and 24
-       ``STALL_POOL`` cycles, which are not explained yet.
+     - Missed, 3.967 to 3.972 on seeds 1 to 3 with 35% branches. Every lost
+       slot is a ``STALL_CKPT`` cycle (1,406 to 1,602 per seed). The thread
+       takes 1.25 checkpoints per cycle and holds each for 7.1 cycles on
+       average (four from R1 to the issue port, 1.3 waiting on operands, 1.8
+       waiting for P0 or P1), so 8.9 of the 16 are held on average, and 13 or
+       more in 11% of cycles, when a group of three or four requests no longer
+       fits. In the stall cycles of seed 1 the held checkpoints belong, on
+       average, to 5.0 branches between R1 and the issue port, 3.5 waiting on
+       operands, 4.7 ready but not issued and 1.5 resolving in that cycle. No
+       checkpoint is held after its resolution and every free checkpoint is
+       pre-selected, so the pool is exhausted by branches that have not
+       resolved, at its peaks rather than on average. The rename units have no
+       design limit left in these cycles. A ready branch waits for a port
+       with P0 or P1 idle in fewer than 2% of its waiting cycles, so the
+       branch ports are busy rather than badly bound. The remaining levers
+       lie outside the rename units or against the timing of R1. One
+       checkpoint per group would need ``gw_rob`` and ``gw_flush`` to keep
+       bank tails, sequence number and fetch tag per slot instead of per
+       checkpoint. Reuse of a checkpoint in its resolution cycle would have
+       let 1,272 of the 1,541 stalls of seed 1 through, but it puts
+       ``i_resolve`` in front of the R1 grant, which already fails setup on
+       the small build, and changes the rule of :doc:`interface` that a
+       checkpoint freed in cycle c is taken in c+1.
+   * - One-thread rename rate at 20% branches (``make measure-rate-20``,
+       measure-1t-20)
+     - Missed, 3.998 on seeds 1 to 3. 45 to 75 ``STALL_CKPT`` cycles per
+       seed come from the tail of the checkpoint lifetimes (mean 7.6 cycles,
+       5.5 held on average, lifetimes up to 34 cycles behind long operand
+       chains). 24 to 54 ``STALL_POOL`` cycles per seed are a full scheduler:
+       in each of them the scheduler count plus the micro-ops taken is exactly
+       64, and no register, reorder buffer, load or store queue pool is short.
+       On average 6.2 of the counted entries are still in R2 or DS, 4.3 are
+       loads waiting for their status and 51.4 wait in the scheduler, 41 of
+       them on operands, so the one thread's dependence chains fill the
+       scheduler in bursts while its three ALU ports are 91% busy. Mixes with 15 to 18% branches
+       and more loads, stores or FPU micro-ops (tried with ``--weights``)
+       also stop on a full scheduler, so no branch rate was found at which a
+       lone thread meets 4.0 with free resources, and ``measure-1t`` keeps
+       its 35% mix.
    * - Per-thread mode within 3% of the best fixed cap (``make
        measure-caps``)
      - Met at 10 of 10 mixes, but with a sweep in STEP 40 over 40 epochs of

@@ -866,8 +866,15 @@ can be traced to checkpoints, caps, free pools or slots.
      - Target
      - Result
    * - ``rename_1t``
-     - 1 and 2
-     - 3.846 micro-ops per cycle at worst (seed 2), 3.848 (seed 1)
+     - 1 to 3
+     - 3.970 (seed 1), 3.972 (seed 2), 3.967 (seed 3), each stall a
+       ``STALL_CKPT`` cycle
+     - 4.0
+     - missed
+   * - ``rename_1t_20`` (``make measure-rate-20``)
+     - 1 to 3
+     - 3.998 on each seed, 45 to 75 ``STALL_CKPT`` and 24 to 54
+       ``STALL_POOL`` cycles (full scheduler)
      - 4.0
      - missed
    * - ``rename_4t``
@@ -967,8 +974,27 @@ With ``--verbose`` every ``STALL_CKPT`` cycle is also printed.
 In ``rename_1t`` about 10% of the four-entry queue heads hold three or four
 checkpoint requests (seed 1: 8,918 with three and 987 with four), and R1
 groups take three and four checkpoints in one cycle (8,217 and 851 groups).
-The window counts 1,541 ``STALL_CKPT`` cycles and no ``STALL_POOL`` cycle, so
-the remaining loss comes from all 16 checkpoints being held. In ``rename_4t``
+The window counts 1,541 ``STALL_CKPT`` cycles and no ``STALL_POOL`` cycle.
+The stall diagnostics of the run account for them as follows (seed 1). The
+thread takes 1.25 checkpoints per cycle, each out of the pool for 7.10 cycles
+on average (four to the issue port, 1.27 on operands, 1.83 for a port), so
+8.87 are held per cycle on average, the same figure as the mean of
+``OCC_CKPT``, and 13 or more in 10,918 cycles. In the stall cycles the free
+checkpoints are fewer than the group's requests, every held checkpoint
+belongs to a branch that has not resolved (on average 5.0 before the issue
+port, 3.5 on operands, 4.7 ready, 1.5 resolving in the stall cycle), and no
+other pool is short. 1,272 of the stalls would have fitted had the
+resolutions of their own cycle been free already, which the interface rule
+(a checkpoint freed in cycle c is taken in c+1) does not allow.
+
+``rename_1t_20`` keeps the other classes of ``rename_1t`` and moves 15 of its
+35 points of branches to ALU. It shows what limits a lone thread once the
+checkpoints are mostly free. Its groups still take three and four
+checkpoints (seed 1: 1,961 and 127 R1 groups). Its ``STALL_POOL`` cycles are
+a full scheduler, with 51.4 of the 64 counted entries waiting in the
+scheduler (41 of them on operands), 6.2 in R2 or DS and 4.3 loads before
+their status, and its ``STALL_CKPT`` cycles come from the longest checkpoint
+lifetimes (up to 34 cycles). In ``rename_4t``
 the stalls are nearly all ``STALL_SLOT``, because four threads share four
 slots.
 

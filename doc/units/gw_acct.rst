@@ -160,6 +160,16 @@ number of valid entries is therefore the number of free checkpoints, up to
 four, and a checkpoint freed in cycle c can be taken by a group in c+1.
 Entries 0 to 3 are selected after reset.
 
+Every pool of the share check is exact in this sense: a request is refused
+only when fewer checkpoints, pre-selected registers, reorder buffer rows or
+scheduler, load queue or store queue entries are free at the start of the
+cycle than the prefix needs. A thread therefore stalls at a checkpoint only
+while every checkpoint that is not free belongs to a branch that has not
+resolved or resolves in that very cycle. Using a checkpoint in its resolution cycle
+would put ``i_resolve`` in front of the grant, and is not done. The stall
+diagnostics of the top-level rate runs (Top-level verification, Stall
+diagnostics) show both cases.
+
 Recovery
 --------
 
