@@ -528,7 +528,7 @@ run are printed on the ``summary`` line and totalled by the runner.
        seed 1
      - see below
    * - ``measure-rate-20`` (outside CI)
-     - ``measure-1t-20`` on seeds 1 to 3
+     - ``measure-1t-20`` on seeds 1 to 3, logs in ``build/top/rate-logs``
      - 3 min per run
    * - ``test-top-directed``
      - the eleven directed tests on seed 1, with the known failing list

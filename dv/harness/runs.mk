@@ -15,13 +15,14 @@ TOP_RANDOM_LIMITS := --min-cycles 1000000 --min-seeds 20 --kinds $(TOP_KINDS)
 TOP_MEASURE := measure-1t:1 measure-1t:2 measure-1t:3 measure-4t:1 measure-4t:2 measure-4t:3 \
   measure-mispredict:1 measure-mispredict:2 measure-mispredict:3 measure-isolation:1
 
-# one-thread rate at 20% branches with the stall diagnostics, outside CI
+# one-thread rate at 20% branches with the stall diagnostics, outside CI. Its logs are kept apart,
+# because test-top-measure-known counts every measure log of build/top/logs.
 TOP_RATE_20 := measure-1t-20:1 measure-1t-20:2 measure-1t-20:3
 
 .PHONY: measure-rate-20
 
 measure-rate-20: $(TOP_BIN)
-	$(call top_run,$(TOP_RATE_20),--worst)
+	$(call top_run,$(TOP_RATE_20),--worst,$(TOP_BIN),$(TOP_OUT)/rate-logs)
 
 # soak outside CI: 100 seeds of a million cycles each over every kind
 SOAK_KINDS := smoke single stress reset caps parks smoke@rand stress@rand parks@rand caps@rand
