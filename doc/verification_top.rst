@@ -529,7 +529,7 @@ run are printed on the ``summary`` line and totalled by the runner.
      - see below
    * - ``measure-rate-20`` (outside CI)
      - ``measure-1t-20`` on seeds 1 to 3, logs in ``build/top/rate-logs``
-     - 3 min per run
+     - 6 min per run on the shared machine
    * - ``test-top-directed``
      - the eleven directed tests on seed 1, with the known failing list
      - 100 s
@@ -878,29 +878,25 @@ can be traced to checkpoints, caps, free pools or slots.
      - 4.0
      - missed
    * - ``rename_4t``
-     - 1 and 2
-     - 3.998 micro-ops per cycle (seed 1), 3.998 (seed 2)
+     - 1 to 3
+     - 4.000 micro-ops per cycle on each seed
      - 3.6
      - met
    * - ``mispredict_to_r1``
-     - 1
-     - 4 cycles at most, 3.01 on average, 208 of 208 within 4
+     - 1 to 3
+     - 4 cycles at most, 3.00 to 3.01 on average, 653 of 653 within 4
      - 4
      - met
    * - ``mispredict_lost_slots``
-     - 1
-     - 0 slots over 598 window cycles
+     - 1 to 3
+     - 0 slots over 1,877 window cycles
      - 0
      - met
    * - ``isolation``
-     - not run on this branch
-     - 0.999 in the former run
+     - 1
+     - 0.994
      - 0.85
      - met
-
-Seed 3 of the rate targets and seeds 2 and 3 of the mispredict target were not
-run on this branch because of the time the simulation took on the shared
-machine. The make target runs all of them.
 
 The rate and mispredict measurements run on seeds 1 to 3, and the worst value
 of each is the result. Every rate window is 100,000 cycles long and starts
