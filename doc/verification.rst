@@ -324,7 +324,10 @@ equivalent by eqy. M22 gave two enumeration values the same encoding, did not
 build and has left the table. M30 has left the table because its line is gone
 from ``gw_freelist_file`` after the mask update was rewritten, and M15 (the
 flush term of the eligibility in ``gw_acct``, killed in that run) because its
-line is gone since the share sizing no longer looks at ``i_flush``.
+line is gone since the share sizing no longer looks at ``i_flush``. After
+that change the rows of ``gw_acct.sv`` and ``gw_freelist_file.sv`` (M05, M06,
+M07, M18, M20, M23, M27, M28 and M29) were run again with
+``dv/mutants/run.sh``, and all nine were killed.
 
 M03 was first run before the every-cycle checks of the top level existed and
 survived. On the final tree it is killed by an assertion of ``gw_acct_ckpt``
