@@ -546,6 +546,9 @@ run are printed on the ``summary`` line and totalled by the runner.
      - the rate and mispredict measurements on seeds 1 to 3 (the mispredict
        measurements with four and with two threads), isolation on seed 1
      - see below
+   * - ``measure-rate-20`` (outside CI)
+     - ``measure-1t-20`` on seeds 1 to 3, logs in ``build/top/rate-logs``
+     - 6 min per run on the shared machine
    * - ``test-top-directed``
      - the eleven directed tests on seed 1, with the known failing list
      - 10 s
@@ -913,6 +916,10 @@ can be traced to checkpoints, caps, free pools or slots.
        checkpoint requests. Transfers per cycle over cycles 2,000 to
        102,000.
      - at least 4.0
+   * - ``rename_1t_20``
+     - as ``rename_1t`` with 45% ALU and 20% branch (``measure-1t-20``, run
+       by ``make measure-rate-20`` outside CI)
+     - at least 4.0
    * - ``rename_4t``
      - four threads, 55% ALU, 10% branch, 18% loads, 8% stores, 3% MUL,
        6% FPU, over cycles 2,000 to 102,000
@@ -948,8 +955,14 @@ can be traced to checkpoints, caps, free pools or slots.
      - Result
    * - ``rename_1t``
      - 1 to 3
-     - 3.967 micro-ops per cycle at worst (seed 3), 3.970 and 3.972 (seeds 1
-       and 2)
+     - 3.970 (seed 1), 3.972 (seed 2), 3.967 (seed 3), each stall a
+       ``STALL_CKPT`` cycle
+     - 4.0
+     - missed
+   * - ``rename_1t_20`` (``make measure-rate-20``)
+     - 1 to 3
+     - 3.998 on each seed, 45 to 75 ``STALL_CKPT`` and 24 to 54
+       ``STALL_POOL`` cycles (full scheduler)
      - 4.0
      - missed
    * - ``rename_4t``
@@ -1010,11 +1023,72 @@ nearly always full (0, 0 and 3 of 615, 598 and 664 window cycles on seeds 1
 to 3), so the four-thread runs can hardly fail this target. The two-thread
 runs leave 12 to 14 window cycles per seed with a free slot.
 
+Stall diagnostics
+~~~~~~~~~~~~~~~~~
+
+The rate runs print ``rate`` lines that account for every cycle of the window
+in which the thread took fewer than four micro-ops. A checkpoint taken in R1 of
+cycle c and freed at the end of cycle f is out of the pool for f - c cycles,
+its lifetime. The lifetime is split into the four cycles from R1 to the issue
+port (R1, R2, DS, select), the wait for operands and the wait for a port. An
+operand is ready on the port in cycle I + L of its producer, with I the
+producer's issue cycle on the port and L 1 for ALU and branch, 3 for MUL and 4
+for loads and FPU micro-ops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Content
+   * - ``rate window``
+     - cycles of the window and R1 groups by size
+   * - ``rate checkpoints``
+     - checkpoints taken per cycle, mean lifetime, their product, the mean
+       number held per cycle (read from ``OCC_CKPT``, so it checks the
+       product), and the mean operand and port waits
+   * - ``rate checkpoint life histogram``, ``rate checkpoints held per cycle``
+     - the two distributions
+   * - ``rate ckpt stalls``
+     - ``STALL_CKPT`` cycles, and over them the held checkpoints by the state
+       of their branch: between R1 and the issue port, waiting on operands,
+       ready but not on a port, resolving in that cycle. Also the stalls in
+       which the share would have fitted had the resolutions of that cycle
+       been free already.
+   * - ``rate pool stall cycle``
+     - one line per ``STALL_POOL`` cycle with the free integer and FP
+       registers, the reorder buffer, scheduler, load and store queue counts,
+       the scheduler holders (renamed and not yet written, waiting, ready,
+       loads before their status) and the micro-ops that were not taken
+   * - ``rate cycles ready and not on a port``
+     - micro-op cycles in which a micro-op was ready and not issued, and of
+       them the cycles in which a port of its class issued nothing
+
+With ``--verbose`` every ``STALL_CKPT`` cycle is also printed.
+
 In ``rename_1t`` about 10% of the four-entry queue heads hold three or four
 checkpoint requests (seed 1: 8,918 with three and 987 with four), and R1
 groups take three and four checkpoints in one cycle (8,217 and 851 groups).
-The window counts 1,541 ``STALL_CKPT`` cycles and no ``STALL_POOL`` cycle, so
-the remaining loss comes from all 16 checkpoints being held. In ``rename_4t``
+The window counts 1,541 ``STALL_CKPT`` cycles and no ``STALL_POOL`` cycle.
+The stall diagnostics of the run account for them as follows (seed 1). The
+thread takes 1.25 checkpoints per cycle, each out of the pool for 7.10 cycles
+on average (four to the issue port, 1.27 on operands, 1.83 for a port), so
+8.87 are held per cycle on average, the same figure as the mean of
+``OCC_CKPT``, and 13 or more in 10,918 cycles. In the stall cycles the free
+checkpoints are fewer than the group's requests, every held checkpoint
+belongs to a branch that has not resolved (on average 5.0 before the issue
+port, 3.5 on operands, 4.7 ready, 1.5 resolving in the stall cycle), and no
+other pool is short. 1,272 of the stalls would have fitted had the
+resolutions of their own cycle been free already, which the interface rule
+(a checkpoint freed in cycle c is taken in c+1) does not allow.
+
+``rename_1t_20`` keeps the other classes of ``rename_1t`` and moves 15 of its
+35 points of branches to ALU. It shows what limits a lone thread once the
+checkpoints are mostly free. Its groups still take three and four
+checkpoints (seed 1: 1,961 and 127 R1 groups). Its ``STALL_POOL`` cycles are
+a full scheduler, with 51.4 of the 64 counted entries waiting in the
+scheduler (41 of them on operands), 6.2 in R2 or DS and 4.3 loads before
+their status, and its ``STALL_CKPT`` cycles come from the longest checkpoint
+lifetimes (up to 34 cycles). In ``rename_4t``
 the stalls are nearly all ``STALL_SLOT``, because four threads share four
 slots.
 

@@ -61,8 +61,12 @@ The first thread is the first eligible thread in ``i_prio_order`` with
 next such thread in priority order. No third thread is tried. It takes the
 longest prefix ``n2`` with ``n1 + n2 <= 4`` and ``n2 <= share_max`` whose
 demand, added to the first share's, fits every pool. For the reorder buffer a
-bank used by both threads needs pre-selected rows 0 and 1. A thread whose
-``i_flush[t].valid`` is high is treated as not eligible.
+bank used by both threads needs pre-selected rows 0 and 1. A thread is never
+eligible in its flush cycle, because ``gw_tsel`` clears ``i_eligible`` while
+the flush is pending and ``gw_flush`` raises the pending flag with every
+flush. ``i_flush`` is therefore not looked at by the share sizing, which
+keeps the recovery decision off the grant path, and ``a_flush_takes_nothing``
+checks the rule.
 
 Group assembly
 --------------
@@ -155,6 +159,16 @@ never waits for the group's own counts. At the start of every cycle the
 number of valid entries is therefore the number of free checkpoints, up to
 four, and a checkpoint freed in cycle c can be taken by a group in c+1.
 Entries 0 to 3 are selected after reset.
+
+Every pool of the share check is exact in this sense: a request is refused
+only when fewer checkpoints, pre-selected registers, reorder buffer rows or
+scheduler, load queue or store queue entries are free at the start of the
+cycle than the prefix needs. A thread therefore stalls at a checkpoint only
+while every checkpoint that is not free belongs to a branch that has not
+resolved or resolves in that very cycle. Using a checkpoint in its resolution cycle
+would put ``i_resolve`` in front of the grant, and is not done. The stall
+diagnostics of the top-level rate runs (Top-level verification, Stall
+diagnostics) show both cases.
 
 Recovery
 --------

@@ -95,7 +95,8 @@ measured it, on the full build.
 
 | Target | Specification | Measured | Make target |
 | --- | --- | --- | --- |
-| Renames per cycle, one thread, free resources, 100,000 cycles, 35% branches | 4 | 3.967, worst of seeds 1 to 3 (missed) | `make test-top-measure` (measure-1t) |
+| Renames per cycle, one thread, free resources, 100,000 cycles, 35% branches | 4 | 3.967, worst of seeds 1 to 3 (missed, every lost slot a checkpoint stall with all free checkpoints taken by unresolved branches, see the known issues) | `make test-top-measure` (measure-1t) |
+| The same with 20% branches | 4 | 3.998, worst of seeds 1 to 3 (missed, full scheduler and checkpoint tail) | `make measure-rate-20` (measure-1t-20) |
 | Renames per cycle, four threads, ALU mix, no misses, 100,000 cycles | at least 3.6 | 4.000, worst of seeds 1 to 3 | `make test-top-measure` (measure-4t) |
 | Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.00 to 3.01, over 967 mispredicts on seeds 1 to 3, four and two threads | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) |
 | Rename slots lost by other threads during a mispredict | 0 | 0 on seeds 1 to 3, four and two threads (42 window cycles with a free slot) | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) |
@@ -113,7 +114,7 @@ measured it, on the full build.
 | Directed top-level tests | 11 of 11 pass | `make test-top-directed` |
 | Cap controller at the top: global trace over 40 epochs, miss hold after MISS_DELAY, uncapped thread, isolation on seed 1 | pass | `make test-top-caps` |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` |
-| Mutants (28 rows, deliberate test bugs) | 26 killed, 2 waived as equivalent (M01, M19) | `make mutants-ci` |
+| Mutants (27 rows, deliberate test bugs) | 25 killed, 2 waived as equivalent (M01, M19) | `make mutants-ci` |
 | Soak, 100 seeds of one million cycles | not run | `make soak` |
 | CI wall time | 51 min 41 s on a clean clone with an empty HOME, 8 cores shared with other runs; that run preceded the caps-low test and the M19 waiver and failed only in its mutant part, on M19 and M29 | `bash .ci/run` |
 
