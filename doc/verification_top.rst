@@ -520,6 +520,10 @@ run are printed on the ``summary`` line and totalled by the runner.
    * - ``soak`` (outside CI)
      - 100 runs of a million cycles, seeds 1001 to 1100, over every kind
      - see below
+   * - ``top-speed`` (outside CI)
+     - ``stress`` 3, ``smoke`` 3 and ``parks`` 10 for 20,000 cycles each,
+       one at a time
+     - 45 s
    * - ``test-top-iss``
      - ``iss`` 1 and 2, after building the logs
      - 12 s
@@ -538,7 +542,9 @@ run are printed on the ``summary`` line and totalled by the runner.
      - 8 min on a loaded machine (11 runs of 30,000 to 60,000 cycles)
 
 Run times are for the simulation alone. The Verilator build of the binary
-takes 8 minutes with two jobs, and a change to the harness sources alone
+(``make top-build``) takes 8 minutes with two jobs on a quiet machine and took
+22 minutes from an empty cache at a load of 20 on eight cores, of which the
+Verilator step took one minute. A change to the harness sources alone
 recompiles them in about 10 seconds. Note that the Verilator step depends on
 ``rules.mk`` itself, so an edit of that file runs the full build again. The
 run lists are kept in ``runs.mk`` to avoid that.
@@ -555,15 +561,13 @@ cycles or twenty seeds or leave out a kind, and ``test-top-measure`` prints
 the worst value of each measurement over its seeds. A run listed in
 ``dv/harness/known_failing.txt`` is reported as known failing and does not
 fail the target. Each such run must have its line in :doc:`known_issues`.
-``make soak`` writes the runs, the cycles, the failures and the commit to
-``build/top/soak/summary.txt``.
 
 On this branch ``test-top-random`` passed its 22 runs with 1,055,790 cycles
 in all, at four runs at a time on the shared machine, before its seeds were
 made distinct. The seven runs whose seeds changed were then run on their own
 and passed. Each run took 60 to 125 s at about 500 cycles
 per second, so the whole list takes about 5 minutes at eight runs at a time
-on an idle machine of that speed. The soak has not been run yet. The binary is
+on an idle machine of that speed. The binary is
 ``build/top/obj/Vgw_tb_top``, and logs of the make targets are kept in
 ``build/top/logs``. A test stops at its first error unless
 ``--max-errors`` says otherwise. The options below change a test's settings,
@@ -595,6 +599,111 @@ make targets use only ``--run-cycles``.
      - probability of a random busy cycle of the DIV and FDIV units
    * - ``--iss-dir=DIR``
      - folder of the commit logs and ELF files (``build/iss``)
+
+Soak
+----
+
+``make soak`` runs 100 random runs of a million cycles each on seeds 1001 to
+1100. The runs take the ten kinds of ``SOAK_KINDS`` in turn, so every kind
+runs on ten seeds, and ``smoke``, ``stress``, ``parks`` and ``caps`` run with
+a random initial state as well as without. ``SOAK_JOBS`` runs (4 by default)
+go at a time under ``nice``. The target fails when a run fails that is not
+listed in ``dv/harness/known_failing.txt``, and when the runs total fewer than
+``SOAK_RUNS`` times ``SOAK_CYCLES`` cycles or ``SOAK_RUNS`` seeds or leave out
+a kind. A soak shortened below ten runs therefore fails on the kinds it
+leaves out. The soak is not part of CI and must be run once on the final RTL
+of every change that lands RTL.
+
+Each run keeps its log in ``build/top/soak``, and the target writes its
+result to ``build/top/soak/summary.txt``.
+
+.. list-table:: Soak summary
+   :header-rows: 1
+
+   * - Line
+     - Content
+   * - ``commit``
+     - short hash of the commit the soak ran on, with ``-dirty`` when tracked
+       files differed from it
+   * - ``runs``
+     - runs started
+   * - ``cycles``
+     - cycles run in all
+   * - ``failures``
+     - failed runs, including known failing ones
+   * - ``seconds``
+     - wall time of the soak
+   * - ``failed``
+     - one line per failed run with its log and first error
+   * - ``problem``
+     - a total or a kind that the soak fell short of
+
+The commit, runs, cycles and failures go in the soak row of the results table
+in ``README.md``. A soak on a commit marked ``-dirty`` does not count. Every
+failed run is either fixed before the landing or listed in
+``known_failing.txt`` and :doc:`known_issues`.
+
+``make top-speed`` measures the simulation speed on three 20,000-cycle runs,
+one at a time, and prints the cycles per second of run time. It measured
+1,220 cycles per second with the machine at a load of 16 on eight cores,
+and the same runs took 1,465 cycles per CPU second at an earlier moment. A
+soak run of a million cycles thus takes 11 to 14 minutes of one core, and the
+soak 19 to 23 core hours. The wall time follows, because every run takes one
+core.
+
+.. list-table:: Soak wall time at the speed of ``make top-speed`` (1,220 cycles per second)
+   :header-rows: 1
+
+   * - ``SOAK_JOBS``
+     - Rounds of runs
+     - Wall time
+   * - 4
+     - 25
+     - 5.7 hours
+   * - 6
+     - 17
+     - 3.9 hours
+
+The estimate assumes a free core for every job. On a shared machine the wall
+time grows with its load, and at a load of 24 the runs got a third of a core
+each. The speed was measured on 20,000-cycle runs only, and a million-cycle
+run may be slower if the harness state grows with the run. A short
+``make soak SOAK_RUNS=10 SOAK_CYCLES=10000`` covers every kind and passed on
+this branch in 33 s. With ``SOAK_RUNS=4`` it fails on the missing kinds, as
+it must.
+
+About 85% of the run time is spent in the Verilated model and the rest in the
+harness. The model is compiled with ``TOP_OPT`` (``-O2`` for the evaluation
+code, ``-O1`` for the construction code that runs once). These compiler
+settings were also tried on the same Verilated sources, each against the
+``-O2`` binary of the same build on ``stress`` seed 3 (10,000 cycles on the
+full build, 100,000 on the small build). The two binaries were run in turn,
+because the load of the shared machine moved the speed of a single binary by
+up to a third. Every run gave the same summary line as the ``-O2`` binary.
+
+.. list-table:: Compiler settings tried
+   :header-rows: 1
+
+   * - Setting
+     - Build
+     - Speed against ``TOP_OPT``
+     - Adopted
+   * - ``OPT_FAST=-O3``
+     - full
+     - no difference within the noise (median 1,176 against 1,175 cycles per
+       CPU second over three pairs, 1,280 against 990 over two), compile
+       1,390 s against 1,244 s
+     - no
+   * - gcc profile feedback (``-fprofile-generate``, seven 5,000-cycle
+       training runs of other seeds, ``-fprofile-use
+       -fprofile-partial-training``)
+     - small
+     - 20% to 23% faster in each of three pairs of 100,000-cycle runs
+     - no, not yet tried on the full build
+
+Not tried for lack of machine time: ``--threads``, ``--x-assign fast`` and
+``--x-initial fast`` for a build without ``@rand`` runs, Verilator's ``-O3``
+and other ``--output-split`` settings.
 
 Small build
 -----------

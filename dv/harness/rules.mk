@@ -15,6 +15,7 @@ export CCACHE_BASEDIR := $(GW_ROOT)
 # random initial state needs unique X values at build time and +verilator+rand+reset+2 at run time
 TOP_VFLAGS := --cc --exe -j 2 --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module gw_tb_top -y $(GW_ROOT)/rtl
+# gcc levels go through OPT_* alone, because an -O in -CFLAGS comes later on the command line and wins
 TOP_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 TOP_MAKEFLAGS := $(TOP_OPT) OBJCACHE=$(OBJCACHE)
 
@@ -37,7 +38,7 @@ $(2)/obj/Vgw_tb_top.mk: $(wildcard rtl/*.sv rtl/cfg/$(1)/*.svh) rtl/gw_$(1).f dv
     $(2)/obj/sources.list dv/harness/rules.mk
 	@mkdir -p $(2)/obj
 	$(TOP_VERILATOR) $(TOP_VFLAGS) $(TOP_VFLAGS_$(1)) -Mdir $(2)/obj \
-	  -CFLAGS "-O2 -std=c++17 -I$(GW_ROOT)/dv/harness -I$(GW_ROOT)/sw/include -I$(GW_ROOT)/$(2)" \
+	  -CFLAGS "-std=c++17 -I$(GW_ROOT)/dv/harness -I$(GW_ROOT)/sw/include -I$(GW_ROOT)/$(2)" \
 	  -f rtl/gw_$(1).f dv/tb/gw_tb_top.sv $(abspath $(TOP_SOURCES)) -o Vgw_tb_top >$(2)/verilate.log 2>&1 \
 	  || (tail -30 $(2)/verilate.log; exit 1)
 	@touch $$@

@@ -15,6 +15,9 @@ TOP_RANDOM_LIMITS := --min-cycles 1000000 --min-seeds 20 --kinds $(TOP_KINDS)
 TOP_MEASURE := measure-1t:1 measure-1t:2 measure-1t:3 measure-4t:1 measure-4t:2 measure-4t:3 \
   measure-mispredict:1 measure-mispredict:2 measure-mispredict:3 measure-isolation:1
 
+# simulation speed, one run at a time so that each has a core
+TOP_SPEED := stress:3:20000 smoke:3:20000 parks:10:20000
+
 # soak outside CI: 100 seeds of a million cycles each over every kind
 SOAK_KINDS := smoke single stress reset caps parks smoke@rand stress@rand parks@rand caps@rand
 SOAK_RUNS := 100
@@ -23,7 +26,10 @@ SOAK_JOBS ?= 4
 TOP_SOAK := $(shell awk -v kinds="$(SOAK_KINDS)" -v runs=$(SOAK_RUNS) -v cycles=$(SOAK_CYCLES) \
   'BEGIN { n = split(kinds, k, " "); for (i = 0; i < runs; i++) printf "%s:%d:%d ", k[i % n + 1], 1001 + i, cycles }')
 
-.PHONY: soak
+.PHONY: soak top-speed
+
+top-speed: $(TOP_BIN)
+	nice python3 dv/harness/top_runs.py --bin $(TOP_BIN) --logs $(TOP_OUT)/speed --jobs 1 $(TOP_SPEED)
 
 soak: $(TOP_BIN)
 	nice python3 dv/harness/top_runs.py --bin $(TOP_BIN) --logs $(TOP_OUT)/soak --jobs $(SOAK_JOBS) \

@@ -99,6 +99,7 @@ def main():
         parse(spec)
 
     results = []
+    started = time.time()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for result in pool.map(lambda spec: run_one(args, spec), args.runs):
             results.append(result)
@@ -150,6 +151,10 @@ def main():
 
     print(f"{len(results) - len(failed) - len(known_failed)} passed, {len(failed)} failed, "
           f"{len(known_failed)} known failing, {total} cycles over {len(seeds)} seeds")
+    run_seconds = sum(r["seconds"] for r in results)
+    if run_seconds > 0:
+        print(f"{total / run_seconds:.0f} cycles per second of run time, {run_seconds:.0f} s of run time, "
+              f"{time.time() - started:.0f} s of wall time")
     for problem in problems:
         print(problem)
 
@@ -159,9 +164,12 @@ def main():
             out.write(f"runs {len(results)}\n")
             out.write(f"cycles {total}\n")
             out.write(f"failures {len(failed) + len(known_failed)}\n")
+            out.write(f"seconds {time.time() - started:.0f}\n")
             for r in results:
                 if not r["passed"]:
                     out.write(f"failed {r['spec']} {r['log']}: {r['error'] or 'no summary line'}\n")
+            for problem in problems:
+                out.write(f"problem {problem}\n")
         print(f"summary written to {args.summary}")
 
     return 1 if failed or problems else 0
