@@ -646,7 +646,8 @@ failed run is either fixed before the landing or listed in
 ``make top-speed`` measures the simulation speed on three 20,000-cycle runs,
 one at a time, and prints the cycles per second of run time. It measured
 1,220 cycles per second with the machine at a load of 16 on eight cores,
-and the same runs took 1,465 cycles per CPU second at an earlier moment. A
+and the same three runs, timed by hand at an earlier moment, took 1,465
+cycles per CPU second. A
 soak run of a million cycles thus takes 11 to 14 minutes of one core, and the
 soak 19 to 23 core hours. The wall time follows, because every run takes one
 core.
@@ -665,7 +666,7 @@ core.
      - 3.9 hours
 
 The estimate assumes a free core for every job. On a shared machine the wall
-time grows with its load, and at a load of 24 the runs got a third of a core
+time grows with its load, and at a load of 22 the runs got a third of a core
 each. The speed was measured on 20,000-cycle runs only, and a million-cycle
 run may be slower if the harness state grows with the run. A short
 ``make soak SOAK_RUNS=10 SOAK_CYCLES=10000`` covers every kind and passed on
@@ -686,7 +687,7 @@ up to a third. Every run gave the same summary line as the ``-O2`` binary.
 
    * - Setting
      - Build
-     - Speed against ``TOP_OPT``
+     - Speed against ``-O2``
      - Adopted
    * - ``OPT_FAST=-O3``
      - full
