@@ -80,9 +80,9 @@ Tests and checks
        structure size, so only the two ``caps-low`` runs (fixed level 8)
        hold a thread at a cap in the small build.
    * - Soak (``make soak``)
-     - Not run. ``make top-speed`` measured 1,220 cycles per second on the
-       full build on a loaded machine, so 100 seeds of one million cycles
-       take about 23 hours of one core, or about 5.7 hours at four jobs. It
+     - Not run. ``make top-speed`` measured 1,351 cycles per second on the
+       full build on a shared machine, so 100 seeds of one million cycles
+       take about 21 hours of one core, or about 5.1 hours at four jobs. It
        is run on the final RTL of each landing that changes the RTL.
    * - Top-level ISS runs with the every-cycle checks
      - ``make test-top-iss`` runs in CI. It was not run by hand after the

@@ -645,14 +645,14 @@ failed run is either fixed before the landing or listed in
 
 ``make top-speed`` measures the simulation speed on three 20,000-cycle runs,
 one at a time, and prints the cycles per second of run time. It measured
-1,220 cycles per second with the machine at a load of 16 on eight cores,
-and the same three runs, timed by hand at an earlier moment, took 1,465
-cycles per CPU second. A
+1,351 cycles per second with the machine at a load of 7 on eight cores and
+1,220 at a load of 16, and the same three runs, timed by hand at another
+moment, took 1,465 cycles per CPU second. A
 soak run of a million cycles thus takes 11 to 14 minutes of one core, and the
 soak 19 to 23 core hours. The wall time follows, because every run takes one
 core.
 
-.. list-table:: Soak wall time at the speed of ``make top-speed`` (1,220 cycles per second)
+.. list-table:: Soak wall time at the speed of ``make top-speed`` (1,351 cycles per second)
    :header-rows: 1
 
    * - ``SOAK_JOBS``
@@ -660,10 +660,10 @@ core.
      - Wall time
    * - 4
      - 25
-     - 5.7 hours
+     - 5.1 hours
    * - 6
      - 17
-     - 3.9 hours
+     - 3.5 hours
 
 The estimate assumes a free core for every job. On a shared machine the wall
 time grows with its load, and at a load of 22 the runs got a third of a core
@@ -675,14 +675,18 @@ it must.
 
 About 85% of the run time is spent in the Verilated model and the rest in the
 harness. The model is compiled with ``TOP_OPT`` (``-O2`` for the evaluation
-code, ``-O1`` for the construction code that runs once). These compiler
-settings were also tried on the same Verilated sources, each against the
+code, ``-O1`` for the construction code that runs once). Before, an ``-O2``
+in the Verilator ``-CFLAGS`` overrode ``OPT_SLOW``. In ``make top-build``
+the larger of the two evaluation units alone took 20 of the 22 minutes, and
+the construction code compiled beside it, so its lower level is not expected
+to shorten the build. The build was not timed again. These settings were
+also tried on the same Verilated sources, each against the
 ``-O2`` binary of the same build on ``stress`` seed 3 (10,000 cycles on the
 full build, 100,000 on the small build). The two binaries were run in turn,
 because the load of the shared machine moved the speed of a single binary by
 up to a third. Every run gave the same summary line as the ``-O2`` binary.
 
-.. list-table:: Compiler settings tried
+.. list-table:: Build settings tried
    :header-rows: 1
 
    * - Setting
@@ -701,10 +705,20 @@ up to a third. Every run gave the same summary line as the ``-O2`` binary.
      - small
      - 20% to 23% faster in each of three pairs of 100,000-cycle runs
      - no, not yet tried on the full build
+   * - Verilator ``--threads 2``
+     - small
+     - 6,107 against 15,062 cycles per CPU second (medians of three pairs),
+       and no faster in wall time on the shared machine
+     - no
+   * - ``--x-assign fast --x-initial fast``
+     - small
+     - no difference within the noise (medians 17,240 against 16,833 cycles
+       per CPU second over three pairs)
+     - no
 
-Not tried for lack of machine time: ``--threads``, ``--x-assign fast`` and
-``--x-initial fast`` for a build without ``@rand`` runs, Verilator's ``-O3``
-and other ``--output-split`` settings.
+The X settings could only serve a separate build for the runs without
+``@rand``. Not tried for lack of machine time: Verilator's ``-O3`` and other
+``--output-split`` settings, and every small-build setting on the full build.
 
 Small build
 -----------
