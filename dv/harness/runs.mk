@@ -25,6 +25,9 @@ TOP_RATE_20 := measure-1t-20:1 measure-1t-20:2 measure-1t-20:3
 measure-rate-20: $(TOP_BIN)
 	$(call top_run,$(TOP_RATE_20),--worst,$(TOP_BIN),$(TOP_OUT)/rate-logs)
 
+# simulation speed, one run at a time so that each has a core
+TOP_SPEED := stress:3:20000 smoke:3:20000 parks:10:20000
+
 # soak outside CI: 100 seeds of a million cycles each over every kind
 SOAK_KINDS := smoke single stress reset caps parks smoke@rand stress@rand parks@rand caps@rand
 SOAK_RUNS := 100
@@ -33,7 +36,10 @@ SOAK_JOBS ?= 4
 TOP_SOAK := $(shell awk -v kinds="$(SOAK_KINDS)" -v runs=$(SOAK_RUNS) -v cycles=$(SOAK_CYCLES) \
   'BEGIN { n = split(kinds, k, " "); for (i = 0; i < runs; i++) printf "%s:%d:%d ", k[i % n + 1], 1001 + i, cycles }')
 
-.PHONY: soak
+.PHONY: soak top-speed
+
+top-speed: $(TOP_BIN)
+	nice python3 dv/harness/top_runs.py --bin $(TOP_BIN) --logs $(TOP_OUT)/speed --jobs 1 $(TOP_SPEED)
 
 soak: $(TOP_BIN)
 	nice python3 dv/harness/top_runs.py --bin $(TOP_BIN) --logs $(TOP_OUT)/soak --jobs $(SOAK_JOBS) \
