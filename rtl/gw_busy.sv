@@ -29,18 +29,25 @@ module gw_busy
     input logic    [ FP_PREGS-1:0] i_fp_free
 );
 
-  logic    [INT_PREGS-1:0] int_ready_r;
-  logic    [INT_PREGS-1:0] int_ready_nxt;
-  poison_t [INT_PREGS-1:0] int_poison_r;
-  poison_t [INT_PREGS-1:0] int_poison_nxt;
-  logic    [ FP_PREGS-1:0] fp_ready_r;
-  logic    [ FP_PREGS-1:0] fp_ready_nxt;
-  poison_t [ FP_PREGS-1:0] fp_poison_r;
-  poison_t [ FP_PREGS-1:0] fp_poison_nxt;
+  localparam int FILES = 2;
+  localparam int WRITERS = NUM_PORTS + NUM_LATE + RENAME_WIDTH;
+  localparam int LOW_W = PREG_W / 2;
+  localparam int HIGH_W = PREG_W - LOW_W;
+
+  // file 0 is the integer file, file 1 the FP file
+  logic    [FILES-1:0][PREG_MAX-1:0] ready_r;
+  poison_t [FILES-1:0][PREG_MAX-1:0] poison_r;
 
   logic    [NUM_PORTS-1:0] wake_live;
   poison_t [NUM_PORTS-1:0] wake_bits;
   logic    [ NUM_LATE-1:0] late_live;
+
+  logic [NUM_SLOTS-1:0][NUM_PORTS-1:0] wake_bit_columns;
+
+  logic  [FILES-1:0][WRITERS-1:0] writer_valid;
+  preg_t [WRITERS-1:0] writer_preg;
+  logic  [WRITERS-1:0][2**LOW_W-1:0] writer_low;
+  logic  [FILES-1:0][WRITERS-1:0][2**HIGH_W-1:0] writer_high;
 
   function automatic logic in_file(tag_t tag);
     return tag.fp ? (int'(tag.preg) < FP_PREGS) : (int'(tag.preg) < INT_PREGS);
@@ -52,76 +59,95 @@ module gw_busy
       wake_live[b] = i_wake_valid[b] && !(|(i_wake_poison[b] & i_cancel_mask)) &&
           in_file(i_wake_tag[b]);
       wake_bits[b] = i_wake_poison[b] & ~i_clear_mask;
+      for (int i = 0; i < NUM_SLOTS; i++) wake_bit_columns[i][b] = wake_bits[b][i];
     end
     for (int l = 0; l < NUM_LATE; l++) begin
       late_live[l] = i_late_valid[l] && i_late[l].tag_valid && in_file(i_late[l].tag);
     end
   end
 
-  // table update
+  // writers in order: scheduled buses, late buses, allocations
   always_comb begin
-    for (int r = 0; r < INT_PREGS; r++) begin
-      int_ready_nxt[r]  = int_ready_r[r] && !(|(int_poison_r[r] & i_cancel_mask));
-      int_poison_nxt[r] = int_ready_nxt[r] ? int_poison_r[r] & ~i_clear_mask : '0;
-    end
-    for (int r = 0; r < FP_PREGS; r++) begin
-      fp_ready_nxt[r]  = fp_ready_r[r] && !(|(fp_poison_r[r] & i_cancel_mask));
-      fp_poison_nxt[r] = fp_ready_nxt[r] ? fp_poison_r[r] & ~i_clear_mask : '0;
-    end
-
     for (int b = 0; b < NUM_PORTS; b++) begin
-      if (wake_live[b]) begin
-        if (i_wake_tag[b].fp) begin
-          fp_ready_nxt[i_wake_tag[b].preg]  = 1'b1;
-          fp_poison_nxt[i_wake_tag[b].preg] = wake_bits[b];
-        end else begin
-          int_ready_nxt[i_wake_tag[b].preg]  = 1'b1;
-          int_poison_nxt[i_wake_tag[b].preg] = wake_bits[b];
-        end
-      end
+      writer_valid[0][b] = wake_live[b] && !i_wake_tag[b].fp;
+      writer_valid[1][b] = wake_live[b] && i_wake_tag[b].fp;
+      writer_preg[b]     = i_wake_tag[b].preg;
     end
-
     for (int l = 0; l < NUM_LATE; l++) begin
-      if (late_live[l]) begin
-        if (i_late[l].tag.fp) begin
-          fp_ready_nxt[i_late[l].tag.preg]  = 1'b1;
-          fp_poison_nxt[i_late[l].tag.preg] = '0;
-        end else begin
-          int_ready_nxt[i_late[l].tag.preg]  = 1'b1;
-          int_poison_nxt[i_late[l].tag.preg] = '0;
-        end
-      end
+      writer_valid[0][NUM_PORTS+l] = late_live[l] && !i_late[l].tag.fp;
+      writer_valid[1][NUM_PORTS+l] = late_live[l] && i_late[l].tag.fp;
+      writer_preg[NUM_PORTS+l]     = i_late[l].tag.preg;
     end
-
-    // allocation wins, so a stray broadcast for a killed micro-op in the cycle its register is
-    // handed out again cannot leave the new destination ready
     for (int s = 0; s < RENAME_WIDTH; s++) begin
-      if (i_r1[s].valid && i_r1[s].int_dst && int'(i_r1[s].preg) < INT_PREGS) begin
-        int_ready_nxt[i_r1[s].preg]  = 1'b0;
-        int_poison_nxt[i_r1[s].preg] = '0;
-      end
-      if (i_r1[s].valid && i_r1[s].fp_dst && int'(i_r1[s].preg) < FP_PREGS) begin
-        fp_ready_nxt[i_r1[s].preg]  = 1'b0;
-        fp_poison_nxt[i_r1[s].preg] = '0;
-      end
+      writer_valid[0][NUM_PORTS+NUM_LATE+s] = i_r1[s].valid && i_r1[s].int_dst;
+      writer_valid[1][NUM_PORTS+NUM_LATE+s] = i_r1[s].valid && i_r1[s].fp_dst;
+      writer_preg[NUM_PORTS+NUM_LATE+s]     = i_r1[s].preg;
     end
-
-    int_ready_nxt[ZERO_PREG]  = 1'b1;
-    int_poison_nxt[ZERO_PREG] = '0;
   end
 
-  // every register is ready after reset, and a free one is cleared again when allocated
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      int_ready_r  <= '1;
-      int_poison_r <= '0;
-      fp_ready_r   <= '1;
-      fp_poison_r  <= '0;
-    end else begin
-      int_ready_r  <= int_ready_nxt;
-      int_poison_r <= int_poison_nxt;
-      fp_ready_r   <= fp_ready_nxt;
-      fp_poison_r  <= fp_poison_nxt;
+  // tag predecode, the two halves of the register number one-hot
+  always_comb begin
+    for (int w = 0; w < WRITERS; w++) begin
+      for (int i = 0; i < 2 ** LOW_W; i++) begin
+        writer_low[w][i] = writer_preg[w][LOW_W-1:0] == LOW_W'(i);
+      end
+      for (int i = 0; i < 2 ** HIGH_W; i++) begin
+        for (int f = 0; f < FILES; f++) begin
+          writer_high[f][w][i] = writer_valid[f][w] && writer_preg[w][PREG_W-1:LOW_W] == HIGH_W'(i);
+        end
+      end
+    end
+  end
+
+  // table update
+  for (genvar f = 0; f < FILES; f++) begin : g_file
+    for (genvar r = 0; r < PREG_MAX; r++) begin : g_reg
+      if (r >= (f == 0 ? INT_PREGS : FP_PREGS)) begin : g_absent
+        assign ready_r[f][r]  = 1'b0;
+        assign poison_r[f][r] = '0;
+      end else if (f == 0 && r == ZERO_PREG) begin : g_zero
+        assign ready_r[f][r]  = 1'b1;
+        assign poison_r[f][r] = '0;
+      end else begin : g_entry
+        logic    [  WRITERS-1:0] hit;
+        logic    [NUM_PORTS-1:0] wake_hit;
+        logic                    woken;
+        logic                    late;
+        logic                    allocated;
+        logic                    kept;
+        logic                    ready_nxt;
+        poison_t                 poison_nxt;
+
+        // Scheduled buses are merged with an OR, which is exact only because no two live ones
+        // carry the same tag (a_wake_distinct). A late bus then clears the poison, and
+        // allocation wins over both.
+        always_comb begin
+          for (int w = 0; w < WRITERS; w++) begin
+            hit[w] = writer_high[f][w][r>>LOW_W] && writer_low[w][r%(2**LOW_W)];
+          end
+          wake_hit = hit[NUM_PORTS-1:0];
+          woken = |wake_hit;
+          late = |hit[NUM_PORTS+NUM_LATE-1:NUM_PORTS];
+          allocated = |hit[WRITERS-1:NUM_PORTS+NUM_LATE];
+          kept = ready_r[f][r] && !(|(poison_r[f][r] & i_cancel_mask)) && !woken;
+
+          ready_nxt = !allocated && (kept || woken || late);
+          for (int i = 0; i < NUM_SLOTS; i++) begin
+            poison_nxt[i] = !late && !allocated && (|(wake_hit & wake_bit_columns[i])
+                || kept && poison_r[f][r][i] && !i_clear_mask[i]);
+          end
+        end
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            ready_r[f][r]  <= 1'b1;
+            poison_r[f][r] <= '0;
+          end else begin
+            ready_r[f][r]  <= ready_nxt;
+            poison_r[f][r] <= poison_nxt;
+          end
+        end
+      end
     end
   end
 
@@ -140,11 +166,11 @@ module gw_busy
         // table
         if (in_file(tag)) begin
           if (tag.fp) begin
-            ready  = fp_ready_r[tag.preg];
-            poison = fp_poison_r[tag.preg];
+            ready  = ready_r[1][tag.preg];
+            poison = poison_r[1][tag.preg];
           end else begin
-            ready  = int_ready_r[tag.preg];
-            poison = int_poison_r[tag.preg];
+            ready  = ready_r[0][tag.preg];
+            poison = poison_r[0][tag.preg];
           end
         end
         ready  = ready && !(|(poison & i_cancel_mask));
@@ -180,19 +206,14 @@ module gw_busy
 `ifndef SYNTHESIS
 
   // assertions
-  a_zero_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int_ready_r[ZERO_PREG] && int_poison_r[ZERO_PREG] == '0);
-
   logic stale_poison;
 
   always_comb begin
     stale_poison = 1'b0;
-    for (int r = 0; r < INT_PREGS; r++) begin
-      stale_poison |= !int_ready_r[r] && int_poison_r[r] != '0;
-    end
-    for (int r = 0; r < FP_PREGS; r++) begin
-      stale_poison |= !fp_ready_r[r] && fp_poison_r[r] != '0;
+    for (int f = 0; f < FILES; f++) begin
+      for (int r = 0; r < PREG_MAX; r++) begin
+        stale_poison |= !ready_r[f][r] && poison_r[f][r] != '0;
+      end
     end
   end
 
@@ -206,10 +227,10 @@ module gw_busy
 
   always_comb begin
     for (int r = 0; r < INT_PREGS; r++) begin
-      int_poison_dead[r] = !i_int_free[r] && (int_poison_r[r] & ~i_slot_live) != '0;
+      int_poison_dead[r] = !i_int_free[r] && (poison_r[0][r] & ~i_slot_live) != '0;
     end
     for (int r = 0; r < FP_PREGS; r++) begin
-      fp_poison_dead[r] = !i_fp_free[r] && (fp_poison_r[r] & ~i_slot_live) != '0;
+      fp_poison_dead[r] = !i_fp_free[r] && (poison_r[1][r] & ~i_slot_live) != '0;
     end
   end
 
