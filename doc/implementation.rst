@@ -496,7 +496,7 @@ than one unit.
 Area changes after the full-build measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After the measurement above, four units were made smaller. Each figure comes
+After the measurement above, five units were made smaller. Each figure comes
 from the unit synthesized alone by Yosys at full size, with the command given
 in the unit's section, before and after the change. They were not run again
 when the units were merged, and no whole-engine figure exists after them.
@@ -527,11 +527,16 @@ when the units were merged, and no whole-engine figure exists after them.
      - Delay stages that no class writes are left out
      - 3,451 cells
      - 2,127 cells
+   * - ``gw_busy``
+     - Each table writer decoded once, every register's next state formed in
+       one level from its hits (``make synth-unit-gw_busy``)
+     - 199,361 cells, 20,690 um2
+     - 183,730 cells, 20,159 um2
 
 ``gw_acct`` grew from 38,079 to 41,220 cells, because it now offers four free
-checkpoints per cycle. A merged form of the ``gw_busy`` table writes gave
-fewer gates before ABC but more cells after it (198,574 against 190,856), so
-it was not kept (see :doc:`units/gw_busy`).
+checkpoints per cycle. The ``gw_busy`` row is mapped to ASAP7, while an
+earlier generic-gate count had favored the chained writes (see
+:doc:`units/gw_busy`).
 
 Layout of the small build
 -------------------------

@@ -17,18 +17,19 @@ State
    * - Register
      - Per
      - Content
-   * - ``int_ready_r``, ``fp_ready_r``
+   * - ``ready_r[f][r]``
      - register
      - the value can be read by a micro-op selected from the next cycle on
        (reset to 1)
-   * - ``int_poison_r``, ``fp_poison_r``
+   * - ``poison_r[f][r]``
      - register
      - shadow slot bits the value was woken with (reset to 0)
 
-Every register is ready with no poison after reset. The architecturally mapped
-registers must be, and a free register is cleared when it is allocated, so
-nothing is gained by clearing the free ones. Integer register 0 is forced
-ready with no poison in every cycle.
+File ``f`` is 0 for the integer file and 1 for the FP file. Every register is
+ready with no poison after reset. The architecturally mapped registers must
+be, and a free register is cleared when it is allocated, so nothing is gained
+by clearing the free ones. Integer register 0 has no flops. It reads as a
+constant, ready with no poison.
 
 Table update
 ------------
@@ -70,6 +71,25 @@ ready. Such a broadcast breaks the flush contract and is flagged by
 ``a_wake_not_allocated`` and ``a_late_not_allocated``. A tag whose register
 number is not below the size of its file is ignored.
 
+The twelve writers (6 scheduled buses, 2 late buses and 4 allocations) are
+decoded once each. The register number is split into two halves, each half is
+decoded to a one-hot vector, and a register's hit from a writer is the AND of
+one bit of each. Every register then forms its next state in one level from
+its twelve hits:
+
+* ready when no allocation hits and the register is kept, woken by a
+  scheduled bus or completed by a late bus,
+* poison bit i as the OR over the scheduled buses of hit and bus bit i, or the
+  kept bit i without ``i_clear_mask``, and no poison when a late bus or an
+  allocation hits.
+
+A register is kept when it is ready, its poison has no bit in
+``i_cancel_mask`` and no scheduled bus hits it. The OR over the scheduled
+buses gives the result of the step order above only because two live
+scheduled buses never carry the same tag, which ``a_wake_distinct`` checks.
+Two late buses or two allocations on one register write the same value, so
+they need no such rule.
+
 Dispatch lookup
 ---------------
 
@@ -102,8 +122,6 @@ Assertions
 
    * - Assertion
      - Checks
-   * - ``a_zero_ready``
-     - integer register 0 is ready with no poison
    * - ``a_not_ready_no_poison``
      - a register that is not ready holds no poison
    * - ``a_masks_disjoint``
@@ -137,37 +155,59 @@ Size
 The table is sized by its ports. Each of the 448 registers keeps a ready bit
 and ``NUM_SLOTS`` poison bits, because a value woken on a load's speculative
 wakeup must carry the bits of every load it depends on until their statuses
-arrive. It is written by 6 scheduled buses, 2 late buses and 4 allocations,
-and read by 12 dispatch lookups (4 slots of 3 sources), each a 448-entry read
-of 11 bits with the bypass of the 8 buses.
+arrive.
 
-The table update is written as twelve indexed assignments in turn, which
-synthesis builds as chained 448-entry multiplexer layers. Decoding each tag
-once and merging the hits per register in one AND-OR level was measured as an
-alternative and not kept. It cut the gates that Yosys hands to ABC from 244,157
-to 154,083, but after ABC the unit grew, because a chained 2-to-1 multiplexer
-per bit is one generic cell and the AND-OR merge of a bus is two. The longest
-path of the small build stayed at 21 generic levels (``ltp -noff`` after
-``abc -g``).
+.. list-table:: Parts of ``gw_busy``, full build
+   :header-rows: 1
 
-.. list-table:: Generic cells of ``gw_busy`` alone, full build
+   * - Part
+     - Sized by
+   * - Dispatch lookups
+     - 12 reads (4 slots of 3 sources), each a 448:1 multiplexer of 11 bits,
+       with the bypass of the 8 buses
+   * - Table update
+     - 447 registers (integer register 0 has none), each merging the hits of
+       12 writers into 11 bits and checking its poison against the cancel
+       and clear masks
+   * - Writer decode
+     - 12 writers, each two one-hot halves per file
+   * - Flops
+     - 447 ready bits and 4,470 poison bits
+
+Each lookup is a tree of 447 two-input stages per bit, against one merge
+level per bit in the table update, so the lookups are the larger part. They
+are left as multiplexer trees, because a one-hot form of one lookup, mapped alone with the flow's ABC
+area script, gave more cells than the tree. Nothing at the ports limits a
+source to one file, so every lookup covers both files.
+
+The table update was first written as twelve indexed assignments in turn,
+which Yosys builds as chained 448-entry multiplexer layers. A generic-gate
+count after ``abc -g`` favors that form, because a 2-to-1 multiplexer is one
+generic cell. The ASAP7 libraries of the flow have no multiplexer cell, so
+each one maps to about two cells, and the decoded form is the smaller after
+mapping.
+
+.. list-table:: ``gw_busy`` alone, full build, ASAP7 before placement
    :header-rows: 1
 
    * - Table update
-     - Gates into ABC
      - Cells
-     - Flops
-   * - indexed writes in turn (kept)
-     - 244,157
-     - 190,856
-     - 4,917
+     - Area
+     - Worst setup, WC / BC
+     - Worst hold, WC / BC
+   * - indexed writes in turn
+     - 199,361
+     - 20,690 um2
+     - 731.1 ps / 1022.4 ps
+     - 162.8 ps / 81.4 ps
    * - decoded writes merged per register
-     - 154,083
-     - 198,574
-     - 4,917
+     - 183,730
+     - 20,159 um2
+     - 716.3 ps / 1014.9 ps
+     - 112.9 ps / 55.7 ps
 
-The figures come from Yosys generic synthesis of the unit as its own top
-(``read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full`` with the files
-of ``rtl/gw_full.f``, then ``synth -top gw_busy`` and ``stat``). They are
-generic gates, not ASAP7 cells. The 12 dispatch reads (about 59,000 gates into
-ABC) and the table writes hold most of the unit.
+Cells and area come from ``make synth-unit-gw_busy`` and timing from ``make
+synth-unit-sta-gw_busy``, with the ports under the SDC budgets. No path fails
+at either corner. The worst setup path in both rows is the dispatch lookup
+from ``i_ds`` to ``o_src_poison``. The synthesis run of the decoded form took
+19 minutes and 1.6 GB, against 55 minutes and 4.1 GB.
