@@ -529,9 +529,10 @@ when the units were merged, and no whole-engine figure exists after them.
      - 2,127 cells
    * - ``gw_busy``
      - Each table writer decoded once, every register's next state formed in
-       one level from its hits (``make synth-unit-gw_busy``)
-     - 199,361 cells, 20,690 um2
-     - 183,730 cells, 20,159 um2
+       one level from its hits (``make unit-sizes UNIT_BUILD=full``,
+       ``make synth-unit-gw_busy``)
+     - 249,074 fine gates, 199,361 cells, 20,690 um2
+     - 158,939 fine gates, 183,730 cells, 20,159 um2
 
 ``gw_acct`` grew from 38,079 to 41,220 cells, because it now offers four free
 checkpoints per cycle. The ``gw_busy`` row is mapped to ASAP7, while an

@@ -161,24 +161,37 @@ arrive.
    :header-rows: 1
 
    * - Part
+     - Fine gates
      - Sized by
-   * - Dispatch lookups
-     - 12 reads (4 slots of 3 sources), each a 448:1 multiplexer of 11 bits,
-       with the bypass of the 8 buses
    * - Table update
+     - 89,400
      - 447 registers (integer register 0 has none), each merging the hits of
        12 writers into 11 bits and checking its poison against the cancel
        and clear masks
+   * - Dispatch lookups
+     - 62,942
+     - 12 reads (4 slots of 3 sources), each a 448:1 multiplexer of 11 bits,
+       with the bypass of the 8 buses
    * - Writer decode
+     - 1,584
      - 12 writers, each two one-hot halves per file
    * - Flops
+     - 4,917
      - 447 ready bits and 4,470 poison bits
 
-Each lookup is a tree of 447 two-input stages per bit, against one merge
-level per bit in the table update, so the lookups are the larger part. They
-are left as multiplexer trees, because a one-hot form of one lookup, mapped alone with the flow's ABC
-area script, gave more cells than the tree. Nothing at the ports limits a
-source to one file, so every lookup covers both files.
+The unit has 158,939 fine gates including flops, against 249,074 with the
+chained writes. The figures come from ``make unit-sizes UNIT_BUILD=full
+SIZE_UNITS=gw_busy`` and ``make unit-structures-gw_busy UNIT_BUILD=full``,
+which count Yosys gates before technology mapping. Of the update, 59,451 gates
+are the poison merge of the scheduled buses with its late and allocation
+gating, 10 bits of a 6-way AND-OR per register.
+
+Each lookup is a tree of 447 two-input stages per bit. ABC maps such a stage to
+about two ASAP7 cells, so after mapping the lookups are expected to be the
+larger part. They are left as multiplexer trees, because a one-hot form of one
+lookup, mapped alone with the flow's ABC area script, gave more cells than the
+tree. Nothing at the ports limits a source to one file, so every lookup covers
+both files.
 
 The table update was first written as twelve indexed assignments in turn,
 which Yosys builds as chained 448-entry multiplexer layers. A generic-gate
