@@ -257,6 +257,18 @@ A checkpoint freed by a resolution in cycle c can be taken in c+1. A
 micro-op with ``exc`` set is never executed. It is reported as a precise trap
 when it becomes the oldest micro-op of its thread.
 
+Each class has the operands that RV64GC gives it, and decode must keep to them:
+
+* only a BRANCH micro-op sets ``ckpt``,
+* only FPU and FDIV micro-ops have ``src[2]`` valid, and ``src[2]`` always
+  names an FP register (the addend of a fused multiply-add),
+* ALU, BRANCH, MUL and DIV micro-ops never have an FP destination.
+
+The scheduler reads out and wakes only the fields that these rules leave in
+use, so a micro-op that breaks them can be issued with wrong fields or never be
+woken. Assertions in the engine check every micro-op that enters the
+scheduler.
+
 Issue and execution
 -------------------
 
@@ -298,6 +310,11 @@ later, and by any micro-op that appears on an issue port two or more cycles
 after a late-bus report that carries its tag. A micro-op reads its sources
 through ``src_tag`` when it appears on the port. Source tags with
 ``src_valid`` low are not used. Integer tag 0 reads zero.
+
+A field that the micro-op does not use has no defined value: ``src_tag`` with
+``src_valid`` low, ``dst_tag`` with ``dst_valid`` low, and ``ckpt`` of a
+micro-op that took no checkpoint. The engine drives ``ckpt`` as zero on P2 to
+P5, and ``src_valid[2]`` and ``src_tag[2]`` as zero on P0 to P4.
 
 ``i_div_busy`` and ``i_fdiv_busy`` are registered inside the engine, away
 from the one-cycle wakeup loop. When ``i_div_busy`` is high in cycle c, no DIV

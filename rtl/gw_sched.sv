@@ -58,6 +58,8 @@ module gw_sched
   localparam logic [NUM_PORTS-1:0] BRANCH_PORTS = class_ports(CLASS_BRANCH);
   localparam logic [NUM_PORTS-1:0] SELECT_WAKE_PORTS = ALU_PORTS | BRANCH_PORTS;
   localparam logic [NUM_PORTS-1:0] LOAD_PORTS = class_ports(CLASS_LOAD);
+  localparam int CLASS_W = $bits(uop_class_e);
+  localparam int SRC_ADDEND = NUM_SRCS - 1;
 
   typedef logic [DELAY_W-1:0] delay_t;
   typedef logic [SCHED_ENTRIES-1:0] entry_vec_t;
@@ -114,6 +116,85 @@ module gw_sched
   endfunction
 
   localparam logic [NUM_PORTS-1:0][DELAY_W-1:0] PORT_DEPTH = port_depths();
+
+  // operand rules of the decode interface
+  localparam logic [NUM_CLASSES-1:0] CKPT_CLASSES = NUM_CLASSES'(1) << CLASS_BRANCH;
+  localparam logic [NUM_CLASSES-1:0] ADDEND_CLASSES = (NUM_CLASSES'(1) << CLASS_FPU)
+      | (NUM_CLASSES'(1) << CLASS_FDIV);
+  localparam logic [NUM_CLASSES-1:0] INT_DST_CLASSES = (NUM_CLASSES'(1) << CLASS_ALU)
+      | (NUM_CLASSES'(1) << CLASS_BRANCH) | (NUM_CLASSES'(1) << CLASS_MUL)
+      | (NUM_CLASSES'(1) << CLASS_DIV);
+
+  function automatic logic [NUM_PORTS-1:0] ports_of(logic [NUM_CLASSES-1:0] classes);
+    logic [NUM_PORTS-1:0] ports;
+    ports = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (classes[c]) ports = ports | class_ports(uop_class_e'(c));
+    end
+    return ports;
+  endfunction
+
+  // class bits set in every class of a port, and in any class of it
+  function automatic logic [NUM_PORTS-1:0][CLASS_W-1:0] port_class_all();
+    logic [NUM_PORTS-1:0][CLASS_W-1:0] bits;
+    bits = '1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (class_ports(uop_class_e'(c)) [p]) bits[p] = bits[p] & CLASS_W'(c);
+      end
+    end
+    return bits;
+  endfunction
+
+  function automatic logic [NUM_PORTS-1:0][CLASS_W-1:0] port_class_any();
+    logic [NUM_PORTS-1:0][CLASS_W-1:0] bits;
+    bits = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (class_ports(uop_class_e'(c)) [p]) bits[p] = bits[p] | CLASS_W'(c);
+      end
+    end
+    return bits;
+  endfunction
+
+  // fields read out per port
+  localparam logic [NUM_PORTS-1:0] CKPT_PORTS = ports_of(CKPT_CLASSES);
+  localparam logic [NUM_PORTS-1:0] ADDEND_PORTS = ports_of(ADDEND_CLASSES);
+  localparam logic [NUM_PORTS-1:0] FP_DST_PORTS = ports_of(~INT_DST_CLASSES);
+  localparam logic [NUM_PORTS-1:0][CLASS_W-1:0] CLASS_FIXED = port_class_all();
+  localparam logic [NUM_PORTS-1:0][CLASS_W-1:0] CLASS_VARY = port_class_any() ^ port_class_all();
+
+  function automatic entry_t [NUM_PORTS-1:0] port_fields();
+    entry_t [NUM_PORTS-1:0] fields;
+    fields = '1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      fields[p].uop_class = uop_class_e'(CLASS_VARY[p]);
+      if (!CKPT_PORTS[p]) begin
+        fields[p].ckpt = '0;
+      end
+      if (!ADDEND_PORTS[p]) begin
+        fields[p].src_valid[SRC_ADDEND] = 1'b0;
+        fields[p].src_tag[SRC_ADDEND]   = '0;
+      end
+      fields[p].src_tag[SRC_ADDEND].fp = 1'b0;
+      if (!FP_DST_PORTS[p]) begin
+        fields[p].dst_tag.fp = 1'b0;
+      end
+    end
+    return fields;
+  endfunction
+
+  localparam entry_t [NUM_PORTS-1:0] PORT_FIELDS = port_fields();
+
+  // the addend is never woken by a bus that carries only integer tags
+  function automatic logic [NUM_SRCS-1:0][NUM_BUSES-1:0] source_buses();
+    logic [NUM_SRCS-1:0][NUM_BUSES-1:0] buses;
+    buses = '1;
+    buses[SRC_ADDEND] = {{NUM_LATE{1'b1}}, FP_DST_PORTS};
+    return buses;
+  endfunction
+
+  localparam logic [NUM_SRCS-1:0][NUM_BUSES-1:0] SOURCE_BUSES = source_buses();
 
   // the unused dispatch fields belong to the reorder buffer
   /* verilator lint_off UNUSEDSIGNAL */
@@ -247,24 +328,32 @@ module gw_sched
       kill[e] = valid_r[e] && killed(entry_r[e].thread, entry_r[e].seq);
       entry_thread[e] = entry_r[e].thread;
       src_tag[e] = entry_r[e].src_tag;
+      src_tag[e][SRC_ADDEND].fp = 1'b1;
     end
   end
 
-  // dispatch slots that take an entry
+  // dispatch slots that take an entry, and the slots written below and above each
   logic [RENAME_WIDTH-1:0]                 slot_write;
-  logic [RENAME_WIDTH-1:0][SLOT_CNT_W-1:0] slot_rank;
+  logic [RENAME_WIDTH-1:0][SLOT_CNT_W-1:0] slot_below;
+  logic [RENAME_WIDTH-1:0][SLOT_CNT_W-1:0] slot_above;
 
   always_comb begin
-    logic [SLOT_CNT_W-1:0] rank;
-    rank = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       slot_write[k] = i_ds[k].valid && i_ds[k].needs_sched && !i_flush[i_ds[k].thread].valid;
-      slot_rank[k]  = rank;
-      rank          = rank + SLOT_CNT_W'(slot_write[k]);
+    end
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      slot_below[k] = '0;
+      slot_above[k] = '0;
+      for (int i = 0; i < RENAME_WIDTH; i++) begin
+        if (i < k) slot_below[k] = slot_below[k] + SLOT_CNT_W'(slot_write[i]);
+        if (i > k) slot_above[k] = slot_above[k] + SLOT_CNT_W'(slot_write[i]);
+      end
     end
   end
 
-  // free entries, taken alternately from the bottom and the top
+  // free entries
+  // The lower half of the written slots takes the lowest free entries and the upper half the
+  // highest, so entries written together rise in slot order and the age matrix needs no compare.
   entry_vec_t [PICK_SIDE-1:0]    free_low;
   entry_vec_t [PICK_SIDE-1:0]    free_high;
   entry_vec_t [RENAME_WIDTH-1:0] slot_entry;
@@ -282,9 +371,12 @@ module gw_sched
     end
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       slot_entry[k] = '0;
-      for (int r = 0; r < RENAME_WIDTH; r++) begin
-        if (int'(slot_rank[k]) == r) begin
-          slot_entry[k] = (r % 2 == 0) ? free_low[r/2] : free_high[r/2];
+      for (int r = 0; r < PICK_SIDE; r++) begin
+        if (slot_below[k] <= slot_above[k] && int'(slot_below[k]) == r) begin
+          slot_entry[k] = free_low[r];
+        end
+        if (slot_below[k] > slot_above[k] && int'(slot_above[k]) == r) begin
+          slot_entry[k] = free_high[r];
         end
       end
     end
@@ -391,7 +483,6 @@ module gw_sched
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_write      (write),
-      .i_write_slot (write_slot),
       .i_request    (request),
       .o_grant      (grant),
       .i_thread     (entry_thread),
@@ -424,9 +515,9 @@ module gw_sched
       if (SELECT_WAKE_PORTS[p]) begin
         for (int e = 0; e < SCHED_ENTRIES; e++) begin
           logic hit;
-          hit            = grant[p][e] && select_wake[e];
-          fast_valid[p]  = fast_valid[p] || hit;
-          fast_tag[p]    = fast_tag[p] | ({TAG_W{hit}} & entry_r[e].dst_tag);
+          hit = grant[p][e] && select_wake[e];
+          fast_valid[p] = fast_valid[p] || hit;
+          fast_tag[p] = fast_tag[p] | ({TAG_W{hit}} & entry_r[e].dst_tag & PORT_FIELDS[p].dst_tag);
           fast_poison[p] = fast_poison[p] | ({NUM_SLOTS{hit}} & entry_poison[e]);
         end
       end
@@ -493,22 +584,28 @@ module gw_sched
   assign o_wake_tag    = bus_tag[NUM_PORTS-1:0];
   assign o_wake_poison = bus_poison[NUM_PORTS-1:0];
 
-  // source operand state
+  // source operand state, settled per slot before the entry write
+  logic    [  RENAME_WIDTH-1:0][NUM_SRCS-1:0] slot_ready;
+  poison_t [  RENAME_WIDTH-1:0][NUM_SRCS-1:0] slot_poison;
   logic    [SCHED_ENTRIES-1:0][NUM_SRCS-1:0] write_ready;
   poison_t [SCHED_ENTRIES-1:0][NUM_SRCS-1:0] write_poison;
 
   always_comb begin
-    for (int e = 0; e < SCHED_ENTRIES; e++) begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
       for (int s = 0; s < NUM_SRCS; s++) begin
-        logic source_valid;
-        source_valid       = i_ds[write_slot[e]].src_valid[s];
-        write_ready[e][s]  = !source_valid || i_src_ready[write_slot[e]][s];
-        write_poison[e][s] = source_valid ? i_src_poison[write_slot[e]][s] : '0;
+        slot_ready[k][s]  = !i_ds[k].src_valid[s] || i_src_ready[k][s];
+        slot_poison[k][s] = (i_ds[k].src_valid[s] && i_src_ready[k][s]) ? i_src_poison[k][s] : '0;
       end
+    end
+    for (int e = 0; e < SCHED_ENTRIES; e++) begin
+      write_ready[e]  = slot_ready[write_slot[e]];
+      write_poison[e] = slot_poison[write_slot[e]];
     end
   end
 
-  gw_sched_wakeup u_wakeup (
+  gw_sched_wakeup #(
+      .SOURCE_BUSES(SOURCE_BUSES)
+  ) u_wakeup (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_bus_valid   (bus_valid),
@@ -536,9 +633,12 @@ module gw_sched
       poison       = '0;
       sel_kill[p]  = |(grant[p] & kill);
       for (int e = 0; e < SCHED_ENTRIES; e++) begin
-        sel_entry[p] = sel_entry[p] | ({$bits(entry_t) {grant[p][e]}} & entry_r[e]);
-        poison       = poison | ({NUM_SLOTS{grant[p][e]}} & entry_poison[e]);
+        sel_entry[p] = sel_entry[p] |
+            ({$bits(entry_t) {grant[p][e]}} & entry_r[e] & PORT_FIELDS[p]);
+        poison = poison | ({NUM_SLOTS{grant[p][e]}} & entry_poison[e]);
       end
+      sel_entry[p].uop_class = uop_class_e'(sel_entry[p].uop_class | CLASS_FIXED[p]);
+      sel_entry[p].src_tag[SRC_ADDEND].fp = ADDEND_PORTS[p];
       poison = poison & ~i_clear_mask;
 
       iss_valid_nxt[p] = |grant[p] && !sel_kill[p];
@@ -661,13 +761,15 @@ module gw_sched
   end
 
 `ifndef SYNTHESIS
-  int unsigned                   write_count;
-  int unsigned                   slot_count;
-  int unsigned                   free_count;
-  logic                          age_ok;
-  logic        [NUM_THREADS-1:0] count_ok;
-  logic        [  NUM_PORTS-1:0] grant_ok;
-  entry_vec_t                    port_ok;
+  int unsigned                    write_count;
+  int unsigned                    slot_count;
+  int unsigned                    free_count;
+  logic                           age_ok;
+  logic        [ NUM_THREADS-1:0] count_ok;
+  logic        [   NUM_PORTS-1:0] grant_ok;
+  entry_vec_t                     port_ok;
+  logic        [RENAME_WIDTH-1:0] operand_ok;
+  logic                           order_ok;
 
   always_comb begin
     write_count = $countones(write);
@@ -716,6 +818,25 @@ module gw_sched
       port_ok[e] = !valid_r[e] ||
           ($onehot(port_r[e]) && |(port_r[e] & class_ports(entry_r[e].uop_class)));
     end
+
+    // the read-out and the addend compare rely on these
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      operand_ok[k] = !(i_ds[k].valid && i_ds[k].needs_sched) ||
+          ((!i_ds[k].takes_ckpt || CKPT_CLASSES[i_ds[k].uop_class]) &&
+           (!i_ds[k].src_valid[SRC_ADDEND] ||
+            (ADDEND_CLASSES[i_ds[k].uop_class] && i_ds[k].src_tag[SRC_ADDEND].fp)) &&
+           (!i_ds[k].dst_valid || !INT_DST_CLASSES[i_ds[k].uop_class] || !i_ds[k].dst_tag.fp));
+    end
+
+    // the age matrix takes entries written together as older the lower they are
+    order_ok = 1'b1;
+    for (int i = 0; i < RENAME_WIDTH; i++) begin
+      for (int k = i + 1; k < RENAME_WIDTH; k++) begin
+        if (slot_write[i] && slot_write[k] && encode(slot_entry[i]) >= encode(slot_entry[k])) begin
+          order_ok = 1'b0;
+        end
+      end
+    end
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_count <= free_count)
@@ -733,6 +854,19 @@ module gw_sched
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) age_ok)
   else $error("age matrix out of order");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_ok)
+  else $error("entries of one dispatch group not in slot order");
+
+  for (genvar k = 0; k < RENAME_WIDTH; k++) begin : g_operand_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) operand_ok[k])
+    else
+      $error(
+          "dispatch slot %0d: class %0d with a checkpoint, an addend or an FP destination it cannot have",
+          k,
+          i_ds[k].uop_class
+      );
+  end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &count_ok)
   else $error("releases and kills exceed a thread's entries");

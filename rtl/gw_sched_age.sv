@@ -7,9 +7,8 @@ module gw_sched_age
     input logic i_clk,
     input logic i_rst_n,
 
-    // entries written this cycle, in group slot order
-    input logic [ENTRIES-1:0]                 i_write,
-    input logic [ENTRIES-1:0][SLOT_IDX_W-1:0] i_write_slot,
+    // entries written this cycle, younger the higher they are
+    input logic [ENTRIES-1:0] i_write,
 
     // pickers
     input  logic [PORTS-1:0][ENTRIES-1:0] i_request,
@@ -35,12 +34,8 @@ module gw_sched_age
       logic j_older_r;
 
       always_ff @(posedge i_clk) begin
-        if (i_write[i] && i_write[j]) begin
-          j_older_r <= i_write_slot[j] < i_write_slot[i];
-        end else if (i_write[i]) begin
-          j_older_r <= 1'b1;
-        end else if (i_write[j]) begin
-          j_older_r <= 1'b0;
+        if (i_write[i] || i_write[j]) begin
+          j_older_r <= !i_write[j];
         end
       end
 

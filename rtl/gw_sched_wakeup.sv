@@ -2,7 +2,9 @@ module gw_sched_wakeup
   import gw_pkg::*;
 #(
     parameter int ENTRIES = SCHED_ENTRIES,
-    parameter int BUSES   = NUM_PORTS + NUM_LATE
+    parameter int BUSES = NUM_PORTS + NUM_LATE,
+    // buses that can carry the tag of each source
+    parameter logic [NUM_SRCS-1:0][BUSES-1:0] SOURCE_BUSES = '1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,7 +19,7 @@ module gw_sched_wakeup
     // source tags held by the entries
     input tag_t [ENTRIES-1:0][NUM_SRCS-1:0] i_src_tag,
 
-    // dispatch write, already corrected by the ready lookup
+    // dispatch write, already corrected by the ready lookup, no poison unless ready
     input logic    [ENTRIES-1:0]               i_write,
     input logic    [ENTRIES-1:0][NUM_SRCS-1:0] i_write_ready,
     input poison_t [ENTRIES-1:0][NUM_SRCS-1:0] i_write_poison,
@@ -35,10 +37,12 @@ module gw_sched_wakeup
 
   // broadcasts carrying a cancelled bit wake nothing
   logic    [  BUSES-1:0]               bus_live;
+  poison_t [  BUSES-1:0]               bus_kept;
 
   always_comb begin
     for (int b = 0; b < BUSES; b++) begin
       bus_live[b] = i_bus_valid[b] && !(|(i_bus_poison[b] & i_cancel_mask));
+      bus_kept[b] = i_bus_poison[b] & ~i_clear_mask;
     end
   end
 
@@ -53,9 +57,9 @@ module gw_sched_wakeup
         woken        = 1'b0;
         woken_poison = '0;
         for (int b = 0; b < BUSES; b++) begin
-          if (bus_live[b] && i_bus_tag[b] == i_src_tag[e][s]) begin
+          if (SOURCE_BUSES[s][b] && bus_live[b] && i_bus_tag[b] == i_src_tag[e][s]) begin
             woken        = 1'b1;
-            woken_poison = woken_poison | i_bus_poison[b];
+            woken_poison = woken_poison | bus_kept[b];
           end
         end
 
@@ -64,13 +68,13 @@ module gw_sched_wakeup
 
         if (i_write[e]) begin
           ready_nxt[e][s]  = i_write_ready[e][s];
-          poison_nxt[e][s] = i_write_ready[e][s] ? i_write_poison[e][s] : '0;
+          poison_nxt[e][s] = i_write_poison[e][s];
         end else if (keep) begin
           ready_nxt[e][s]  = 1'b1;
           poison_nxt[e][s] = poison_r[e][s] & ~i_clear_mask;
         end else if (woken) begin
           ready_nxt[e][s]  = 1'b1;
-          poison_nxt[e][s] = woken_poison & ~i_clear_mask;
+          poison_nxt[e][s] = woken_poison;
         end else begin
           ready_nxt[e][s]  = 1'b0;
           poison_nxt[e][s] = '0;
@@ -115,6 +119,10 @@ module gw_sched_wakeup
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(|(poison_nxt[e][s] & i_clear_mask)))
       else $error("entry %0d source %0d keeps a cleared bit", e, s);
+
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_write[e] && !i_write_ready[e][s] |-> i_write_poison[e][s] == '0)
+      else $error("entry %0d source %0d written not ready with poison", e, s);
     end
   end
 `endif

@@ -71,16 +71,19 @@ Dispatch
 Every ``i_ds`` slot with ``valid`` and ``needs_sched`` set is written into a
 free entry at the end of DS, unless its thread has ``i_flush[t].valid`` in
 the same cycle. Up to four slots are written per cycle. Free entries are taken
-from ``~valid_r`` alternately from the bottom and the top. The first written
-slot of the group takes the lowest free entry, the second the highest, the
-third the second lowest and the fourth the second highest. An entry released
+from both ends of ``~valid_r``. A written slot with b written slots below it
+and a above it takes the (b+1)-th lowest free entry when b is at most a, and
+otherwise the (a+1)-th highest. The entries written in one cycle therefore
+rise with the slot number, which is also their age order, so the age matrix
+sets the pairs written together without comparing slots. An entry released
 in a cycle is free from the next cycle. The scheduler credits of ``gw_acct``
 guarantee that enough entries are free, which an assertion checks.
 
 Each source is written with ``i_src_ready`` and ``i_src_poison`` as given,
 because ``gw_busy`` has already applied the broadcasts, clears and cancels of
 the cycle to them. A source with ``src_valid`` low is written ready with no
-poison.
+poison, and a source that is not ready is written with no poison. Both are
+settled per slot before the choice of slot for each entry.
 
 Port binding
 ------------
@@ -180,6 +183,13 @@ wake with no poison when ``i_late_valid[k]`` and ``i_late[k].tag_valid`` are
 set. A source woken by several buses in one cycle takes the union of their
 poison.
 
+Sources 0 and 1 compare against all eight buses. Source 2, which is always an
+FP register, compares only against P3, P4, P5 and the late buses, because the
+classes of P0 to P2 have integer destinations. The buses of P0 to P2 drive
+the FP bit of their tag as zero, and the FP bit of source 2 is not stored.
+These rules of the decode interface are checked by an assertion on every
+dispatch slot.
+
 Clears and cancels
 ------------------
 
@@ -212,6 +222,29 @@ of its source poison bits with the clears of S removed. A micro-op cancelled
 in S is still issued, carrying the cancelled bit, and the execution units drop
 it when they see ``o_spec_cancel`` in S+1. A micro-op whose entry is killed by
 a flush in S is not issued.
+
+Each port reads out of the selected entry only the fields that its classes
+use, and drives the others as constants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Read out on
+     - Elsewhere
+   * - ``ckpt``
+     - P0, P1 (only branches take checkpoints)
+     - zero
+   * - ``src_valid[2]``, ``src_tag[2]``
+     - P5 (only FPU and FDIV have source 2), FP bit constant 1
+     - zero
+   * - FP bit of ``dst_tag``
+     - P3, P4, P5
+     - zero
+   * - ``uop_class``
+     - the bits that differ between the port's classes (bit 0 on P0, P1, P4
+       and P5, bits 1 and 0 on P2, none on P3)
+     - the value common to the port's classes
 
 A DIV on P2 (or FDIV on P5) appears on its port only if ``i_div_busy`` (or
 ``i_fdiv_busy``) was low two cycles earlier, and at least three cycles after
@@ -299,6 +332,12 @@ Assertions
      - The age order of valid entries is antisymmetric and agrees with the
        sequence order within each thread.
    * - gw_sched
+     - The entries written in one cycle rise with the slot number.
+   * - gw_sched
+     - Every dispatch slot keeps the operand rules of its class: a
+       checkpoint only on a branch, source 2 only on FPU and FDIV and always
+       FP, and no FP destination on ALU, BRANCH, MUL and DIV.
+   * - gw_sched
      - Releases plus kills of a thread never exceed its valid entries.
    * - gw_sched
      - At most one broadcast per port bus per cycle.
@@ -311,7 +350,8 @@ Assertions
        request.
    * - gw_sched_wakeup
      - No source ends a cycle ready with a cancelled bit or holding a cleared
-       bit (this also checks the dispatch inputs from ``gw_busy``).
+       bit (this also checks the dispatch inputs from ``gw_busy``), and no
+       source is written not ready with poison.
    * - gw_sched_delay
      - A delay line is written only into a free stage, with a delay from 1 to
        the port's depth.

@@ -573,7 +573,8 @@ package gw_sched_ref_pkg;
           set_src(u, 1, rng.chance(25));
         end
         CLASS_FPU: begin
-          for (int s = 0; s < 1 + rng.below(3); s++) set_src(u, s, !rng.chance(15));
+          // the addend (source 2) is always an FP register
+          for (int s = 0; s < 1 + rng.below(3); s++) set_src(u, s, !rng.chance(15) || s == 2);
           set_dst(u, !rng.chance(15));
         end
         default: begin
