@@ -496,7 +496,7 @@ than one unit.
 Area changes after the full-build measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After the measurement above, four units were made smaller. Each figure comes
+After the measurement above, five units were made smaller. Each figure comes
 from the unit synthesized alone by Yosys at full size, with the command given
 in the unit's section, before and after the change. They were not run again
 when the units were merged, and no whole-engine figure exists after them.
@@ -527,6 +527,13 @@ when the units were merged, and no whole-engine figure exists after them.
      - Delay stages that no class writes are left out
      - 3,451 cells
      - 2,127 cells
+   * - ``gw_sched``
+     - Each port reads out only the fields its classes use, source 2 is
+       compared only against the buses that can carry an FP tag, and a
+       dispatch group is written in slot order, so the age matrix compares
+       no slots
+     - 328,262 fine gates, 11,923 flop bits
+     - 284,584 fine gates, 11,775 flop bits
 
 ``gw_acct`` grew from 38,079 to 41,220 cells, because it now offers four free
 checkpoints per cycle. A merged form of the ``gw_busy`` table writes gave

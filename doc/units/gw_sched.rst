@@ -364,11 +364,12 @@ Size
 ----
 
 The scheduler is sized by its 64 entries, its six ports and its eight tag
-buses. The structures below hold most of its cells. The gate counts are Yosys
-fine gates before ABC of the unit alone at full size, attributed to RTL lines
-by the synthesis flow's structure report (``make unit-structures-gw_sched
-UNIT_BUILD=full``), of 329,111 for the whole unit before the changes of this
-section. ABC reduces them, so they show shares.
+buses. The unit alone at full size has 284,584 Yosys fine gates and 11,775
+flop bits before ABC (``make unit-sizes UNIT_BUILD=full SIZE_UNITS=gw_sched``).
+The structures below hold most of them. Their gates are attributed to RTL
+lines by the synthesis flow's structure report (``make
+unit-structures-gw_sched UNIT_BUILD=full``). ABC reduces them, so they show
+shares.
 
 .. list-table::
    :header-rows: 1
@@ -378,25 +379,32 @@ section. ABC reduces them, so they show shares.
      - Fine gates
      - Reason
    * - Entry read-out
-     - six 64-entry one-hot reads of the 98-bit entry and its poison
-     - 82,296
-     - Each port's issue register takes every field of the selected entry.
-       The reads are AND-OR trees on the one-hot grant.
+     - six 64-entry one-hot reads of the fields each port uses, and the
+       poison
+     - about 60,000
+     - Each port's issue register takes every field that its classes use
+       from the selected entry. The reads are AND-OR trees on the one-hot
+       grant. The report lists 32,384 of these gates on their line. The
+       others are among the gates that it lists without a source line,
+       whose number rose by 27,859 when the read-out was trimmed.
+   * - Wakeup compare
+     - 1,344 tag comparators of 9 bits, and the woken poison
+     - 43,264
+     - Sources 0 and 1 of 64 entries watch all 8 buses, and source 2 watches
+       the 5 buses that can carry an FP tag, all in the one-cycle loop.
    * - Age matrix and pickers
      - 2,016 flops, six 64-by-64 grant arrays, the store check
-     - 60,978
+     - 44,736
      - One dispatch order is shared by all ports, and each port needs its
-       own oldest-ready grant in the select cycle. A load must see every
-       older store of its thread.
-   * - Wakeup compare
-     - 1,536 tag comparators of 9 bits
-     - 51,648
-     - Each of the 3 sources of 64 entries watches all 8 buses in the
-       one-cycle loop.
+       own oldest-ready grant in the select cycle (24,576). A load must see
+       every older store of its own thread, so each entry selects its
+       thread's 64 store bits (16,128).
    * - Entry write
      - 64 entries, each a choice of 4 slots
-     - 28,608
-     - Free entries are taken from anywhere, so any slot can write any entry.
+     - about 27,000
+     - Free entries are taken from anywhere, so any slot can write any
+       entry. Ready and poison are settled per slot and then chosen like the
+       other fields.
    * - Source poison
      - 1,920 flops
      -
@@ -411,12 +419,28 @@ section. ABC reduces them, so they show shares.
      -
      - One stage per cycle of fixed latency on the ports that have one.
 
-Two reductions were not made, because each changes a rule at the ports. Binding
-each dispatch slot to a bank of 16 entries would remove the write choice and
-the same-cycle order compare of the age matrix (about 45,000 fine gates), but a
-slot would then stall on a full bank while other banks have room. Leaving
-source 2 out of the compare against P0 to P2 and out of the integer ready table
-needs the interface to state that source 2 is always an FP register.
+The unit had 328,262 fine gates and 11,923 flop bits before its structures
+were fitted to their use (same commands). Three changes removed 43,678 gates
+and 148 flop bits:
+
+* The pair update of the age matrix no longer compares the dispatch slots of
+  two entries written in the same cycle (18,270 gates), because dispatch
+  writes the entries of a group in slot order.
+* Source 2 no longer compares against P0 to P2, and the buses of P0 to P2
+  drive their FP bit as zero, which took the wakeup compare and woken poison from 51,648
+  to 43,264 gates.
+* Each port reads out only the fields that its classes use, and the FP bit of
+  source 2 is not stored. This accounts for most of the other 17,024 gates
+  and for the flop bits.
+
+Banking the entries by dispatch slot (16 entries per slot) was not done. It
+would remove the choice of slot at every entry, but a slot whose bank is full
+would have to stall while other banks have room. The scheduler credits of
+``gw_acct`` count the 64 entries as one pool, so the stall would need credits
+per bank, taken in R1 before the slot of a micro-op is known, and a thread
+could no longer hold all 64 entries. The store check keeps its select of the
+thread's store bits, because any other form of the thread match costs as much
+per pair of entries.
 
 The delay lines first had three stages on every port. Leaving out the stages
 that no class writes (P0, P1 and the third stage of P2) took ``gw_sched_delay``
