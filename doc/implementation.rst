@@ -946,7 +946,7 @@ structures`_).
 Area changes after the full-build measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After the measurement above, five units were made smaller. Each figure comes
+After the measurement above, six units were made smaller. Each figure comes
 from the unit synthesized alone by Yosys at full size, with the command given
 in the unit's section, before and after the change. They were not run again
 when the units were merged, and no whole-engine figure exists after them.
@@ -983,6 +983,13 @@ when the units were merged, and no whole-engine figure exists after them.
        ``make synth-unit-gw_busy``)
      - 249,074 fine gates, 199,361 cells, 20,690 um2
      - 158,939 fine gates, 183,730 cells, 20,159 um2
+   * - ``gw_sched``
+     - Each port reads out only the fields its classes use, source 2 is
+       compared only against the buses that can carry an FP tag, and a
+       dispatch group is written in slot order, so the age matrix compares
+       no slots
+     - 328,262 fine gates, 11,923 flop bits
+     - 284,584 fine gates, 11,775 flop bits
 
 ``gw_acct`` grew from 38,079 to 41,220 cells, because it now offers four free
 checkpoints per cycle. The ``gw_busy`` row is mapped to ASAP7, while an

@@ -71,16 +71,19 @@ Dispatch
 Every ``i_ds`` slot with ``valid`` and ``needs_sched`` set is written into a
 free entry at the end of DS, unless its thread has ``i_flush[t].valid`` in
 the same cycle. Up to four slots are written per cycle. Free entries are taken
-from ``~valid_r`` alternately from the bottom and the top. The first written
-slot of the group takes the lowest free entry, the second the highest, the
-third the second lowest and the fourth the second highest. An entry released
+from both ends of ``~valid_r``. A written slot with b written slots below it
+and a above it takes the (b+1)-th lowest free entry when b is at most a, and
+otherwise the (a+1)-th highest. The entries written in one cycle therefore
+rise with the slot number, which is also their age order, so the age matrix
+sets the pairs written together without comparing slots. An entry released
 in a cycle is free from the next cycle. The scheduler credits of ``gw_acct``
 guarantee that enough entries are free, which an assertion checks.
 
 Each source is written with ``i_src_ready`` and ``i_src_poison`` as given,
 because ``gw_busy`` has already applied the broadcasts, clears and cancels of
 the cycle to them. A source with ``src_valid`` low is written ready with no
-poison.
+poison, and a source that is not ready is written with no poison. Both are
+settled per slot before the choice of slot for each entry.
 
 Port binding
 ------------
@@ -180,6 +183,13 @@ wake with no poison when ``i_late_valid[k]`` and ``i_late[k].tag_valid`` are
 set. A source woken by several buses in one cycle takes the union of their
 poison.
 
+Sources 0 and 1 compare against all eight buses. Source 2, which is always an
+FP register, compares only against P3, P4, P5 and the late buses, because the
+classes of P0 to P2 have integer destinations. The buses of P0 to P2 drive
+the FP bit of their tag as zero, and the FP bit of source 2 is not stored.
+These rules of the decode interface are checked by an assertion on every
+dispatch slot.
+
 Clears and cancels
 ------------------
 
@@ -212,6 +222,29 @@ of its source poison bits with the clears of S removed. A micro-op cancelled
 in S is still issued, carrying the cancelled bit, and the execution units drop
 it when they see ``o_spec_cancel`` in S+1. A micro-op whose entry is killed by
 a flush in S is not issued.
+
+Each port reads out of the selected entry only the fields that its classes
+use, and drives the others as constants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Read out on
+     - Elsewhere
+   * - ``ckpt``
+     - P0, P1 (only branches take checkpoints)
+     - zero
+   * - ``src_valid[2]``, ``src_tag[2]``
+     - P5 (only FPU and FDIV have source 2), FP bit constant 1
+     - zero
+   * - FP bit of ``dst_tag``
+     - P3, P4, P5
+     - zero
+   * - ``uop_class``
+     - the bits that differ between the port's classes (bit 0 on P0, P1, P4
+       and P5, bits 1 and 0 on P2, none on P3)
+     - the value common to the port's classes
 
 A DIV on P2 (or FDIV on P5) appears on its port only if ``i_div_busy`` (or
 ``i_fdiv_busy``) was low two cycles earlier, and at least three cycles after
@@ -299,6 +332,12 @@ Assertions
      - The age order of valid entries is antisymmetric and agrees with the
        sequence order within each thread.
    * - gw_sched
+     - The entries written in one cycle rise with the slot number.
+   * - gw_sched
+     - Every dispatch slot keeps the operand rules of its class: a
+       checkpoint only on a branch, source 2 only on FPU and FDIV and always
+       FP, and no FP destination on ALU, BRANCH, MUL and DIV.
+   * - gw_sched
      - Releases plus kills of a thread never exceed its valid entries.
    * - gw_sched
      - At most one broadcast per port bus per cycle.
@@ -311,7 +350,8 @@ Assertions
        request.
    * - gw_sched_wakeup
      - No source ends a cycle ready with a cancelled bit or holding a cleared
-       bit (this also checks the dispatch inputs from ``gw_busy``).
+       bit (this also checks the dispatch inputs from ``gw_busy``), and no
+       source is written not ready with poison.
    * - gw_sched_delay
      - A delay line is written only into a free stage, with a delay from 1 to
        the port's depth.
@@ -324,11 +364,12 @@ Size
 ----
 
 The scheduler is sized by its 64 entries, its six ports and its eight tag
-buses. The structures below hold most of its cells. The gate counts are Yosys
-fine gates before ABC of the unit alone at full size, attributed to RTL lines
-by the synthesis flow's structure report (``make unit-structures-gw_sched
-UNIT_BUILD=full``), of 329,111 for the whole unit before the changes of this
-section. ABC reduces them, so they show shares.
+buses. The unit alone at full size has 284,584 Yosys fine gates and 11,775
+flop bits before ABC (``make unit-sizes UNIT_BUILD=full SIZE_UNITS=gw_sched``).
+The structures below hold most of them. Their gates are attributed to RTL
+lines by the synthesis flow's structure report (``make
+unit-structures-gw_sched UNIT_BUILD=full``). ABC reduces them, so they show
+shares.
 
 .. list-table::
    :header-rows: 1
@@ -338,25 +379,32 @@ section. ABC reduces them, so they show shares.
      - Fine gates
      - Reason
    * - Entry read-out
-     - six 64-entry one-hot reads of the 98-bit entry and its poison
-     - 82,296
-     - Each port's issue register takes every field of the selected entry.
-       The reads are AND-OR trees on the one-hot grant.
+     - six 64-entry one-hot reads of the fields each port uses, and the
+       poison
+     - about 60,000
+     - Each port's issue register takes every field that its classes use
+       from the selected entry. The reads are AND-OR trees on the one-hot
+       grant. The report lists 32,384 of these gates on their line. The
+       others are among the gates that it lists without a source line,
+       whose number rose by 27,859 when the read-out was trimmed.
+   * - Wakeup compare
+     - 1,344 tag comparators of 9 bits, and the woken poison
+     - 43,264
+     - Sources 0 and 1 of 64 entries watch all 8 buses, and source 2 watches
+       the 5 buses that can carry an FP tag, all in the one-cycle loop.
    * - Age matrix and pickers
      - 2,016 flops, six 64-by-64 grant arrays, the store check
-     - 60,978
+     - 44,736
      - One dispatch order is shared by all ports, and each port needs its
-       own oldest-ready grant in the select cycle. A load must see every
-       older store of its thread.
-   * - Wakeup compare
-     - 1,536 tag comparators of 9 bits
-     - 51,648
-     - Each of the 3 sources of 64 entries watches all 8 buses in the
-       one-cycle loop.
+       own oldest-ready grant in the select cycle (24,576). A load must see
+       every older store of its own thread, so each entry selects its
+       thread's 64 store bits (16,128).
    * - Entry write
      - 64 entries, each a choice of 4 slots
-     - 28,608
-     - Free entries are taken from anywhere, so any slot can write any entry.
+     - about 27,000
+     - Free entries are taken from anywhere, so any slot can write any
+       entry. Ready and poison are settled per slot and then chosen like the
+       other fields.
    * - Source poison
      - 1,920 flops
      -
@@ -371,12 +419,28 @@ section. ABC reduces them, so they show shares.
      -
      - One stage per cycle of fixed latency on the ports that have one.
 
-Two reductions were not made, because each changes a rule at the ports. Binding
-each dispatch slot to a bank of 16 entries would remove the write choice and
-the same-cycle order compare of the age matrix (about 45,000 fine gates), but a
-slot would then stall on a full bank while other banks have room. Leaving
-source 2 out of the compare against P0 to P2 and out of the integer ready table
-needs the interface to state that source 2 is always an FP register.
+The unit had 328,262 fine gates and 11,923 flop bits before its structures
+were fitted to their use (same commands). Three changes removed 43,678 gates
+and 148 flop bits:
+
+* The pair update of the age matrix no longer compares the dispatch slots of
+  two entries written in the same cycle (18,270 gates), because dispatch
+  writes the entries of a group in slot order.
+* Source 2 no longer compares against P0 to P2, and the buses of P0 to P2
+  drive their FP bit as zero, which took the wakeup compare and woken poison from 51,648
+  to 43,264 gates.
+* Each port reads out only the fields that its classes use, and the FP bit of
+  source 2 is not stored. This accounts for most of the other 17,024 gates
+  and for the flop bits.
+
+Banking the entries by dispatch slot (16 entries per slot) was not done. It
+would remove the choice of slot at every entry, but a slot whose bank is full
+would have to stall while other banks have room. The scheduler credits of
+``gw_acct`` count the 64 entries as one pool, so the stall would need credits
+per bank, taken in R1 before the slot of a micro-op is known, and a thread
+could no longer hold all 64 entries. The store check keeps its select of the
+thread's store bits, because any other form of the thread match costs as much
+per pair of entries.
 
 The delay lines first had three stages on every port. Leaving out the stages
 that no class writes (P0, P1 and the third stage of P2) took ``gw_sched_delay``
