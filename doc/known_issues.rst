@@ -135,27 +135,36 @@ Implementation
 
    * - Item
      - Reason
-   * - Full-size timing (``make synth``)
-     - Not complete. Every unit netlist of commit 1570f38 except gw_sched was
-       timed as its own top (``make synth-unit-sta-UNIT``, see
-       :doc:`implementation`). gw_acct fails by 951.9 ps on its R1 grant and
-       gw_rob by 297.1 ps on paths from ``i_seq_next``, which do not fail in
-       the engine. The gw_flush and gw_rob changes for timing have not been
-       through full-size synthesis.
+   * - Setup slack of the full build before placement (``make synth``)
+     - Failing. The whole engine of commit 1570f38 gave -1521.3 ps at WC with
+       28,506 failing endpoints, and every failing group starts at the
+       mispredict capture flops of gw_flush. The flush decision entered the
+       R1 grant of gw_acct, and through the grant every unit that registers
+       an R1 slot (worst group into ``u_acct/sched_free_r``, 105 logic
+       levels). Since then the flush compare is registered at capture, the
+       redundant flush terms are gone from the grant, and gw_rob no longer
+       waits for R1 to search its free rows. The whole engine has not been
+       timed again after those changes (see :doc:`implementation`).
    * - R1 grant of gw_acct at full size (``make synth-unit-sta-gw_acct``)
-     - Failing, best slack -951.9 ps as a unit top (``i_head_uop`` to
-       ``o_r1``, 51 logic levels). The grant takes 2,254 ps inside the unit,
-       so every unit that registers an R1 slot also fails in the engine, by
-       about 30 ps (checkpoint table) to 700 ps (free-list masks), estimated
-       from the unit runs. The share and cap check of gw_acct needs
-       restructuring.
+     - Failing, best slack -951.9 ps as a unit top on commit 1570f38
+       (``i_head_uop`` to ``o_r1``, 51 logic levels). The grant takes
+       2,254 ps inside the unit, so every unit that registers an R1 slot can
+       fail behind it in the engine even without the flush terms. The share
+       and cap check of gw_acct needs restructuring, for example with the
+       R1 slot naming the offer it took so that the free list need not
+       compare register numbers behind the grant.
    * - Size of the full build
-     - About 1.1 million generic gates before ABC on the ten units measured
-       (see :doc:`implementation`), far above the architecture's estimate of
-       300,000 cells. Since then ``gw_rat``, ``gw_freelist_file``,
-       ``gw_rob`` and ``gw_sched_delay`` were reduced unit by unit, but the
-       largest structures of ``gw_busy`` and ``gw_sched`` (dispatch lookups,
-       table writes, issue read-out, age matrix) were not.
+     - 1,163,659 cells and 131,074 um2 before placement on commit 1570f38
+       (``make synth``), about four times the architecture's estimate of
+       300,000 cells, with 60,544 flops against its 55,000. Since then
+       gw_busy went from 199,361 to 183,730 cells and gw_sched from 328,262
+       to 284,584 fine gates. The largest remaining structures are the read
+       and write ports of the shared tables: the twelve dispatch reads of
+       gw_busy, the issue read-out, wakeup compare and age matrix of
+       gw_sched, the commit and completion ports of gw_rob and the map and
+       checkpoint ports of gw_rat. The source-2 reads of gw_busy still cover
+       the integer table, although the interface now rules that source 2 is
+       always an FP register (about 11,000 fine gates).
    * - Setup slack of the small build before placement (``make small-sta``)
      - Failing. Commit 1570f38 gave -639.5 ps at WC with 2,171 failing
        endpoints, every one behind the flush decision of gw_flush and the R1
