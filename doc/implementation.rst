@@ -937,6 +937,83 @@ because the report lists only the failing groups.
      - 65
      - 3,072
 
+After the timing changes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units changed since commit 1570f38 were synthesized again from the RTL of
+the present tree (``make synth-unit-UNIT``), and the assembled netlist was
+timed with ``make synth-sta``. gw_sched was still in synthesis, so its
+netlist of commit 1570f38 stands in for it. The other units are unchanged
+since that commit and keep their netlists.
+
+.. list-table:: Whole engine with every unit but gw_sched from the present RTL (``make synth-sta``)
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Cells
+     - 1,151,102
+   * - Flops
+     - 60,548
+   * - Cell area
+     - 130,806 um2
+   * - Worst setup slack, WC / BC
+     - -1298.4 ps / 568.4 ps
+   * - Failing setup endpoints, WC
+     - 24,202
+   * - Worst hold slack, WC / BC
+     - 73.8 ps / 36.7 ps
+
+.. list-table:: Worst setup slack per unit at WC, same run
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Setup WC (ps)
+     - Worst group by start and end unit (levels)
+   * - gw_acct
+     - 46,361
+     - -1298.4
+     - gw_flush to gw_acct (103)
+   * - gw_freelist
+     - 130,237
+     - -839.6
+     - gw_tsel to gw_freelist (77)
+   * - gw_rat
+     - 208,865
+     - -172.1
+     - gw_tsel to gw_rat (66)
+   * - gw_rob
+     - 249,650
+     - -169.6
+     - gw_tsel to gw_rob (63)
+   * - gw_busy
+     - 183,730
+     - -99.0
+     - gw_tsel to gw_busy (63)
+   * - gw_sched (netlist of 1570f38)
+     - 259,599
+     - -68.1
+     - gw_flush to gw_sched (67)
+   * - gw_csr
+     - 6,410
+     - -4.4
+     - gw_tsel to gw_csr (63)
+   * - gw_tsel, gw_capctl, gw_replay, gw_flush
+     - 66,250
+     - 163.7 or more
+     - none failing
+
+The flush decision no longer reaches the R1 grant. Two groups still start at
+gw_flush: the release of the scheduler entries of a flushed thread, which
+runs through gw_replay and the kill in gw_sched into the scheduler occupancy
+of gw_acct (``sched_free_r`` and ``o_occ``, -1298.4 ps, 103 levels), and the
+same kill into gw_sched itself (-68.1 ps). Every other failing group runs
+from the rename queue heads of gw_tsel through the R1 grant of gw_acct, worst
+into the free-list pre-selection (``u_int.o_pre_valid``, -839.6 ps, 77
+levels). Both need a restructuring that was not made: a registered release
+count, and an R1 slot that names the offer it took.
+
 The engine is about four times the architecture's estimate of 300,000 cells.
 The flop count is close to its estimate of 55,000, so the excess is in the
 logic around the storage: the read and write ports of the tables that every
