@@ -143,8 +143,14 @@ Implementation
        an R1 slot (worst group into ``u_acct/sched_free_r``, 105 logic
        levels). Since then the flush compare is registered at capture, the
        redundant flush terms are gone from the grant, and gw_rob no longer
-       waits for R1 to search its free rows. The whole engine has not been
-       timed again after those changes (see :doc:`implementation`).
+       waits for R1 to search its free rows. Timed again with those changes
+       (gw_sched still from 1570f38), the engine gives -1298.4 ps with 24,202
+       failing endpoints. The worst group is the release of a flushed
+       thread's scheduler entries, from gw_flush through gw_replay and
+       gw_sched into the scheduler occupancy of gw_acct (103 levels), and the
+       next is the R1 grant into the free-list pre-selection, -839.6 ps (77
+       levels). Both path groups have had one attempt and are listed here
+       with their best slack (see :doc:`implementation`).
    * - R1 grant of gw_acct at full size (``make synth-unit-sta-gw_acct``)
      - Failing, best slack -951.9 ps as a unit top on commit 1570f38
        (``i_head_uop`` to ``o_r1``, 51 logic levels). The grant takes
