@@ -180,7 +180,8 @@ Implementation
        redundant with ``flush_pend``. With the flush paths excluded the worst
        path is the R1 grant into the free-list pre-selection, -263.3 ps from
        ``u_acct/held_r`` to ``u_freelist.u_int/o_pre``. The small build was not
-       synthesized again after the gw_flush and gw_rob changes.
+       synthesized again after the gw_flush, gw_rob, gw_acct, gw_busy and
+       gw_sched changes.
    * - Layout of every unit and the gate-level top-level test (``make pnr``)
      - Five units pass every layout check on an earlier RTL. gw_tsel, gw_rat,
        gw_busy, gw_rob and gw_sched were not laid out, and no top-level test
