@@ -559,6 +559,81 @@ follows from its ports times its entries times its width.
      - 21,552
      - Four 448-bit vectors per kind, each built at a dynamic thread index.
 
+The table above is of commit 9df2d17. On the present RTL the four largest
+units after mapping are gw_sched, gw_rob, gw_rat and gw_busy, and their three
+largest structures are below (``make unit-sizes UNIT_BUILD=full`` and ``make
+unit-structures-UNIT UNIT_BUILD=full``). The fine gates of gw_sched and
+gw_busy come from the sections Size of :doc:`units/gw_sched` and
+:doc:`units/gw_busy`.
+
+.. list-table:: Largest structures of the four largest units, present RTL
+   :header-rows: 1
+
+   * - Unit (fine gates)
+     - Structure
+     - Fine gates
+     - Reason for the size
+   * - gw_sched (284,584)
+     - Entry read-out of the six issue ports
+     - about 60,000
+     - Each port reads the fields its classes use out of 64 entries by a
+       one-hot AND-OR, in the select cycle.
+   * - gw_sched
+     - Age matrix, grants and the store check
+     - 44,736
+     - One dispatch order for all ports, a 64 by 64 grant per port, and the
+       64 store bits of the entry's own thread for every load.
+   * - gw_sched
+     - Wakeup compare and the woken poison
+     - 43,264
+     - 1,344 comparators of 9 bits inside the one-cycle ALU loop. Source 2
+       watches only the five buses that can carry an FP tag.
+   * - gw_rob (203,327)
+     - R1 claim of the entries
+     - 28,380
+     - Each of 192 entries compares its index with the four R1 slots.
+   * - gw_rob
+     - Ownership lookups of completion reports, miss marks and dispatch
+       (``holds``)
+     - 23,290
+     - 14 reads of valid, owner and sequence number over 192 entries. A
+       report of a killed micro-op must be dropped, so each is checked.
+   * - gw_rob
+     - Completion write
+     - 17,240
+     - Eight report ports into every entry.
+   * - gw_rat (117,548)
+     - Checkpoint writes
+     - 24,576
+     - 16 snapshots of 512 bits, each written from one of the four write
+       ports in the cycle a branch in any slot takes it.
+   * - gw_rat
+     - Checkpoint reads for restore
+     - 15,360
+     - Two restore ports, each reading one of 16 snapshots in the cycle of
+       the restore.
+   * - gw_rat
+     - Intra-group bypass and the R2 map update
+     - 8,112
+     - Each thread's map takes the destinations of the four R2 slots in
+       slot order.
+   * - gw_busy (158,939)
+     - Table update
+     - 89,400
+     - Every one of the 448 registers forms its ready bit and 10 poison bits
+       from the hits of 12 writers. The merge of the wake-bus poison is
+       59,451 of it.
+   * - gw_busy
+     - Dispatch lookups
+     - 62,942
+     - 12 reads (4 slots, 3 sources) of 11 bits over 448 registers. Source 2
+       could read the FP table alone, since the interface now rules it is
+       always an FP register, which was not yet done.
+   * - gw_busy
+     - Writer decode
+     - 1,584
+     - 12 tags decoded once to one-hot halves.
+
 Synthesis runs
 ~~~~~~~~~~~~~~
 
