@@ -613,10 +613,10 @@ gw_busy come from the sections Size of :doc:`units/gw_sched` and
      - Two restore ports, each reading one of 16 snapshots in the cycle of
        the restore.
    * - gw_rat
-     - Intra-group bypass and the R2 map update
+     - Speculative map update at R2
      - 8,112
-     - Each thread's map takes the destinations of the four R2 slots in
-       slot order.
+     - Each of the four threads' maps takes the destinations of the four
+       R2 slots of that thread in slot order.
    * - gw_busy (158,939)
      - Table update
      - 89,400
