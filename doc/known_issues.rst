@@ -107,10 +107,14 @@ Tests and checks
        structure size, so only the two ``caps-low`` runs (fixed level 8)
        hold a thread at a cap in the small build.
    * - Soak (``make soak``)
-     - Not run. ``make top-speed`` measured 1,351 cycles per second on the
-       full build on a shared machine, so 100 seeds of one million cycles
-       take about 21 hours of one core, or about 5.1 hours at four jobs. It
-       is run on the final RTL of each landing that changes the RTL.
+     - Not run at its length. ``make top-speed`` measured 1,351 cycles per
+       second on the full build on a shared machine, so 100 seeds of one
+       million cycles take about 21 hours of one core, or about 5.1 hours
+       at four jobs, which did not fit after the last RTL change. The soak
+       was run shortened to 20,000 cycles a seed (``make soak SOAK_RUNS=100
+       SOAK_CYCLES=20000``) on commit cf54767: 100 runs, 2,028,909 cycles,
+       no failure, 18 minutes at three jobs. That is about 2% of the cycles
+       that the soak asks for.
    * - Reorder buffer changes (per-bank commit reads, destination written
        at R1)
      - Tested only at the top level (``make test``). ``gw_rob`` has no unit

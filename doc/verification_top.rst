@@ -664,6 +664,25 @@ in ``README.md``. A soak on a commit marked ``-dirty`` does not count. Every
 failed run is either fixed before the landing or listed in
 ``known_failing.txt`` and :doc:`known_issues`.
 
+The soak has not been run at its full length. Shortened to 20,000 cycles a
+seed, it ran on commit cf54767 with three jobs.
+
+.. list-table:: Soak results
+   :header-rows: 1
+
+   * - Commit
+     - Command
+     - Runs
+     - Cycles
+     - Failures
+     - Wall time
+   * - cf54767
+     - ``make soak SOAK_RUNS=100 SOAK_CYCLES=20000 SOAK_JOBS=3``
+     - 100
+     - 2,028,909
+     - 0
+     - 1,063 s
+
 ``make top-speed`` measures the simulation speed on three 20,000-cycle runs,
 one at a time, and prints the cycles per second of run time. It measured
 1,351 cycles per second with the machine at a load of 7 on eight cores and
