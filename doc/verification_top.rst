@@ -709,8 +709,8 @@ The estimate assumes a free core for every job. On a shared machine the wall
 time grows with its load, and at a load of 22 the runs got a third of a core
 each. The speed was measured on 20,000-cycle runs only, and a million-cycle
 run may be slower if the harness state grows with the run. A short
-``make soak SOAK_RUNS=10 SOAK_CYCLES=10000`` covers every kind and passed on
-this branch in 33 s. With ``SOAK_RUNS=4`` it fails on the missing kinds, as
+``make soak SOAK_RUNS=10 SOAK_CYCLES=10000`` covers every kind and passed
+in 33 s. With ``SOAK_RUNS=4`` it fails on the missing kinds, as
 it must.
 
 About 85% of the run time is spent in the Verilated model and the rest in the
