@@ -1012,82 +1012,180 @@ because the report lists only the failing groups.
      - 65
      - 3,072
 
-After the timing changes
-~~~~~~~~~~~~~~~~~~~~~~~~
+After the area and timing changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The units changed since commit 1570f38 were synthesized again from the RTL of
-the present tree (``make synth-unit-UNIT``), and the assembled netlist was
-timed with ``make synth-sta``. gw_sched was still in synthesis, so its
-netlist of commit 1570f38 stands in for it. The other units are unchanged
-since that commit and keep their netlists.
+The units changed since commit 1570f38 (gw_acct, gw_busy, gw_flush,
+gw_freelist, gw_rat, gw_rob and gw_sched) were synthesized again from the RTL
+of the present tree (``make synth-unit-UNIT``), and the assembled netlist was
+timed with ``make synth-sta``. The other units and gw_top are unchanged since
+that commit and keep its netlists. The slowest unit was gw_sched, 65 minutes
+and 4.6 GB, and the timing took 4.3 minutes and 5.1 GB.
 
-.. list-table:: Whole engine with every unit but gw_sched from the present RTL (``make synth-sta``)
+.. list-table:: Whole engine on the present RTL (``make synth``)
    :header-rows: 1
 
    * - Item
      - Value
    * - Cells
-     - 1,151,102
+     - 1,122,267
    * - Flops
-     - 60,548
+     - 60,400
    * - Cell area
-     - 130,806 um2
+     - 127,434 um2
    * - Worst setup slack, WC / BC
-     - -1298.4 ps / 568.4 ps
+     - -1033.8 ps / 690.5 ps
    * - Failing setup endpoints, WC
-     - 24,202
+     - 23,627
    * - Worst hold slack, WC / BC
      - 73.8 ps / 36.7 ps
 
-.. list-table:: Worst setup slack per unit at WC, same run
+.. list-table:: Whole engine per unit on the present RTL (``make synth``, ``units.txt``)
    :header-rows: 1
 
    * - Unit
      - Cells
+     - Flops
+     - Area (um2)
      - Setup WC (ps)
      - Worst group by start and end unit (levels)
-   * - gw_acct
-     - 46,361
-     - -1298.4
-     - gw_flush to gw_acct (103)
-   * - gw_freelist
-     - 130,237
-     - -839.6
-     - gw_tsel to gw_freelist (77)
-   * - gw_rat
-     - 208,865
-     - -172.1
-     - gw_tsel to gw_rat (66)
    * - gw_rob
      - 249,650
+     - 13,962
+     - 28,521
      - -169.6
      - gw_tsel to gw_rob (63)
+   * - gw_sched
+     - 230,764
+     - 11,775
+     - 26,779
+     - 102.4
+     - none failing
+   * - gw_rat
+     - 208,865
+     - 13,432
+     - 24,064
+     - -172.1
+     - gw_tsel to gw_rat (66)
    * - gw_busy
      - 183,730
+     - 4,917
+     - 20,159
      - -99.0
      - gw_tsel to gw_busy (63)
-   * - gw_sched (netlist of 1570f38)
-     - 259,599
-     - -68.1
-     - gw_flush to gw_sched (67)
+   * - gw_freelist
+     - 130,237
+     - 9,480
+     - 14,480
+     - -839.6
+     - gw_tsel to gw_freelist (77)
+   * - gw_acct
+     - 46,361
+     - 1,827
+     - 4,999
+     - -1033.8
+     - gw_flush to gw_acct (93)
+   * - gw_tsel
+     - 40,046
+     - 2,874
+     - 4,507
+     - 163.7
+     - none failing
+   * - gw_capctl
+     - 16,107
+     - 537
+     - 1,926
+     - 643.5
+     - none failing
    * - gw_csr
      - 6,410
+     - 893
+     - 873
      - -4.4
      - gw_tsel to gw_csr (63)
-   * - gw_tsel, gw_capctl, gw_replay, gw_flush
-     - 66,250
-     - 163.7 or more
+   * - gw_flush
+     - 5,542
+     - 312
+     - 591
+     - 1482.9
+     - none failing
+   * - gw_replay
+     - 4,555
+     - 391
+     - 534
+     - 474.8
      - none failing
 
-The flush decision no longer reaches the R1 grant. Two groups still start at
+Hold is met at both corners (73.8 ps and 36.7 ps), and setup at BC by
+690.5 ps.
+
+.. list-table:: Ten worst setup groups at WC on the present RTL (``make synth``, ``setup_WC.txt``)
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+     - Levels
+     - Failing endpoints
+   * - ``u_flush/o_restore``
+     - ``u_acct/sched_free_r``
+     - -1033.8
+     - 93
+     - 9
+   * - ``u_tsel/o_head_uop``
+     - ``u_freelist/u_int.o_pre_valid``
+     - -839.6
+     - 77
+     - 4
+   * - ``u_tsel/o_head_uop``
+     - ``u_freelist/u_int.o_pre``
+     - -833.2
+     - 80
+     - 32
+   * - ``u_tsel/o_head_uop``
+     - ``u_freelist/u_fp.o_pre``
+     - -718.5
+     - 77
+     - 32
+   * - ``u_tsel/o_head_uop``
+     - ``u_freelist/u_fp.o_pre_valid``
+     - -682.8
+     - 76
+     - 4
+   * - ``u_flush/o_restore``
+     - ``u_acct/o_occ``
+     - -633.0
+     - 84
+     - 28
+   * - ``u_tsel/o_head_uop``
+     - ``u_freelist/u_fp.o_free``
+     - -375.6
+     - 68
+     - 192
+   * - ``u_tsel/o_head_uop``
+     - ``u_freelist/u_fp.mask_r``
+     - -372.2
+     - 68
+     - 3,072
+   * - ``u_tsel/o_head_uop``
+     - ``u_freelist/u_int.mask_r``
+     - -369.7
+     - 68
+     - 4,096
+   * - ``u_tsel/o_head_uop``
+     - ``u_freelist/u_int.inflight_r``
+     - -368.8
+     - 68
+     - 1,024
+
+The flush decision no longer reaches the R1 grant. One group still starts at
 gw_flush: the release of the scheduler entries of a flushed thread, which
 runs through gw_replay and the kill in gw_sched into the scheduler occupancy
-of gw_acct (``sched_free_r`` and ``o_occ``, -1298.4 ps, 103 levels), and the
-same kill into gw_sched itself (-68.1 ps). Every other failing group runs
-from the rename queue heads of gw_tsel through the R1 grant of gw_acct, worst
-into the free-list pre-selection (``u_int.o_pre_valid``, -839.6 ps, 77
-levels). Both need a restructuring that was not made: a registered release
-count, and an R1 slot that names the offer it took.
+of gw_acct (``sched_free_r`` and ``o_occ``, -1033.8 ps, 93 levels). Every
+other failing group runs from the rename queue heads of gw_tsel through the R1
+grant of gw_acct, worst into the free-list pre-selection (``u_int.o_pre_valid``,
+-839.6 ps, 77 levels). Both need a restructuring that was not made: a
+registered release count, and an R1 slot that names the offer it took.
 
 The engine is about four times the architecture's estimate of 300,000 cells.
 The flop count is close to its estimate of 55,000, so the excess is in the
@@ -1100,8 +1198,8 @@ Area changes after the full-build measurement
 
 After the measurement above, six units were made smaller. Each figure comes
 from the unit synthesized alone by Yosys at full size, with the command given
-in the unit's section, before and after the change. They were not run again
-when the units were merged, and no whole-engine figure exists after them.
+in the unit's section, before and after the change. The whole engine after
+them is in `After the area and timing changes`_.
 
 .. list-table:: Unit sizes before and after
    :header-rows: 1

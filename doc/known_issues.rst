@@ -140,21 +140,17 @@ Implementation
    * - Item
      - Reason
    * - Setup slack of the full build before placement (``make synth``)
-     - Failing. The whole engine of commit 1570f38 gave -1521.3 ps at WC with
-       28,506 failing endpoints, and every failing group starts at the
-       mispredict capture flops of gw_flush. The flush decision entered the
-       R1 grant of gw_acct, and through the grant every unit that registers
-       an R1 slot (worst group into ``u_acct/sched_free_r``, 105 logic
-       levels). Since then the flush compare is registered at capture, the
-       redundant flush terms are gone from the grant, and gw_rob no longer
-       waits for R1 to search its free rows. Timed again with those changes
-       (gw_sched still from 1570f38), the engine gives -1298.4 ps with 24,202
-       failing endpoints. The worst group is the release of a flushed
-       thread's scheduler entries, from gw_flush through gw_replay and
-       gw_sched into the scheduler occupancy of gw_acct (103 levels), and the
-       next is the R1 grant into the free-list pre-selection, -839.6 ps (77
-       levels). Both path groups have had one attempt and are listed here
-       with their best slack (see :doc:`implementation`).
+     - Failing. The whole engine of commit 1570f38 gave -1521.3 ps at WC,
+       every failing group behind the flush decision of gw_flush and the R1
+       grant of gw_acct (105 logic levels). Since then the flush compare is
+       registered at capture, the redundant flush terms are gone from the
+       grant, and gw_rob no longer waits for R1 to search its free rows. The
+       present RTL gives -1033.8 ps with 23,627 failing endpoints. The worst
+       group is the release of a flushed thread's scheduler entries, from
+       gw_flush through gw_replay and gw_sched into the scheduler occupancy
+       of gw_acct (93 levels), and the next is the R1 grant into the
+       free-list pre-selection, -839.6 ps (77 levels). Each group has had one
+       attempt. See :doc:`implementation`.
    * - R1 grant of gw_acct at full size (``make synth-unit-sta-gw_acct``)
      - Failing, best slack -951.9 ps as a unit top on commit 1570f38
        (``i_head_uop`` to ``o_r1``, 51 logic levels). The grant takes
@@ -164,11 +160,10 @@ Implementation
        R1 slot naming the offer it took so that the free list need not
        compare register numbers behind the grant.
    * - Size of the full build
-     - 1,163,659 cells and 131,074 um2 before placement on commit 1570f38
-       (``make synth``), about four times the architecture's estimate of
-       300,000 cells, with 60,544 flops against its 55,000. Since then
-       gw_busy went from 199,361 to 183,730 cells and gw_sched from 328,262
-       to 284,584 fine gates. The largest remaining structures are the read
+     - 1,122,267 cells and 127,434 um2 before placement (``make synth``),
+       about four times the architecture's estimate of 300,000 cells, with
+       60,400 flops against its 55,000. gw_busy went from 199,361 to 183,730
+       cells and gw_sched from 259,599 to 230,764. The largest remaining structures are the read
        and write ports of the shared tables: the twelve dispatch reads of
        gw_busy, the issue read-out, wakeup compare and age matrix of
        gw_sched, the commit and completion ports of gw_rob and the map and

@@ -115,9 +115,9 @@ measured it, on the full build.
 | Cap controller at the top: global trace over 40 epochs, miss hold after MISS_DELAY, uncapped thread, isolation on seed 1 | pass | `make test-top-caps` |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` |
 | Mutants (27 rows, deliberate test bugs) | 25 killed, 2 waived as equivalent (M01, M19) | `make mutants-ci` |
-| Full-build synthesis and timing before placement, every unit but gw_sched from the present RTL | 1,151,102 cells, 130,806 um2, setup -1298.4 ps at WC (failing, 24,202 endpoints), +568.4 ps at BC, hold met; units synthesized one by one in at most 102 minutes each | `make synth` |
+| Full-build synthesis and timing before placement | 1,122,267 cells, 127,434 um2, setup -1033.8 ps at WC (failing, 23,627 endpoints), +690.5 ps at BC, hold met; units synthesized one by one, the longest (gw_sched) in 65 to 102 minutes | `make synth` |
 | Soak, 100 seeds of one million cycles | not run at full length. Shortened to 20,000 cycles a seed on commit cf54767: 100 runs, 2,028,909 cycles, 0 failures | `make soak SOAK_RUNS=100 SOAK_CYCLES=20000` |
-| CI wall time | 51 min 41 s on a clean clone with an empty HOME, 8 cores shared with other runs; that run preceded the caps-low test and the M19 waiver and failed only in its mutant part, on M19 and M29 | `bash .ci/run` |
+| CI wall time | 44 min 40 s on a clean clone with an empty HOME, 8 cores shared with a synthesis run and the shortened soak; 17 parts passed | `bash .ci/run` |
 
 `make pnr` lays out the small build unit by unit (each unit a layout top, one
 config and SDC), because the small build maps to about 140,000 cells. The
