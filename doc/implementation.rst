@@ -1047,74 +1047,86 @@ and 4.6 GB, and the timing took 4.3 minutes and 5.1 GB.
      - Cells
      - Flops
      - Area (um2)
-     - Setup WC (ps)
-     - Worst group by start and end unit (levels)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Worst failing group at WC (levels)
    * - gw_rob
      - 249,650
      - 13,962
      - 28,521
-     - -169.6
+     - -169.6 / 1244.4
+     - 100.5 / 49.9
      - gw_tsel to gw_rob (63)
    * - gw_sched
      - 230,764
      - 11,775
      - 26,779
-     - 102.4
-     - none failing
+     - 102.4 / 1233.9
+     - 95.5 / 47.4
+     - none
    * - gw_rat
      - 208,865
      - 13,432
      - 24,064
-     - -172.1
+     - -172.1 / 1270.9
+     - 73.8 / 36.7
      - gw_tsel to gw_rat (66)
    * - gw_busy
      - 183,730
      - 4,917
      - 20,159
-     - -99.0
+     - -99.0 / 1298.7
+     - 112.9 / 55.7
      - gw_tsel to gw_busy (63)
    * - gw_freelist
      - 130,237
      - 9,480
      - 14,480
-     - -839.6
+     - -839.6 / 944.9
+     - 103.2 / 51.4
      - gw_tsel to gw_freelist (77)
    * - gw_acct
      - 46,361
      - 1,827
      - 4,999
-     - -1033.8
+     - -1033.8 / 690.5
+     - 101.8 / 51.2
      - gw_flush to gw_acct (93)
    * - gw_tsel
      - 40,046
      - 2,874
      - 4,507
-     - 163.7
-     - none failing
+     - 163.7 / 1416.4
+     - 98.6 / 48.8
+     - none
    * - gw_capctl
      - 16,107
      - 537
      - 1,926
-     - 643.5
-     - none failing
+     - 643.5 / 1657.5
+     - 101.2 / 49.8
+     - none
    * - gw_csr
      - 6,410
      - 893
      - 873
-     - -4.4
+     - -4.4 / 1344.7
+     - 99.5 / 49.1
      - gw_tsel to gw_csr (63)
    * - gw_flush
      - 5,542
      - 312
      - 591
-     - 1482.9
-     - none failing
+     - 1482.9 / 1727.9
+     - 111.7 / 55.4
+     - none
    * - gw_replay
      - 4,555
      - 391
      - 534
-     - 474.8
-     - none failing
+     - 474.8 / 1426.2
+     - 103.2 / 50.9
+     - none
 
 Hold is met at both corners (73.8 ps and 36.7 ps), and setup at BC by
 690.5 ps.
