@@ -36,6 +36,21 @@ void gwtb::rate_mix(Config &cfg) {
 
 namespace {
 
+// thread 0 alone at full rate, the others parked, measured over 100,000 cycles after warm-up
+void lone_thread_rate(Config &cfg, const int (&weights)[8], const char *name) {
+  rate_mix(cfg);
+  std::memcpy(cfg.weight, weights, sizeof weights);
+  cfg.active_mask = 0x1;
+  cfg.park_from_start = ALL_THREADS & ~1;
+  cfg.measure_rename = true;
+  cfg.measure_name = name;
+  cfg.rename_target = 4.0;
+  cfg.measure_from = 2000;
+  cfg.measure_to = 102000;
+  cfg.run_cycles = cfg.measure_to;
+  cfg.max_cycles = cfg.run_cycles + 20000;
+}
+
 bool configure(Config &cfg) {
   const std::string &test = cfg.test;
   if (test == "idle") {
@@ -102,32 +117,12 @@ bool configure(Config &cfg) {
     cfg.watchdog = 4000;
   } else if (test == "measure-1t") {
     // branches at 35% give groups of three and four checkpoint requests
-    rate_mix(cfg);
     const int weights[8] = {30, 35, 3, 0, 18, 8, 6, 0};
-    std::memcpy(cfg.weight, weights, sizeof weights);
-    cfg.active_mask = 0x1;
-    cfg.park_from_start = ALL_THREADS & ~1;
-    cfg.measure_rename = true;
-    cfg.measure_name = "rename_1t";
-    cfg.rename_target = 4.0;
-    cfg.measure_from = 2000;
-    cfg.measure_to = 102000;
-    cfg.run_cycles = cfg.measure_to;
-    cfg.max_cycles = cfg.run_cycles + 20000;
+    lone_thread_rate(cfg, weights, "rename_1t");
   } else if (test == "measure-1t-20") {
     // the same with 20% branches, the rate at which the checkpoints stop being the limit
-    rate_mix(cfg);
     const int weights[8] = {45, 20, 3, 0, 18, 8, 6, 0};
-    std::memcpy(cfg.weight, weights, sizeof weights);
-    cfg.active_mask = 0x1;
-    cfg.park_from_start = ALL_THREADS & ~1;
-    cfg.measure_rename = true;
-    cfg.measure_name = "rename_1t_20";
-    cfg.rename_target = 4.0;
-    cfg.measure_from = 2000;
-    cfg.measure_to = 102000;
-    cfg.run_cycles = cfg.measure_to;
-    cfg.max_cycles = cfg.run_cycles + 20000;
+    lone_thread_rate(cfg, weights, "rename_1t_20");
   } else if (test == "measure-4t") {
     rate_mix(cfg);
     cfg.measure_rename = true;
