@@ -953,7 +953,6 @@ void Invariants::probe_rate() {
   held_hist_[std::min(held, NUM_CHECKPOINTS)]++;
 
   // micro-ops that could be on a port, against an idle port of their class
-  static const uint8_t legal_ports[8] = {0x07, 0x03, 0x04, 0x04, 0x18, 0x10, 0x20, 0x20};
   uint8_t idle = 0;
   for (int p = 0; p < NUM_PORTS; p++) idle |= uint8_t(!env_.iss_valid_[p]) << p;
   for (int t = 0; t < NUM_THREADS; t++) {
@@ -961,7 +960,7 @@ void Invariants::probe_rate() {
       if (!track.needs_sched || track.uop->first_issue != NO_CYCLE || now_ < track.r1_cycle + 4) continue;
       uint64_t ready = operands_ready(*track.uop);
       if (ready == NEVER || ready > now_) continue;
-      bool port_idle = (legal_ports[track.uop->op.cls & 7] & idle) != 0;
+      bool port_idle = (class_ports(track.uop->op.cls) & idle) != 0;
       ready_waits_++;
       ready_waits_port_idle_ += port_idle;
       if (track.takes_ckpt) {
