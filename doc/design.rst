@@ -273,7 +273,11 @@ Accounting and caps
 integer registers, FP registers, sequence numbers, load queue and store queue
 entries. Occupancy is their difference. Scheduler occupancy is a counter that
 adds accepted credits and subtracts ``sched_release``, ``sched_kill`` and
-``ds_kill``. Checkpoint occupancy is the number of live checkpoints the thread
+``ds_kill``. ``gw_sched`` counts its released and killed entries in the cycle
+after it frees them, which keeps the population counts and the occupancy sums
+off the flush and replay path, so a freed entry stays in the thread's
+scheduler occupancy and out of the free credits for one more cycle.
+Checkpoint occupancy is the number of live checkpoints the thread
 owns.
 
 ``gw_capctl`` produces each thread's level and the caps

@@ -638,7 +638,8 @@ without an error. Bits not listed read as zero and ignore writes.
      - OCC_INT, OCC_FP, OCC_ROB, OCC_SCHED, OCC_LQ, OCC_SQ, OCC_CKPT
      - RO
      - current occupancy (OCC_CKPT counts the thread's live checkpoints, one
-       per unresolved checkpoint-taking micro-op)
+       per unresolved checkpoint-taking micro-op). A scheduler entry leaves
+       OCC_SCHED one cycle after it is released or killed.
    * - 0x20
      - COMMITTED
      - RW, a write clears

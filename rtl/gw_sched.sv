@@ -315,6 +315,8 @@ module gw_sched
   entry_vec_t                                    kill;
   entry_vec_t                                    selected;
   entry_vec_t                                    release_entry;
+  entry_vec_t                                    release_r;
+  entry_vec_t                                    kill_r;
   entry_vec_t                                    load_done;
   entry_vec_t                                    load_retry;
 
@@ -713,15 +715,18 @@ module gw_sched
     end
   end
 
-  // releases and kills per thread
+  // releases and kills per thread, a cycle late
+  // The freed entries are registered and counted in the next cycle to keep the popcounts off the
+  // flush and replay path. A freed entry is invalid in that cycle and written no earlier, so
+  // entry_r still holds the thread it was freed from.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       entry_vec_t of_thread;
       for (int e = 0; e < SCHED_ENTRIES; e++) begin
         of_thread[e] = entry_r[e].thread == thread_t'(t);
       end
-      o_release[t] = count_ones(release_entry & of_thread);
-      o_kill[t]    = count_ones(kill & of_thread);
+      o_release[t] = count_ones(release_r & of_thread);
+      o_kill[t]    = count_ones(kill_r & of_thread);
     end
   end
 
@@ -738,9 +743,13 @@ module gw_sched
       unit_recent_r <= '0;
       iss_valid_r   <= '0;
       bind_count_r  <= '0;
+      release_r     <= '0;
+      kill_r        <= '0;
     end else begin
       valid_r      <= valid_nxt;
       issued_r     <= issued_nxt;
+      release_r    <= release_entry;
+      kill_r       <= kill;
       iss_valid_r  <= iss_valid_nxt;
       bind_count_r <= bind_count_nxt;
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -770,6 +779,11 @@ module gw_sched
   entry_vec_t                     port_ok;
   logic        [RENAME_WIDTH-1:0] operand_ok;
   logic                           order_ok;
+  entry_vec_t                     valid_last_r;
+
+  always_ff @(posedge i_clk) begin
+    valid_last_r <= i_rst_n ? valid_r : '0;
+  end
 
   always_comb begin
     write_count = $countones(write);
@@ -793,11 +807,12 @@ module gw_sched
       end
     end
 
+    // the counts are of entries held in the previous cycle
     for (int t = 0; t < NUM_THREADS; t++) begin
       int unsigned held;
       held = 0;
       for (int e = 0; e < SCHED_ENTRIES; e++) begin
-        held += int'(valid_r[e] && entry_r[e].thread == thread_t'(t));
+        held += int'(valid_last_r[e] && entry_r[e].thread == thread_t'(t));
       end
       count_ok[t] = int'(o_release[t]) + int'(o_kill[t]) <= held;
     end
@@ -870,6 +885,12 @@ module gw_sched
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &count_ok)
   else $error("releases and kills exceed a thread's entries");
+
+  // The late count reads the thread of each freed entry, which holds because a freed entry is
+  // invalid in the counting cycle and so not written before it.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (valid_last_r & ~valid_r) == (release_r | kill_r) && !(|(release_r & kill_r)))
+  else $error("freed entries and counted entries differ");
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bus_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fast_valid[p] && delay_valid[p]))

@@ -123,6 +123,12 @@ input does not wait for the subtraction.
 
 Scheduler occupancy is a counter that adds the accepted ``needs_sched`` slots
 and subtracts ``i_sched_release``, ``i_sched_kill`` and ``i_ds_kill``.
+``gw_sched`` reports a release or kill in the cycle after it frees the entry,
+so the counter and the free scheduler credits hold each freed entry for one
+cycle longer than the scheduler does. The error is conservative, because a
+thread is never taken above its scheduler cap and dispatch never finds the
+scheduler full. ``i_ds_kill`` is counted in the flush cycle. It depends only on
+the flush and the registered R2 and DS slots, so it is not on the late path.
 Checkpoint occupancy is the number of live checkpoints that name the thread as
 owner, registered by ``gw_acct_ckpt``. The free scheduler credits and free
 load and store queue entries are the structure size minus the sum of every

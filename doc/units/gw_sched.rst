@@ -290,10 +290,18 @@ bits are cleared again when they are next allocated.
 Accounting
 ----------
 
-``o_release[t]`` is the number of entries of thread t released in the cycle
-and ``o_kill[t]`` the number killed by a flush. An entry that is killed is
-counted only in ``o_kill``, even when its load release or its select falls in
-the same cycle. Both counts are combinational.
+``o_release[t]`` is the number of entries of thread t released in the
+previous cycle and ``o_kill[t]`` the number killed by a flush in the previous
+cycle. An entry that is killed is counted only in ``o_kill``, even when its
+load release or its select falls in the same cycle. Every freed entry is
+counted exactly once.
+
+The release and kill vectors are registered (``release_r``, ``kill_r``) and
+counted per thread in the next cycle. The vectors settle late in the cycle,
+behind the flush decision and ``gw_replay``, and a population count and the
+occupancy sums of ``gw_acct`` after them do not fit in the cycle. The thread of
+a freed entry is read from the entry itself, which is invalid in the counting
+cycle and can be written no earlier.
 
 Timing
 ------
@@ -308,7 +316,7 @@ the select cycle, so its 64-wide OR tree stays off the loop. The reservation,
 the unit busy and the DIV and FDIV spacing are registers.
 
 Other paths that start at the pickers end at the issue register, the delay
-lines, ``o_load_sel`` and the release counts. Port binding runs on the DS
+lines, ``o_load_sel`` and ``release_r``. Port binding runs on the DS
 class fields and ``bind_count_r``. The population count of the waiting entries
 of each port ends at ``bind_count_r`` and is off the dispatch path.
 
@@ -338,7 +346,11 @@ Assertions
        checkpoint only on a branch, source 2 only on FPU and FDIV and always
        FP, and no FP destination on ALU, BRANCH, MUL and DIV.
    * - gw_sched
-     - Releases plus kills of a thread never exceed its valid entries.
+     - Releases plus kills reported for a thread never exceed its entries
+       that were valid in the previous cycle.
+   * - gw_sched
+     - The entries counted as released or killed are exactly those that left
+       the valid set in the previous cycle, and none is counted as both.
    * - gw_sched
      - At most one broadcast per port bus per cycle.
    * - gw_sched
