@@ -1196,8 +1196,10 @@ runs through gw_replay and the kill in gw_sched into the scheduler occupancy
 of gw_acct (``sched_free_r`` and ``o_occ``, -1033.8 ps, 93 levels). Every
 other failing group runs from the rename queue heads of gw_tsel through the R1
 grant of gw_acct, worst into the free-list pre-selection (``u_int.o_pre_valid``,
--839.6 ps, 77 levels). Both need a restructuring that was not made: a
-registered release count, and an R1 slot that names the offer it took.
+-839.6 ps, 77 levels). Both needed a restructuring: a registered release
+count, and an R1 slot that names the offer it took. The release count has
+since been registered in gw_sched (see :doc:`units/gw_sched`, Accounting), and
+the full build has not been synthesized again with it.
 
 The engine is about four times the architecture's estimate of 300,000 cells.
 The flop count is close to its estimate of 55,000, so the excess is in the

@@ -150,7 +150,10 @@ Implementation
        gw_flush through gw_replay and gw_sched into the scheduler occupancy
        of gw_acct (93 levels), and the next is the R1 grant into the
        free-list pre-selection, -839.6 ps (77 levels). Each group has had one
-       attempt. See :doc:`implementation`.
+       attempt. Since then gw_sched registers its freed entries and counts
+       them a cycle later, so the population counts and occupancy sums are
+       off the first group's path. The full build was not synthesized again
+       after that change. See :doc:`implementation`.
    * - R1 grant of gw_acct at full size (``make synth-unit-sta-gw_acct``)
      - Failing, best slack -951.9 ps as a unit top on commit 1570f38
        (``i_head_uop`` to ``o_r1``, 51 logic levels). The grant takes

@@ -882,6 +882,7 @@ module gw_sched_tb;
     sched_uop b2;
     sched_uop deps[$];
     int other;
+    int waited;
     begin_test($sformatf("flush_replay_%0d", variant), 0);
     other = 1 % NUM_THREADS;
     b = model.make(0, CLASS_BRANCH, -1, 3, -1, 0, "b");
@@ -896,16 +897,24 @@ module gw_sched_tb;
     deps.push_back(model.make(0, CLASS_STORE, -1, 5, 9, 0, "d5"));
     deps.push_back(model.make(0, CLASS_FPU, 2, 5, -1, 0, "d6"));
     deps[5].arch_src_fp[0] = 0;
-    if (other != 0)
-      for (int i = 0; i < 24; i++)
-        void'(model.make(
-            other, (i % 3 == 0) ? CLASS_LOAD : CLASS_ALU, 1 + (i + 1) % 8, 1 + i % 8, -1, 0
-        ));
     case (variant)
       0: model.script_flush(0, 0, b, l1, 12);
       1: model.script_flush(0, 0, b2, l1, 12);
       default: model.script_flush(0, 1, null, l1, 12);
     endcase
+
+    // The other thread starts once d4 is renamed. Started together, it can take every entry of
+    // the small build first, and the dependants then arrive after the miss and never replay.
+    waited = 0;
+    while (!deps[3].renamed && waited < 50) begin
+      step();
+      waited++;
+    end
+    if (other != 0)
+      for (int i = 0; i < 24; i++)
+        void'(model.make(
+            other, (i % 3 == 0) ? CLASS_LOAD : CLASS_ALU, 1 + (i + 1) % 8, 1 + i % 8, -1, 0
+        ));
     drain();
     expect_that(model.covered("killed_in_replay") > 0,
                 "no micro-op was waiting in replay when flushed");
