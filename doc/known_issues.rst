@@ -174,16 +174,15 @@ Implementation
        the integer table, although the interface now rules that source 2 is
        always an FP register (about 11,000 fine gates).
    * - Setup slack of the small build before placement (``make small-sta``)
-     - Failing. Commit 1570f38 gave -639.5 ps at WC with 2,171 failing
-       endpoints, every one behind the flush decision of gw_flush and the R1
-       grant of gw_acct (69 logic levels on the worst path). The flush
-       decision is now shallower, but the flush valid still enters the R1
-       grant through a term of gw_acct, gw_freelist_file and gw_rat that is
-       redundant with ``flush_pend``. With the flush paths excluded the worst
-       path is the R1 grant into the free-list pre-selection, -263.3 ps from
-       ``u_acct/held_r`` to ``u_freelist.u_int/o_pre``. The small build was not
-       synthesized again after the gw_flush, gw_rob, gw_acct, gw_busy and
-       gw_sched changes.
+     - Met with little margin. Commit 8ba36e1, synthesized with ``make
+       gate-netlist``, gives +5.2 ps at WC and no failing endpoint. The worst
+       group is the R1 grant of gw_acct into the free-list pre-selection, from
+       ``u_acct/held_r`` to ``u_freelist.u_fp/o_pre`` (56 logic levels). The
+       worst path from gw_flush into gw_acct has +340.2 ps, through the park
+       flag and the grant into ``sq_free_r``. The scheduler occupancy has
+       +576.4 ps from gw_flush (``sched_free_r``) and +510.4 ps
+       (``o_occ``). Commit 1570f38 gave -639.5 ps with 2,171 failing
+       endpoints. Placement and routing will add wire delay to these paths.
    * - Layout of every unit and the gate-level top-level test (``make pnr``)
      - Five units pass every layout check on an earlier RTL. gw_tsel, gw_rat,
        gw_busy, gw_rob and gw_sched were not laid out, and no top-level test
