@@ -16,14 +16,14 @@ TOP_MEASURE := measure-1t:1 measure-1t:2 measure-1t:3 measure-4t:1 measure-4t:2 
   measure-mispredict:1 measure-mispredict:2 measure-mispredict:3 \
   measure-mispredict-2t:1 measure-mispredict-2t:2 measure-mispredict-2t:3 measure-isolation:1
 
-# one-thread rate at 20% branches with the stall diagnostics, outside CI. Its logs are kept apart,
-# because test-top-measure-known counts every measure log of build/top/logs.
-TOP_RATE_20 := measure-1t-20:1 measure-1t-20:2 measure-1t-20:3
+# one-thread rate on the two mixes that saturate ports, with the stall diagnostics, outside CI. Their logs
+# are kept apart, because test-top-measure-known counts every measure log of build/top/logs.
+TOP_RATE_SATURATED := measure-1t-35:1 measure-1t-35:2 measure-1t-35:3 measure-1t-20:1 measure-1t-20:2 measure-1t-20:3
 
-.PHONY: measure-rate-20
+.PHONY: measure-rate-saturated
 
-measure-rate-20: $(TOP_BIN)
-	$(call top_run,$(TOP_RATE_20),--worst,$(TOP_BIN),$(TOP_OUT)/rate-logs)
+measure-rate-saturated: $(TOP_BIN)
+	$(call top_run,$(TOP_RATE_SATURATED),--worst,$(TOP_BIN),$(TOP_OUT)/rate-logs)
 
 # simulation speed, one run at a time so that each has a core
 TOP_SPEED := stress:3:20000 smoke:3:20000 parks:10:20000

@@ -141,6 +141,8 @@ struct Config {
   uint8_t active_mask = ALL_THREADS;
   int weight[8] = {40, 12, 5, 2, 16, 10, 10, 2};
   double p_ckpt = 0.9;
+  // chance that a program quad (index a multiple of four) is three or four checkpoint-taking branches
+  double p_branch_group = 0;
   double p_mispredict = 0.1;
   double p_dec_exc = 0.002;
   double p_exec_exc = 0.002;

@@ -952,6 +952,22 @@ void Invariants::probe_rate() {
   for (int t = 0; t < NUM_THREADS; t++) held += occ_rtl_[t][R_CKPT];
   held_hist_[std::min(held, NUM_CHECKPOINTS)]++;
 
+  // group contents, port use and pool occupancy
+  int requests = 0;
+  for (auto &slot : r1_) {
+    if (!slot.valid) continue;
+    requests += slot.takes_ckpt;
+    renamed_class_[slot.cls & 7]++;
+  }
+  if (used_) ckpt_groups_[requests]++;
+  for (int p = 0; p < NUM_PORTS; p++) port_issues_[p] += env_.iss_valid_[p];
+  for (int r = 0; r < R_COUNT; r++) {
+    int total = 0;
+    for (int t = 0; t < NUM_THREADS; t++) total += occ_rtl_[t][r];
+    occ_sum_[r] += uint64_t(total);
+    occ_peak_[r] = std::max(occ_peak_[r], total);
+  }
+
   // micro-ops that could be on a port, against an idle port of their class
   uint8_t idle = 0;
   for (int p = 0; p < NUM_PORTS; p++) idle |= uint8_t(!env_.iss_valid_[p]) << p;
@@ -1079,6 +1095,19 @@ void Invariants::print_rate() const {
               static_cast<unsigned long long>(ckpt_stall_held_[1]), static_cast<unsigned long long>(ckpt_stall_held_[2]),
               static_cast<unsigned long long>(ckpt_stall_held_[3]), static_cast<unsigned long long>(ckpt_stalls_reuse_),
               static_cast<unsigned long long>(pool_stalls_));
+  std::printf("rate groups by checkpoints taken:");
+  for (int k = 0; k <= RENAME_WIDTH; k++) std::printf(" %d:%llu", k, static_cast<unsigned long long>(ckpt_groups_[k]));
+  uint64_t renamed = 0;
+  for (auto count : renamed_class_) renamed += count;
+  std::printf("\nrate classes renamed:");
+  for (int c = 0; c < 8; c++) {
+    std::printf(" %s %.1f%%", class_name(c), renamed ? 100.0 * double(renamed_class_[c]) / double(renamed) : 0.0);
+  }
+  std::printf("\nrate issues per port and cycle:");
+  for (int p = 0; p < NUM_PORTS; p++) std::printf(" P%d %.3f", p, double(port_issues_[p]) / cycles);
+  std::printf("\nrate occupancy mean/peak:");
+  for (int r = 0; r < R_COUNT; r++) std::printf(" %s %.1f/%d", res_label[r], double(occ_sum_[r]) / cycles, occ_peak_[r]);
+  std::printf("\n");
   std::printf("rate cycles ready and not on a port: branches %llu (with a branch port idle %llu), all %llu (with a "
               "legal port idle %llu)\n",
               static_cast<unsigned long long>(branch_waits_), static_cast<unsigned long long>(branch_waits_port_idle_),
@@ -1109,7 +1138,14 @@ void Invariants::print() {
               static_cast<unsigned long long>(head_branches_[0]), static_cast<unsigned long long>(head_branches_[1]),
               static_cast<unsigned long long>(head_branches_[2]), static_cast<unsigned long long>(head_branches_[3]),
               static_cast<unsigned long long>(head_branches_[4]));
-  if (env_.cfg_.measure_rename) print_rate();
+  if (env_.cfg_.measure_rename) {
+    print_rate();
+    // a mix with branch quads must have renamed both kinds of group in the window
+    if (env_.cfg_.p_branch_group > 0 && (ckpt_groups_[3] == 0 || ckpt_groups_[4] == 0)) {
+      fail("the window renamed " + text(ckpt_groups_[3]) + " groups of three and " + text(ckpt_groups_[4]) +
+           " of four checkpoint-taking branches, although the mix has branch quads");
+    }
+  }
   if (env_.cfg_.measure_mispredict) {
     bool met = window_cycles_ > 0 && lost_slots_ == 0;
     if (!met) env_.target_missed_ = true;

@@ -183,6 +183,11 @@ class Invariants {
   uint64_t branch_waits_port_idle_ = 0;
   uint64_t ready_waits_ = 0;
   uint64_t ready_waits_port_idle_ = 0;
+  uint64_t ckpt_groups_[RENAME_WIDTH + 1] = {};
+  uint64_t renamed_class_[8] = {};
+  uint64_t port_issues_[NUM_PORTS] = {};
+  uint64_t occ_sum_[R_COUNT] = {};
+  int occ_peak_[R_COUNT] = {};
 };
 
 }  // namespace gwtb

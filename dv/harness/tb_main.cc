@@ -37,9 +37,10 @@ void gwtb::rate_mix(Config &cfg) {
 namespace {
 
 // thread 0 alone at full rate, the others parked, measured over 100,000 cycles after warm-up
-void lone_thread_rate(Config &cfg, const int (&weights)[8], const char *name) {
+void lone_thread_rate(Config &cfg, const int (&weights)[8], const char *name, double branch_groups = 0) {
   rate_mix(cfg);
   std::memcpy(cfg.weight, weights, sizeof weights);
+  cfg.p_branch_group = branch_groups;
   cfg.active_mask = 0x1;
   cfg.park_from_start = ALL_THREADS & ~1;
   cfg.measure_rename = true;
@@ -116,11 +117,15 @@ bool configure(Config &cfg) {
     cfg.miss_max = 60;
     cfg.watchdog = 4000;
   } else if (test == "measure-1t") {
-    // branches at 35% give groups of three and four checkpoint requests
+    // two thirds of every port's issue rate, and 1% of the quads are three or four branches
+    const int weights[8] = {33, 16, 2, 0, 28, 4, 17, 0};
+    lone_thread_rate(cfg, weights, "rename_1t", 0.01);
+  } else if (test == "measure-1t-35") {
+    // 35% branches saturate P0, P1 and the checkpoints
     const int weights[8] = {30, 35, 3, 0, 18, 8, 6, 0};
-    lone_thread_rate(cfg, weights, "rename_1t");
+    lone_thread_rate(cfg, weights, "rename_1t_35");
   } else if (test == "measure-1t-20") {
-    // the same with 20% branches, the rate at which the checkpoints stop being the limit
+    // 20% branches and 45% ALU saturate P0 to P2
     const int weights[8] = {45, 20, 3, 0, 18, 8, 6, 0};
     lone_thread_rate(cfg, weights, "rename_1t_20");
   } else if (test == "measure-4t") {
@@ -224,6 +229,7 @@ int main(int argc, char **argv) {
       }
     }
     if (const char *v = value("--withhold=")) cfg.p_withhold = std::atof(v);
+    if (const char *v = value("--branch-groups=")) cfg.p_branch_group = std::atof(v);
     if (const char *v = value("--threads=")) cfg.active_mask = uint8_t(std::strtoul(v, nullptr, 0));
     if (arg == "--verbose") cfg.verbose = true;
     if (const char *v = value("--known-check=")) cfg.known_checks += std::string(v) + " ";

@@ -1,5 +1,8 @@
 #include "tb_program.h"
 
+#include <algorithm>
+#include <iterator>
+
 #include "tb_caps.h"
 
 namespace gwtb {
@@ -60,8 +63,8 @@ static AReg fp_reg(Rng &rng) {
   return reg;
 }
 
-void random_op(Rng &rng, const Config &cfg, ProgOp &op, bool junk) {
-  op.cls = rng.pick(cfg.weight, 8);
+void random_op(Rng &rng, const Config &cfg, ProgOp &op, bool junk, int cls) {
+  op.cls = cls >= 0 ? cls : rng.pick(cfg.weight, 8);
   for (auto &src : op.src) src = AReg();
   op.dst = AReg();
   op.ckpt = false;
@@ -155,7 +158,29 @@ void RandomProgram::reset() {
 void RandomProgram::generate(int thread) {
   ProgOp op;
   op.index = int64_t(ops_[thread].size());
-  random_op(rng_[thread], tcfg_[thread], op, false);
+  Rng &rng = rng_[thread];
+  const Config &cfg = tcfg_[thread];
+
+  // branch quads: four branches, or three and one other micro-op in a random place
+  if (op.index % RENAME_WIDTH == 0) {
+    branch_quad_[thread] = 0;
+    if (rng.chance(cfg.p_branch_group)) {
+      branch_quad_[thread] = 0xF;
+      if (rng.chance(0.5)) branch_quad_[thread] &= uint8_t(~(1u << rng.range(0, RENAME_WIDTH - 1)));
+    }
+  }
+  int place = int(op.index % RENAME_WIDTH);
+  if ((branch_quad_[thread] >> place) & 1) {
+    random_op(rng, cfg, op, false, BRANCH);
+    op.ckpt = true;
+  } else if (branch_quad_[thread]) {
+    int others[8];
+    std::copy(std::begin(cfg.weight), std::end(cfg.weight), others);
+    others[BRANCH] = 0;
+    random_op(rng, cfg, op, false, rng.pick(others, 8));
+  } else {
+    random_op(rng, cfg, op, false);
+  }
   if (((cfg_.chain_mask >> thread) & 1) && op.index % tcfg_[thread].chain_every == 0) {
     // each load's address comes from the previous load
     op = ProgOp();

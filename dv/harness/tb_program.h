@@ -10,7 +10,7 @@ uint64_t op_result(int thread, uint64_t key, int cls, const AReg src_reg[3], con
 uint64_t op_offset(uint64_t base, uint64_t imm, unsigned size);
 uint64_t initial_reg_value(int thread, bool fp, int areg);
 uint8_t initial_mem_byte(int thread, uint64_t offset);
-void random_op(Rng &rng, const Config &cfg, ProgOp &op, bool junk);
+void random_op(Rng &rng, const Config &cfg, ProgOp &op, bool junk, int cls = -1);
 
 // registers and memory of one thread as its program is written, in program order
 struct ProgramState {
@@ -38,6 +38,7 @@ class RandomProgram : public ProgramSource {
   Config tcfg_[NUM_THREADS];
   uint64_t generation_ = 0;
   Rng rng_[NUM_THREADS];
+  uint8_t branch_quad_[NUM_THREADS] = {};
   std::vector<ProgOp> ops_[NUM_THREADS];
   ProgramState state_[NUM_THREADS];
 };
