@@ -1044,27 +1044,34 @@ void Invariants::probe_rate() {
       int waiting = 0;
       int ready_now = 0;
       int loads = 0;
+      int behind_store = 0;
+      int stores_on_operands = 0;
       for (int u = 0; u < NUM_THREADS; u++) {
+        bool older_store = false;
         for (auto &track : tracked_[u]) {
           if (!track.needs_sched) continue;
           uint64_t issue = track.uop->first_issue;
+          uint64_t ready = operands_ready(*track.uop);
+          bool operands = ready != NEVER && ready <= now_;
           if (now_ < track.r1_cycle + 3) {
             renaming++;
           } else if (issue == NO_CYCLE) {
             waiting++;
-            uint64_t ready = operands_ready(*track.uop);
-            ready_now += ready != NEVER && ready <= now_;
+            ready_now += operands;
+            behind_store += track.is_load && operands && older_store;
+            stores_on_operands += track.is_store && !operands;
           } else if (track.is_load && now_ <= issue + 3) {
             loads++;
           }
+          if (track.is_store && issue == NO_CYCLE) older_store = true;
         }
       }
       std::printf("rate pool stall cycle %llu t%d took %d: int free %d, fp free %d, rob %d (banks %d %d %d %d), "
-                  "sched %d (renaming %d, waiting %d of which ready %d, loads before status %d), lq %d, sq %d; "
-                  "next%s\n",
+                  "sched %d (renaming %d, waiting %d of which ready %d, loads before status %d, ready loads behind "
+                  "a store %d, stores waiting on operands %d), lq %d, sq %d; next%s\n",
                   static_cast<unsigned long long>(now_), t, took_[t], int_free, fp_free, occ[R_ROB], bank_held[0],
                   bank_held[1], bank_held[2], bank_held[3], occ[R_SCHED], renaming, waiting, ready_now, loads,
-                  occ[R_LQ], occ[R_SQ], ahead.c_str());
+                  behind_store, stores_on_operands, occ[R_LQ], occ[R_SQ], ahead.c_str());
     }
   }
 }
