@@ -16,45 +16,39 @@ Targets and measurements
      - Reason
    * - One-thread rename rate below 4 per cycle (``make
        test-top-measure``, measure-1t)
-     - Missed, 3.967 to 3.972 on seeds 1 to 3 with 35% branches. Every lost
-       slot is a ``STALL_CKPT`` cycle (1,406 to 1,602 per seed). The thread
+     - Missed by a few slots. The mix of measure-1t keeps every port
+       at most 77% busy and holds 3.6 of the 16 checkpoints on average, and
+       its groups take three and four checkpoints 1,505 to 1,612 and 150 to
+       263 times per seed. The rate is 3.999, 4.000 and 3.999 on seeds 1 to
+       3 (69, 41 and 82 slots short of 400,000). Every lost slot is a full
+       scheduler (``STALL_POOL``, 16 to 36 cycles per seed) or all 16
+       checkpoints held (``STALL_CKPT``, 4 or 5 cycles), in bursts of a few
+       cycles in which no other pool is short. In 71 of the 84 scheduler
+       stalls ready loads wait behind an older store that waits on its
+       operands, because a load issues only after every older store of its
+       thread, and the other entries wait on operand chains. The scheduler
+       count matches the testbench's split of its holders in every stall
+       cycle.
+   * - One-thread rename rate with saturated ports (``make
+       measure-rate-saturated``, measure-1t-35 and measure-1t-20)
+     - Missed, and not a free-resource case. At 35% branches (measure-1t-35)
+       the rate is 3.967 to 3.972 on seeds 1 to 3, and every lost slot is a
+       ``STALL_CKPT`` cycle (1,406 to 1,602 per seed). P0 and P1 take the
+       branches and issue 0.96 and 0.94 micro-ops per cycle. The thread
        takes 1.25 checkpoints per cycle and holds each for 7.1 cycles on
-       average (four from R1 to the issue port, 1.3 waiting on operands, 1.8
-       waiting for P0 or P1), so 8.9 of the 16 are held on average, and 13 or
-       more in 11% of cycles, when a group of three or four requests no longer
-       fits. In the stall cycles of seed 1 the held checkpoints belong, on
-       average, to 5.0 branches between R1 and the issue port, 3.5 waiting on
-       operands, 4.7 ready but not issued and 1.5 resolving in that cycle. No
-       checkpoint is held after its resolution and every free checkpoint is
-       pre-selected, so the pool is exhausted by branches that have not
-       resolved, at its peaks rather than on average. The rename units have no
-       design limit left in these cycles. A ready branch waits for a port
-       with P0 or P1 idle in fewer than 2% of its waiting cycles, so the
-       branch ports are busy rather than badly bound. The remaining levers
-       lie outside the rename units or against the timing of R1. One
-       checkpoint per group would need ``gw_rob`` and ``gw_flush`` to keep
-       bank tails, sequence number and fetch tag per slot instead of per
-       checkpoint. Reuse of a checkpoint in its resolution cycle would have
-       let 1,272 of the 1,541 stalls of seed 1 through, but it puts
-       ``i_resolve`` in front of the R1 grant, which already fails setup on
-       the small build, and changes the rule of :doc:`interface` that a
-       checkpoint freed in cycle c is taken in c+1.
-   * - One-thread rename rate at 20% branches (``make measure-rate-20``,
-       measure-1t-20)
-     - Missed, 3.998 on seeds 1 to 3. 45 to 75 ``STALL_CKPT`` cycles per
-       seed come from the tail of the checkpoint lifetimes (mean 7.6 cycles,
-       5.5 held on average, lifetimes up to 34 cycles behind long operand
-       chains). 24 to 54 ``STALL_POOL`` cycles per seed are a full scheduler:
-       in each of them the scheduler count plus the micro-ops taken is exactly
-       64, and no register, reorder buffer, load or store queue pool is short.
-       On average 6.2 of the counted entries are still in R2 or DS, 4.3 are
-       loads waiting for their status and 51.4 wait in the scheduler, 41 of
-       them on operands, so the one thread's dependence chains fill the
-       scheduler in bursts while its three ALU ports are 91% busy. Mixes with 15 to 18% branches
-       and more loads, stores or FPU micro-ops (tried with ``--weights``)
-       also stop on a full scheduler, so no branch rate was found at which a
-       lone thread meets 4.0 with free resources, and ``measure-1t`` keeps
-       its 35% mix.
+       average (four from R1 to the issue port, 1.3 on operands, 1.8 waiting
+       for P0 or P1), so 8.9 of the 16 are held on average and 13 or more in
+       11% of cycles, when a group of three or four requests no longer fits.
+       Every free checkpoint is pre-selected and none is held after its
+       resolution. 1,272 of the 1,541 stalls of seed 1 would fit if a
+       checkpoint could be taken in the cycle of its resolution, which the
+       rule of :doc:`interface` (freed in c, taken in c+1) does not allow and
+       which would put ``i_resolve`` in front of the R1 grant. At 20%
+       branches and 45% ALU (measure-1t-20) the rate is 3.998 on each seed,
+       with 24 to 54 ``STALL_POOL`` cycles (a full scheduler, with P0 to P2
+       issuing 0.95, 0.93 and 0.83 micro-ops per cycle) and 45 to 75
+       ``STALL_CKPT`` cycles from the tail of the checkpoint lifetimes (up to
+       34 cycles).
    * - Per-thread mode within 3% of the best fixed cap (``make
        measure-caps``)
      - Met at 10 of 10 mixes, but with a sweep in STEP 40 over 40 epochs of

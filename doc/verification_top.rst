@@ -129,10 +129,15 @@ starts at a marker value, so a read of a wrong or unwritten register is seen.
      - writes the low bytes of ``src1`` at the same kind of address
 
 Classes follow test weights. A BRANCH requests a checkpoint with probability
-0.9 and writes a link register with probability 0.2. A small share of the
-micro-ops carry a decode exception or raise an execution exception, which the
-reference treats as a trap that does not write its destination. The next
-program index is then the first micro-op of the trap handler.
+0.9 and writes a link register with probability 0.2. A test can also turn a
+share of the program quads (the four micro-ops from an index that is a
+multiple of four) into branch quads, which hold four checkpoint-requesting
+branches, or three and one micro-op of another class in a random place, with
+equal chance. A lone thread that renames four micro-ops in every cycle keeps
+its quads aligned with its R1 groups. A small share of the micro-ops carry a
+decode exception or raise an execution exception, which the reference treats
+as a trap that does not write its destination. The next program index is then
+the first micro-op of the trap handler.
 
 Log programs
 ------------
@@ -550,9 +555,10 @@ run are printed on the ``summary`` line and totalled by the runner.
      - the rate and mispredict measurements on seeds 1 to 3 (the mispredict
        measurements with four and with two threads), isolation on seed 1
      - see below
-   * - ``measure-rate-20`` (outside CI)
-     - ``measure-1t-20`` on seeds 1 to 3, logs in ``build/top/rate-logs``
-     - 6 min per run on the shared machine
+   * - ``measure-rate-saturated`` (outside CI)
+     - ``measure-1t-35`` and ``measure-1t-20`` on seeds 1 to 3, logs in
+       ``build/top/rate-logs``
+     - 2 to 6 min per run on the shared machine
    * - ``test-top-directed``
      - the eleven directed tests on seed 1, with the known failing list
      - 10 s
@@ -1054,14 +1060,20 @@ can be traced to checkpoints, caps, free pools or slots.
      - Target
    * - ``rename_1t``
      - thread 0 alone, threads 1 to 3 parked from reset, no mispredicts,
-       misses or backpressure, 30% ALU, 35% branch, 18% loads, 8% stores,
-       3% MUL, 6% FPU. About one group in eight holds three or four
-       checkpoint requests. Transfers per cycle over cycles 2,000 to
-       102,000.
+       misses or backpressure, 33% ALU, 16% branch, 2% MUL, 28% loads, 4%
+       stores, 17% FPU, and 1% of the program quads turned into branch
+       quads. Transfers per cycle over cycles 2,000 to 102,000. The run fails
+       when the window renames no group of three or no group of four
+       checkpoints.
+     - at least 4.0
+   * - ``rename_1t_35``
+     - as ``rename_1t`` with 30% ALU, 35% branch, 3% MUL, 18% loads, 8%
+       stores, 6% FPU and no branch quads (``measure-1t-35``, run by ``make
+       measure-rate-saturated`` outside CI)
      - at least 4.0
    * - ``rename_1t_20``
-     - as ``rename_1t`` with 45% ALU and 20% branch (``measure-1t-20``, run
-       by ``make measure-rate-20`` outside CI)
+     - as ``rename_1t_35`` with 45% ALU and 20% branch (``measure-1t-20``,
+       run by ``make measure-rate-saturated`` outside CI)
      - at least 4.0
    * - ``rename_4t``
      - four threads, 55% ALU, 10% branch, 18% loads, 8% stores, 3% MUL,
@@ -1098,11 +1110,18 @@ can be traced to checkpoints, caps, free pools or slots.
      - Result
    * - ``rename_1t``
      - 1 to 3
+     - 3.999 (seed 1), 4.000 (seed 2, 41 slots short of 400,000), 3.999
+       (seed 3), each stall a full scheduler (``STALL_POOL``) or all 16
+       checkpoints held (``STALL_CKPT``)
+     - 4.0
+     - missed
+   * - ``rename_1t_35`` (``make measure-rate-saturated``)
+     - 1 to 3
      - 3.970 (seed 1), 3.972 (seed 2), 3.967 (seed 3), each stall a
        ``STALL_CKPT`` cycle
      - 4.0
      - missed
-   * - ``rename_1t_20`` (``make measure-rate-20``)
+   * - ``rename_1t_20`` (``make measure-rate-saturated``)
      - 1 to 3
      - 3.998 on each seed, 45 to 75 ``STALL_CKPT`` and 24 to 54
        ``STALL_POOL`` cycles (full scheduler)
@@ -1166,6 +1185,60 @@ nearly always full (0, 0 and 3 of 615, 598 and 664 window cycles on seeds 1
 to 3), so the four-thread runs can hardly fail this target. The two-thread
 runs leave 12 to 14 window cycles per seed with a free slot.
 
+One-thread mix
+~~~~~~~~~~~~~~
+
+A lone thread that renames four micro-ops per cycle also issues four per
+cycle on the six ports, so the ports are two thirds busy on average whatever
+the mix. The mix of ``rename_1t`` was chosen from the port table of
+:doc:`interface` before it was run, so that each group of ports carries about
+two thirds of its issue rate and no pool comes near its size. The branch
+quads raise the branch share from 16% to 16.7%.
+
+.. list-table:: Demand of ``rename_1t`` at four micro-ops per cycle
+   :header-rows: 1
+
+   * - Ports
+     - Classes
+     - Share of the micro-ops
+     - Micro-ops per cycle
+     - Share of the ports' issue rate
+   * - P0, P1, P2
+     - ALU, BRANCH, MUL
+     - 51.4%
+     - 2.06
+     - 69%
+   * - P0, P1
+     - BRANCH
+     - 16.7%
+     - 0.67
+     - 33%
+   * - P3, P4
+     - LOAD, STORE
+     - 31.8%
+     - 1.27
+     - 64%
+   * - P4
+     - STORE
+     - 4.0%
+     - 0.16
+     - 16%
+   * - P5
+     - FPU
+     - 16.8%
+     - 0.67
+     - 67%
+
+The pools follow from the same rate. 15.1% of the micro-ops request a
+checkpoint, 0.61 per cycle, and each is held for at least the four cycles
+from R1 to its issue port, so about 3 to 4 of the 16 checkpoints are held on
+average. A micro-op holds its scheduler entry from R1 to its select, at
+least four cycles, and a load four more to its status, so by Little's law at
+least 20.4 of the 64 entries are held on average. The store share is low
+because a load is issued only after every older store of its thread, so a
+store that waits on a long operand holds back every younger load and the
+micro-ops that depend on them, all of them in the scheduler.
+
 Stall diagnostics
 ~~~~~~~~~~~~~~~~~
 
@@ -1201,39 +1274,67 @@ for loads and FPU micro-ops.
      - one line per ``STALL_POOL`` cycle with the free integer and FP
        registers, the reorder buffer, scheduler, load and store queue counts,
        the scheduler holders (renamed and not yet written, waiting, ready,
-       loads before their status) and the micro-ops that were not taken
+       loads before their status, ready loads held behind an older store
+       that has not issued, stores waiting on operands) and the micro-ops
+       that were not taken
+   * - ``rate groups by checkpoints taken``
+     - R1 groups of the window by the checkpoints they take, 0 to 4. A run
+       with branch quads fails when it has no group of three or no group of
+       four.
+   * - ``rate classes renamed``, ``rate issues per port and cycle``
+     - the mix as renamed, and the issues of each port per window cycle
+   * - ``rate occupancy mean/peak``
+     - the sum of ``OCC_*`` over the threads, mean and largest, per pool
    * - ``rate cycles ready and not on a port``
      - micro-op cycles in which a micro-op was ready and not issued, and of
        them the cycles in which a port of its class issued nothing
 
 With ``--verbose`` every ``STALL_CKPT`` cycle is also printed.
 
-In ``rename_1t`` about 10% of the four-entry queue heads hold three or four
-checkpoint requests (seed 1: 8,918 with three and 987 with four), and R1
-groups take three and four checkpoints in one cycle (8,217 and 851 groups).
-The window counts 1,541 ``STALL_CKPT`` cycles and no ``STALL_POOL`` cycle.
-The stall diagnostics of the run account for them as follows (seed 1). The
-thread takes 1.25 checkpoints per cycle, each out of the pool for 7.10 cycles
-on average (four to the issue port, 1.27 on operands, 1.83 for a port), so
-8.87 are held per cycle on average, the same figure as the mean of
-``OCC_CKPT``, and 13 or more in 10,918 cycles. In the stall cycles the free
-checkpoints are fewer than the group's requests, every held checkpoint
-belongs to a branch that has not resolved (on average 5.0 before the issue
-port, 3.5 on operands, 4.7 ready, 1.5 resolving in the stall cycle), and no
-other pool is short. 1,272 of the stalls would have fitted had the
-resolutions of their own cycle been free already, which the interface rule
-(a checkpoint freed in cycle c is taken in c+1) does not allow.
+In ``rename_1t`` (``make test-top-measure``) the ports issue 0.77 (P0), 0.70
+(P1), 0.58 (P2), 0.63 (P3), 0.64 (P4) and 0.67 (P5) micro-ops per cycle on
+every seed, which matches the demand above, and the pools hold on average
+(seed 1) 74.9 integer and 25.7 FP registers, 124.7 reorder buffer, 23.5
+scheduler, 34.5 load queue and 5.1 store queue entries and 3.6 checkpoints.
+Its R1 groups take three and four checkpoints in one cycle 1,505 to 1,612 and
+150 to 263 times per seed. Fewer groups of four are seen than branch quads
+were written, because each lost slot shifts the quads against the R1 groups.
+69, 41 and 82 slots are lost on seeds 1 to 3, in bursts of a few cycles. Every
+``STALL_POOL`` cycle (32, 16 and 36) is a full scheduler, counted at 61 to 64
+entries before the group, while at least 39 integer and 25 FP registers are
+free and the reorder buffer holds at most 140 entries. In 71 of the 84 such
+cycles the scheduler holds ready loads behind an older store that waits on its
+operands, up to 20 in one cycle, and the rest of its entries wait on operand
+chains. The ``STALL_CKPT`` cycles (4, 5 and 4) fall in the same bursts, with
+all 16 checkpoints held by branches that mostly wait on operands. The mix
+therefore leaves every port and pool free on average, but its dependence
+chains and the load-after-store rule fill the scheduler in rare bursts.
 
-``rename_1t_20`` keeps the other classes of ``rename_1t`` and moves 15 of its
-35 points of branches to ALU. It shows what limits a lone thread once the
-checkpoints are mostly free. Its groups still take three and four
-checkpoints (seed 1: 1,961 and 127 R1 groups). Its ``STALL_POOL`` cycles are
-a full scheduler, with 51.4 of the 64 counted entries waiting in the
-scheduler (41 of them on operands), 6.2 in R2 or DS and 4.3 loads before
-their status, and its ``STALL_CKPT`` cycles come from the longest checkpoint
-lifetimes (up to 34 cycles). In ``rename_4t``
-the stalls are nearly all ``STALL_SLOT``, because four threads share four
-slots.
+``rename_1t_35`` (``make measure-rate-saturated``) is the earlier mix of
+``rename_1t``, and it saturates P0 and P1 (0.96 and 0.94 micro-ops per cycle)
+and the checkpoints. About 10% of its four-entry queue heads hold three or
+four checkpoint requests, and its R1 groups take three and four checkpoints
+8,045 and 840 times (seed 1). The window counts 1,541 ``STALL_CKPT`` cycles
+and no ``STALL_POOL`` cycle (seed 1). The thread takes 1.25 checkpoints per
+cycle, each out of the pool for 7.10 cycles on average (four to the issue
+port, 1.27 on operands, 1.83 for a port), so 8.87 are held per cycle on
+average, the same figure as the mean of ``OCC_CKPT``, and 13 or more in 10,918
+cycles. In the stall cycles the free checkpoints are fewer than the group's
+requests, every held checkpoint belongs to a branch that has not resolved (on
+average 5.0 before the issue port, 3.5 on operands, 4.7 ready, 1.5 resolving
+in the stall cycle), and no other pool is short. 1,272 of the stalls would
+have fitted had the resolutions of their own cycle been free already, which
+the interface rule (a checkpoint freed in cycle c is taken in c+1) does not
+allow.
+
+``rename_1t_20`` (``make measure-rate-saturated``) moves 15 of the 35 points
+of branches to ALU, which saturates P0 to P2 instead (0.95, 0.93 and 0.83
+micro-ops per cycle). Its ``STALL_POOL`` cycles are a full scheduler, with
+51.4 of the 64 counted entries waiting in the scheduler (41 of them on
+operands), 6.2 in R2 or DS and 4.3 loads before their status, and its
+``STALL_CKPT`` cycles come from the longest checkpoint lifetimes (up to 34
+cycles). In ``rename_4t`` the stalls are nearly all ``STALL_SLOT``, because
+four threads share four slots.
 
 Readings of the specification
 -----------------------------
@@ -1360,6 +1461,14 @@ the harness. The directed tests were not tried this way.
      - model hold from 24 cycles earlier or to 48 cycles later:
        ``caps-hold`` 1 fails. Invariant hold window 24 cycles late at
        either end: ``stress`` 1 fails in cycles 72 and 122
+   * - Four renames per cycle for one thread with free resources
+     - ``rename_1t`` of ``measure-1t`` (``make test-top-measure``), MISSED
+       below 4.0. The run fails when its window renames no group of three or
+       no group of four checkpoints.
+     - missed, see the measurement above
+     - branch quads requested with no branches in the mix
+       (``--weights=33,0,2,0,28,4,17,0 --branch-groups=0.0000001``):
+       ``measure-1t`` 1 fails with no group of three or four
    * - No rename slot lost by other threads during a mispredict
      - ``mispredict_lost_slots`` of ``measure-mispredict`` and
        ``measure-mispredict-2t`` (``make test-top-measure``), MISSED on any
