@@ -620,6 +620,8 @@ make targets use only ``--run-cycles``.
      - threads that run programs
    * - ``--weights=A,B,...``
      - class weights in ``uop_class_e`` order
+   * - ``--branch-groups=P``
+     - share of the program quads that are branch quads
    * - ``--max-group=N``, ``--withhold=P``
      - largest decode group, probability of a cycle with no valid slot
    * - ``--unit-busy=P``
