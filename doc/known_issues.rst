@@ -102,6 +102,13 @@ Tests and checks
        checked while every other unparked thread may be held, so a cap broken
        only around the edges of a miss hold is not seen. The scheduler and
        checkpoint caps are checked against bounds only.
+   * - Cap level past the first epoch end (every-cycle caps check)
+     - Weakness. The caps check takes the level from the engine. The cap
+       level check holds it to ``LEVEL_INIT`` only up to the first epoch end
+       and only in runs that write no level setting, and the cap model of
+       ``make test-top-caps`` checks the level only in its own runs. A soak
+       run of a million cycles passes about 15 epoch ends with its caps
+       checked against levels that nothing compares with a reference.
    * - Caps in the small build (``make test-top-small``)
      - Weakness. At the reset level every cap of the small build equals the
        structure size, so only the two ``caps-low`` runs (fixed level 8)

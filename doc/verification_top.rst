@@ -408,6 +408,13 @@ when ``gw_acct`` and ``gw_freelist`` apply them.
        ``o_level`` and the ratios as written over APB. The scheduler is
        checked one cycle later against the micro-ops not yet issued, because
        an entry can be released in the cycle its micro-op is selected.
+   * - Cap level
+     - every level is ``LEVEL_INIT`` from the first cycle after reset until
+       the first epoch end
+     - ``o_level`` against the reset value of ``LEVEL_INIT``, while fewer
+       than ``EPOCH`` less four cycles have passed since reset and no
+       register other than ``CTRL`` with an unchanged ``MODE`` was written.
+       It keeps the caps check independent of the engine in those cycles.
    * - Isolation
      - a flush, trap or park of one thread leaves every other thread's
        reference state unchanged, unless that thread committed or was flushed
@@ -1286,12 +1293,18 @@ the harness. The directed tests were not tried this way.
      - checked
      - every live destination counted twice: ``smoke`` 1 fails in cycle 2
    * - No thread ever exceeds its cap
-     - caps, every cycle of every run, with the level of ``o_level``.
+     - caps, every cycle of every run, with the level of ``o_level``, and
+       the cap level check, which holds that level to ``LEVEL_INIT`` up to
+       the first epoch end of every run that writes no level setting.
        ``caps-trace``, ``caps-hold`` and ``caps-uncapped`` against the
        level of the cap model (``make test-top-caps``). ``caps-low`` on the
        small build.
-     - checked, scheduler and checkpoints against bounds only
-     - caps at three quarters: ``caps`` 1 fails (32 INT above a cap of 30)
+     - checked, scheduler and checkpoints against bounds only. Past the
+       first epoch end of a run without the cap model (the soak) the level
+       is taken from the engine unchecked.
+     - caps at three quarters: ``caps`` 1 fails (32 INT above a cap of 30).
+       ``LEVEL_INIT`` expected one higher: ``smoke`` 1 on the small build
+       fails in the first cycle after reset
    * - An event on one thread never changes another's mappings, occupancy
        or order
      - at the ports: exact ``OCC_*`` of every thread in every cycle, source
@@ -1301,6 +1314,14 @@ the harness. The directed tests were not tried this way.
      - checked through the port checks
      - ``OCC_ROB`` expected one higher after another thread's flush:
        ``stress`` 1 fails in cycle 16
+   * - Every poison bit names a shadow slot held by a live load, at every
+       clock edge (the same-cycle rule of :doc:`replay_protocol`)
+     - RTL assertions ``a_poison_live`` of ``gw_busy``, ``gw_sched`` and
+       ``gw_sched_delay`` and ``a_lookup_poison_live`` of ``gw_busy``, in
+       every Verilator run (``--assert``). At the ports, the poison and slot
+       announcement checks of every issue.
+     - checked in the RTL
+     - not tried
    * - Every issued micro-op completes exactly once despite replays
      - completion count, every cycle of every run
      - checked

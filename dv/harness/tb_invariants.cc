@@ -67,6 +67,7 @@ void Invariants::reset() {
     level_change_[t] = 0;
   }
   config_write_ = 0;
+  level_write_ = false;
   occ_sampled_ = false;
   since_reset_ = 0;
   gate_prev_ = parked_prev_ = 0;
@@ -160,6 +161,7 @@ void Invariants::begin_cycle() {
     level_prev_[t] = level;
   }
   occ_sampled_ = true;
+  check_level();
   check_ownership();
   check_occupancy();
 }
@@ -274,9 +276,12 @@ void Invariants::snoop_apb() {
     if (addr < 0x100) {
       config_write_ = now_;
       uint32_t &value = regs_[(addr / 4) & 63];
+      uint32_t before = value;
       for (int b = 0; b < 4; b++) {
         if ((top.i_pstrb >> b) & 1) value = (value & ~(0xFFu << (8 * b))) | (top.i_pwdata & (0xFFu << (8 * b)));
       }
+      bool same_mode = addr == GW_CTRL && ((before ^ value) & GW_CTRL_MODE_MASK) == 0;
+      if (!same_mode) level_write_ = true;
     }
     // a write to a counter in a cycle in which it counts wins
     for (int t = 0; t < NUM_THREADS; t++) {
@@ -503,6 +508,21 @@ void Invariants::check_ownership() {
         fail(std::string(f ? "FP" : "integer") + " register " + text(p) + " is free " + text(free) + ", mapped " +
              text(mapped) + " and the destination of " + text(owners[f][p]) + " live micro-ops");
       }
+    }
+  }
+}
+
+// every level is LEVEL_INIT until the first epoch end, which the caps check relies on, because it takes the level
+// from the engine. A write other than CTRL with its mode unchanged ends the check, and so does the epoch end.
+void Invariants::check_level() {
+  if (level_write_ || since_reset_ < 1 || since_reset_ + 4 >= GW_EPOCH_RESET) return;
+  const Vgw_tb_top &top = *env_.top_;
+  for (int t = 0; t < NUM_THREADS; t++) {
+    uint32_t level = uint32_t(field(top.o_level, t * LEVEL_W, LEVEL_W));
+    level_checks_++;
+    if (level != GW_LEVEL_INIT_RESET) {
+      fail("the cap level of t" + text(t) + " is " + text(level) + " before the first epoch end, LEVEL_INIT is " +
+           text(GW_LEVEL_INIT_RESET));
     }
   }
 }
@@ -1089,14 +1109,14 @@ void Invariants::print() {
   std::printf(
       "invariants cycles=%llu cap_checks=%llu cap_skips=%llu completions=%llu replays=%llu flush_snapshots=%llu "
       "stall_compares=%llu stall_skips=%llu split_cap=%llu split_fit=%llu gate_high=%llu gate_low=%llu "
-      "known_gate_low=%llu\n",
+      "known_gate_low=%llu level_checks=%llu\n",
       static_cast<unsigned long long>(checked_cycles_), static_cast<unsigned long long>(cap_checks_),
       static_cast<unsigned long long>(cap_skips_), static_cast<unsigned long long>(completions_),
       static_cast<unsigned long long>(replays_), static_cast<unsigned long long>(flush_snapshots_),
       static_cast<unsigned long long>(stall_compares_), static_cast<unsigned long long>(stall_skips_),
       static_cast<unsigned long long>(split_cap_), static_cast<unsigned long long>(split_fit_),
       static_cast<unsigned long long>(gate_must_), static_cast<unsigned long long>(gate_must_not_),
-      static_cast<unsigned long long>(known_gate_));
+      static_cast<unsigned long long>(known_gate_), static_cast<unsigned long long>(level_checks_));
   std::printf("groups by checkpoints taken: 0:%llu 1:%llu 2:%llu 3:%llu 4:%llu\n",
               static_cast<unsigned long long>(branch_groups_[0]), static_cast<unsigned long long>(branch_groups_[1]),
               static_cast<unsigned long long>(branch_groups_[2]), static_cast<unsigned long long>(branch_groups_[3]),

@@ -77,6 +77,7 @@ class Invariants {
   void check_ownership();
   void check_occupancy();
   void check_caps();
+  void check_level();
   void check_stalls();
   void check_fetch_gate();
   void check_isolation_snapshot();
@@ -124,6 +125,8 @@ class Invariants {
   uint32_t level_prev_[NUM_THREADS] = {};
   uint64_t level_change_[NUM_THREADS] = {};
   uint64_t config_write_ = 0;
+  // a write that can move a level before the first epoch end
+  bool level_write_ = false;
   bool occ_sampled_ = false;
   uint64_t since_reset_ = 0;
   uint32_t gate_prev_ = 0;
@@ -146,6 +149,7 @@ class Invariants {
   uint64_t checked_cycles_ = 0;
   uint64_t cap_checks_ = 0;
   uint64_t cap_skips_ = 0;
+  uint64_t level_checks_ = 0;
   uint64_t completions_ = 0;
   uint64_t replays_ = 0;
   uint64_t stall_compares_ = 0;
