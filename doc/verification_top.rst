@@ -1049,7 +1049,9 @@ Each measurement prints one line of the form
 line adds the mean, the count and how many were within the target), where R
 is ``met``, ``missed``, or ``incomplete`` when the run failed before its window
 closed. A missed target makes an otherwise clean run exit with status 3 and the word
-MISSED. The rate tests also clear the ``STALL_*`` counters of every active
+MISSED. ``test-top-measure-known`` fails only on errors and on missed targets, so
+a mispredict run in which no mispredict was followed to R1, or no mispredict
+window opened, reports an error besides its ``incomplete`` result. The rate tests also clear the ``STALL_*`` counters of every active
 thread at the start of the window and print them at its end, so a missed rate
 can be traced to checkpoints, caps, free pools or slots.
 

@@ -1140,6 +1140,8 @@ void Invariants::print() {
         static_cast<unsigned long long>(open_cycles_),
                 window_cycles_ == 0 ? "incomplete" : met ? "met" : "missed");
     if (!first_lost_.empty()) std::printf("first lost slot: %s\n", first_lost_.c_str());
+    // an incomplete result is not a missed target, which test-top-measure-known would let pass
+    if (window_cycles_ == 0) env_.fail("no mispredict window was measured, so no lost slot could be seen");
   }
 }
 

@@ -486,6 +486,7 @@ void Env::print_measurements() {
         "result=%s\n",
         static_cast<unsigned long long>(worst), latencies_.empty() ? 0.0 : total / double(latencies_.size()),
         latencies_.size(), within, latencies_.empty() ? "incomplete" : met ? "met" : "missed");
+    if (latencies_.empty()) fail("no mispredict was followed to its first new-path micro-op in R1");
   }
 }
 
