@@ -593,7 +593,12 @@ fail the target. Each such run must have its line in :doc:`known_issues`.
 in all, at three runs at a time on the shared machine, with the fetch gate
 check failing on any error and the stall split check on. The runs decided
 the split in about 2.0 million cycles and judged the gate low in about
-740,000. Each run took 28 to 125 s at about 500 to 1,000 cycles per second,
+740,000. With the cap level check added, the same 22 runs passed again and the
+check compared every level in every cycle of each run, because none of them
+writes a level setting or reaches the first epoch end. The directed tests,
+``make test-top-smoke``, ``make test-top-caps`` and seed 1 of both mispredict
+measurements passed on that build as well. Each run took 28 to 125 s at about
+500 to 1,000 cycles per second,
 so the whole list takes about 5 minutes at eight runs at a time on an idle
 machine of that speed. The soak has not been run yet. The binary is
 ``build/top/obj/Vgw_tb_top``, and logs of the make targets are kept in
