@@ -413,6 +413,13 @@ when ``gw_acct`` and ``gw_freelist`` apply them.
        ``o_level`` and the ratios as written over APB. The scheduler is
        checked one cycle later against the micro-ops not yet issued, because
        an entry can be released in the cycle its micro-op is selected.
+   * - Cap level
+     - every level is ``LEVEL_INIT`` from the first cycle after reset until
+       the first epoch end
+     - ``o_level`` against the reset value of ``LEVEL_INIT``, while fewer
+       than ``EPOCH`` less four cycles have passed since reset and no
+       register other than ``CTRL`` with an unchanged ``MODE`` was written.
+       It keeps the caps check independent of the engine in those cycles.
    * - Isolation
      - a flush, trap or park of one thread leaves every other thread's
        reference state unchanged, unless that thread committed or was flushed
@@ -592,7 +599,12 @@ fail the target. Each such run must have its line in :doc:`known_issues`.
 in all, at three runs at a time on the shared machine, with the fetch gate
 check failing on any error and the stall split check on. The runs decided
 the split in about 2.0 million cycles and judged the gate low in about
-740,000. Each run took 28 to 125 s at about 500 to 1,000 cycles per second,
+740,000. With the cap level check added, the same 22 runs passed again and the
+check compared every level in every cycle of each run, because none of them
+writes a level setting or reaches the first epoch end. The directed tests,
+``make test-top-smoke``, ``make test-top-caps`` and seed 1 of both mispredict
+measurements passed on that build as well. Each run took 28 to 125 s at about
+500 to 1,000 cycles per second,
 so the whole list takes about 5 minutes at eight runs at a time on an idle
 machine of that speed. The soak has not been run yet. The binary is
 ``build/top/obj/Vgw_tb_top``, and logs of the make targets are kept in
@@ -1050,7 +1062,9 @@ Each measurement prints one line of the form
 line adds the mean, the count and how many were within the target), where R
 is ``met``, ``missed``, or ``incomplete`` when the run failed before its window
 closed. A missed target makes an otherwise clean run exit with status 3 and the word
-MISSED. The rate tests also clear the ``STALL_*`` counters of every active
+MISSED. ``test-top-measure-known`` fails only on errors and on missed targets, so
+a mispredict run in which no mispredict was followed to R1, or no mispredict
+window opened, reports an error besides its ``incomplete`` result. The rate tests also clear the ``STALL_*`` counters of every active
 thread at the start of the window and print them at its end, so a missed rate
 can be traced to checkpoints, caps, free pools or slots.
 
@@ -1389,12 +1403,18 @@ the harness. The directed tests were not tried this way.
      - checked
      - every live destination counted twice: ``smoke`` 1 fails in cycle 2
    * - No thread ever exceeds its cap
-     - caps, every cycle of every run, with the level of ``o_level``.
+     - caps, every cycle of every run, with the level of ``o_level``, and
+       the cap level check, which holds that level to ``LEVEL_INIT`` up to
+       the first epoch end of every run that writes no level setting.
        ``caps-trace``, ``caps-hold`` and ``caps-uncapped`` against the
        level of the cap model (``make test-top-caps``). ``caps-low`` on the
        small build.
-     - checked, scheduler and checkpoints against bounds only
-     - caps at three quarters: ``caps`` 1 fails (32 INT above a cap of 30)
+     - checked, scheduler and checkpoints against bounds only. Past the
+       first epoch end of a run without the cap model (the soak) the level
+       is taken from the engine unchecked.
+     - caps at three quarters: ``caps`` 1 fails (32 INT above a cap of 30).
+       ``LEVEL_INIT`` expected one higher: ``smoke`` 1 on the small build
+       fails in the first cycle after reset
    * - An event on one thread never changes another's mappings, occupancy
        or order
      - at the ports: exact ``OCC_*`` of every thread in every cycle, source
@@ -1404,6 +1424,14 @@ the harness. The directed tests were not tried this way.
      - checked through the port checks
      - ``OCC_ROB`` expected one higher after another thread's flush:
        ``stress`` 1 fails in cycle 16
+   * - Every poison bit names a shadow slot held by a live load, at every
+       clock edge (the same-cycle rule of :doc:`replay_protocol`)
+     - RTL assertions ``a_poison_live`` of ``gw_busy``, ``gw_sched`` and
+       ``gw_sched_delay`` and ``a_lookup_poison_live`` of ``gw_busy``, in
+       every Verilator run (``--assert``). At the ports, the poison and slot
+       announcement checks of every issue.
+     - checked in the RTL
+     - not tried
    * - Every issued micro-op completes exactly once despite replays
      - completion count, every cycle of every run
      - checked
