@@ -59,12 +59,13 @@ elab:
 	$(call elab_build,full)
 
 # A measured target that is missed is a known issue listed in dv/harness/known_missed.txt.
-# Any other failure of a measurement run, and a miss not on that list, fails.
+# Any other failure of a measurement run, an incomplete measurement and a miss not on that list fail.
 test-top-measure-known: top-build
 	@$(MAKE) --no-print-directory test-top-measure > $(BUILD)/top/measure.out 2>&1; \
 	cat $(BUILD)/top/measure.out; \
 	for log in $(BUILD)/top/logs/measure-*.log; do \
 	  grep -q '^summary .* errors=0' $$log || { echo "$$log did not complete cleanly"; exit 1; }; \
+	  ! grep -q 'result=incomplete' $$log || { echo "$$log has a measurement without a window"; exit 1; }; \
 	done; \
 	missed=$$(grep -ohE 'name=[a-z0-9_]+ .*result=missed' $(BUILD)/top/logs/measure-*.log | cut -d' ' -f1 | cut -d= -f2); \
 	for name in $$missed; do \
