@@ -433,6 +433,7 @@ module gw_acct
   logic [ SLOT_CNT_W-1:0]                 first_count;
   logic                                   group_rob_unique;
   logic                                   group_preg_unique;
+  logic                                   group_offer_named;
   logic                                   group_seq_dense;
   logic [NUM_THREADS-1:0][     SUM_W-1:0] seq_held;
   logic [  ROB_BANKS-1:0][           1:0] bank_rows;
@@ -447,10 +448,20 @@ module gw_acct
     first_count       = '0;
     group_rob_unique  = 1'b1;
     group_preg_unique = 1'b1;
+    group_offer_named = 1'b1;
     group_seq_dense   = 1'b1;
     bank_rows         = '0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       if (o_r1[s].valid) begin
+        // the k-th destination of a file takes offer k of that file
+        if (o_r1[s].int_dst) begin
+          group_offer_named &= o_r1[s].offer == SLOT_IDX_W'(group[RES_INT])
+              && i_int_pre[o_r1[s].offer] == o_r1[s].preg;
+        end
+        if (o_r1[s].fp_dst) begin
+          group_offer_named &= o_r1[s].offer == SLOT_IDX_W'(group[RES_FP])
+              && i_fp_pre[o_r1[s].offer] == o_r1[s].preg;
+        end
         slot_count[o_r1[s].thread] = slot_count[o_r1[s].thread] + 1'b1;
         first_count = first_count + SLOT_CNT_W'(!o_r1[s].second);
         group[RES_ROB]   = group[RES_ROB] + 1'b1;
@@ -507,6 +518,9 @@ module gw_acct
 
   a_preg_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) group_preg_unique);
+
+  a_offer_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_offer_named);
 
   a_group_pools :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(group[RES_INT]) <= $countones(

@@ -51,52 +51,93 @@ module gw_acct_share
 );
 
   localparam int SUM_W = OCC_W + 1;
+  localparam int ENTRIES = NUM_THREADS * RENAME_WIDTH;
+  localparam int PLACES = NUM_THREADS + NUM_THREADS * NUM_THREADS * RENAME_WIDTH;
 
   typedef logic [SLOT_CNT_W-1:0] count_t;
   typedef logic [ROB_BANK_W-1:0] bank_t;
+  typedef logic [RENAME_WIDTH:0] room_t;
+  typedef logic [SLOT_IDX_W-1:0] index_t;
+
+  // what a slot takes from its queue entry
+  typedef struct packed {
+    thread_t          thread;
+    seq_t             seq;
+    dec_uop_t         uop;
+    logic             int_dst;
+    logic             fp_dst;
+    logic             is_load;
+    logic             is_store;
+    logic             needs_sched;
+    logic             takes_ckpt;
+    logic [OCC_W-1:0] snap_int;
+    logic [OCC_W-1:0] snap_fp;
+    logic [OCC_W-1:0] snap_lq;
+    logic [OCC_W-1:0] snap_sq;
+  } entry_t;
+
+  // what a slot takes from its place in the group
+  typedef struct packed {
+    logic                          second;
+    preg_t                         preg;
+    index_t                        offer;
+    rob_idx_t                      rob;
+    ckpt_idx_t                     ckpt;
+    logic [MAX_CKPT_PER_CYCLE-1:0] ckpt_wr;
+  } place_t;
 
   // per-entry needs
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              need_int;
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              need_fp;
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              need_load;
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              need_store;
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              need_sched;
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              need_ckpt;
-  bank_t   [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              bank;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] need_int;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] need_fp;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] need_load;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] need_store;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] need_sched;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] need_ckpt;
+  bank_t [NUM_THREADS-1:0][RENAME_WIDTH-1:0] bank;
+  entry_t [NUM_THREADS-1:0][RENAME_WIDTH-1:0] entry;
 
   // demand of the first n entries, n = 0 to RENAME_WIDTH
-  count_t  [NUM_THREADS-1:0][  RENAME_WIDTH:0][NUM_RES-1:0] demand;
+  count_t [NUM_THREADS-1:0][RENAME_WIDTH:0][NUM_RES-1:0] demand;
 
-  // pools
-  count_t                                                   int_avail;
-  count_t                                                   fp_avail;
-  count_t                                                   ckpt_avail;
-  logic    [  ROB_BANKS-1:0][             1:0]              rows_avail;
+  // headroom from registered state, bit d set when d more still fit
+  room_t [NUM_THREADS-1:0][NUM_RES-1:0] cap_room;
+  room_t int_room;
+  room_t fp_room;
+  room_t ckpt_room;
+  room_t sched_room;
+  room_t lq_room;
+  room_t sq_room;
+  logic [ROB_BANKS-1:0][1:0] rows_avail;
 
   // own checks of the prefix ending at entry k
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              cap_hit;
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              ckpt_cap_hit;
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              ckpt_pool_hit;
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              pool_hit;
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              own_ok;
-  count_t  [NUM_THREADS-1:0]                                share_max;
-  count_t  [NUM_THREADS-1:0][     NUM_RES-1:0]              max_demand;
-  logic    [NUM_THREADS-1:0][   ROB_BANKS-1:0]              max_banks;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] cap_hit;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] ckpt_cap_hit;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] ckpt_pool_hit;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] pool_hit;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] own_ok;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH:0] own_len;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH:0][ROB_BANKS-1:0] lead_banks;
+
+  // second share behind every first thread f and first share length m
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][RENAME_WIDTH-1:0][RENAME_WIDTH-1:0] joint_ckpt_hit;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][RENAME_WIDTH-1:0][RENAME_WIDTH-1:0] joint_run;
 
   // thread choice
-  logic    [NUM_THREADS-1:0]                                first_oh;
-  logic    [NUM_THREADS-1:0]                                second_oh;
-  thread_t                                                  first;
-  thread_t                                                  second;
-  count_t                                                   n1;
-  count_t                                                   n2;
-  count_t  [    NUM_RES-1:0]                                first_demand;
-  logic    [  ROB_BANKS-1:0]                                first_banks;
+  logic [NUM_THREADS-1:0] first_oh;
+  logic [NUM_THREADS-1:0] second_oh;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH:0] first_len;
+  logic [RENAME_WIDTH-1:0] first_run;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] second_ok;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] second_joint_ckpt;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] take_run;
+  logic [NUM_THREADS-1:0][RENAME_WIDTH:0] take_len;
 
-  // checks of the second share against what the first one leaves
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              joint_ckpt_hit;
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              joint_pool_hit;
-  logic    [NUM_THREADS-1:0][RENAME_WIDTH-1:0]              second_ok;
+  // slot sources
+  logic [RENAME_WIDTH-1:0][ENTRIES-1:0] entry_sel;
+  logic [RENAME_WIDTH-1:0][PLACES-1:0] place_sel;
+  place_t [RENAME_WIDTH-1:0][PLACES-1:0] place;
+  entry_t [RENAME_WIDTH-1:0] slot_entry;
+  place_t [RENAME_WIDTH-1:0] slot_place;
 
   function automatic count_t count_ones(logic [RENAME_WIDTH-1:0] bits);
     count_t sum;
@@ -107,8 +148,49 @@ module gw_acct_share
     return sum;
   endfunction
 
-  function automatic logic exceeds(logic [OCC_W-1:0] base, count_t more, logic [OCC_W-1:0] limit);
-    return (SUM_W'(base) + SUM_W'(more)) > SUM_W'(limit);
+  function automatic room_t cap_headroom(logic [OCC_W-1:0] used, logic [OCC_W-1:0] limit);
+    logic  [SUM_W-1:0] diff;
+    room_t             room;
+    diff = SUM_W'(limit) - SUM_W'(used);
+    for (int d = 0; d <= RENAME_WIDTH; d++) begin
+      room[d] = !diff[SUM_W-1] && diff[SUM_W-2:0] >= OCC_W'(d);
+    end
+    return room;
+  endfunction
+
+  function automatic room_t pool_headroom(logic [OCC_W-1:0] free);
+    room_t room;
+    for (int d = 0; d <= RENAME_WIDTH; d++) begin
+      room[d] = free >= OCC_W'(d);
+    end
+    return room;
+  endfunction
+
+  // the candidates are one-hot, so an OR tree selects
+  function automatic entry_t pick_entry(logic [ENTRIES-1:0] sel, entry_t [ENTRIES-1:0] cand);
+    entry_t [ENTRIES-1:0] node;
+    for (int i = 0; i < ENTRIES; i++) begin
+      node[i] = cand[i] & {$bits(entry_t) {sel[i]}};
+    end
+    for (int step = 1; step < ENTRIES; step = 2 * step) begin
+      for (int i = 0; i + step < ENTRIES; i = i + 2 * step) begin
+        node[i] = node[i] | node[i+step];
+      end
+    end
+    return node[0];
+  endfunction
+
+  function automatic place_t pick_place(logic [PLACES-1:0] sel, place_t [PLACES-1:0] cand);
+    place_t [PLACES-1:0] node;
+    for (int i = 0; i < PLACES; i++) begin
+      node[i] = cand[i] & {$bits(place_t) {sel[i]}};
+    end
+    for (int step = 1; step < PLACES; step = 2 * step) begin
+      for (int i = 0; i + step < PLACES; i = i + 2 * step) begin
+        node[i] = node[i] | node[i+step];
+      end
+    end
+    return node[0];
   endfunction
 
   // entry needs and prefix demands
@@ -138,17 +220,39 @@ module gw_acct_share
         demand[t][n][RES_SQ]    = demand[t][n-1][RES_SQ] + count_t'(need_store[t][n-1]);
         demand[t][n][RES_CKPT]  = demand[t][n-1][RES_CKPT] + count_t'(need_ckpt[t][n-1]);
       end
+
+      // checkpoint snapshots count the entry itself
+      for (int k = 0; k < RENAME_WIDTH; k++) begin
+        entry[t][k].thread      = thread_t'(t);
+        entry[t][k].seq         = i_seq_next[t] + seq_t'(k);
+        entry[t][k].uop         = i_head_uop[t][k];
+        entry[t][k].int_dst     = need_int[t][k];
+        entry[t][k].fp_dst      = need_fp[t][k];
+        entry[t][k].is_load     = need_load[t][k];
+        entry[t][k].is_store    = need_store[t][k];
+        entry[t][k].needs_sched = need_sched[t][k];
+        entry[t][k].takes_ckpt  = need_ckpt[t][k];
+        entry[t][k].snap_int    = i_int_alloc[t] + OCC_W'(demand[t][k+1][RES_INT]);
+        entry[t][k].snap_fp     = i_fp_alloc[t] + OCC_W'(demand[t][k+1][RES_FP]);
+        entry[t][k].snap_lq     = i_lq_alloc[t] + OCC_W'(demand[t][k+1][RES_LQ]);
+        entry[t][k].snap_sq     = i_sq_alloc[t] + OCC_W'(demand[t][k+1][RES_SQ]);
+      end
     end
   end
 
-  // pool sizes
+  // headroom, off the path from the queue heads
   always_comb begin
-    int_avail  = count_ones(i_int_pre_valid);
-    fp_avail   = count_ones(i_fp_pre_valid);
-    ckpt_avail = '0;
-    for (int j = 0; j < MAX_CKPT_PER_CYCLE; j++) begin
-      ckpt_avail = ckpt_avail + count_t'(i_ckpt_pre_valid[j]);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        cap_room[t][r] = cap_headroom(i_occ[t][r], i_cap[t][r]);
+      end
     end
+    int_room   = pool_headroom(OCC_W'(count_ones(i_int_pre_valid)));
+    fp_room    = pool_headroom(OCC_W'(count_ones(i_fp_pre_valid)));
+    ckpt_room  = pool_headroom(OCC_W'(count_ones(i_ckpt_pre_valid)));
+    sched_room = pool_headroom(i_sched_free);
+    lq_room    = pool_headroom(i_lq_free);
+    sq_room    = pool_headroom(i_sq_free);
     for (int b = 0; b < ROB_BANKS; b++) begin
       rows_avail[b] = {i_rob_pre_valid[b][1] && i_rob_pre_valid[b][0], i_rob_pre_valid[b][0]};
     end
@@ -161,38 +265,68 @@ module gw_acct_share
       run = 1'b1;
       for (int k = 0; k < RENAME_WIDTH; k++) begin
         count_t [NUM_RES-1:0] need;
-        need          = demand[t][k+1];
-
-        cap_hit[t][k] = 1'b0;
+        logic   [NUM_RES-1:0] over;
+        need = demand[t][k+1];
         for (int r = 0; r < NUM_RES; r++) begin
-          if (r != int'(RES_CKPT) && exceeds(i_occ[t][r], need[r], i_cap[t][r])) begin
-            cap_hit[t][k] = i_capped[t];
-          end
+          over[r] = !cap_room[t][r][need[r]];
         end
-        ckpt_cap_hit[t][k] = need_ckpt[t][k] && i_capped[t] &&
-            exceeds(i_occ[t][RES_CKPT], need[RES_CKPT], i_cap[t][RES_CKPT]);
-        ckpt_pool_hit[t][k] = need_ckpt[t][k] && need[RES_CKPT] > ckpt_avail;
 
-        pool_hit[t][k] = need[RES_INT] > int_avail || need[RES_FP] > fp_avail
-            || OCC_W'(need[RES_SCHED]) > i_sched_free || OCC_W'(need[RES_LQ]) > i_lq_free
-            || OCC_W'(need[RES_SQ]) > i_sq_free || !rows_avail[bank[t][k]][0];
+        cap_hit[t][k] = i_capped[t] && (over & ~(NUM_RES'(1) << RES_CKPT)) != '0;
+        ckpt_cap_hit[t][k] = need_ckpt[t][k] && i_capped[t] && over[RES_CKPT];
+        ckpt_pool_hit[t][k] = need_ckpt[t][k] && !ckpt_room[need[RES_CKPT]];
+        pool_hit[t][k] = !int_room[need[RES_INT]] || !fp_room[need[RES_FP]]
+            || !sched_room[need[RES_SCHED]] || !lq_room[need[RES_LQ]] || !sq_room[need[RES_SQ]]
+            || !rows_avail[bank[t][k]][0];
 
         run = run && i_head_valid[t][k] && !cap_hit[t][k] && !ckpt_cap_hit[t][k]
             && !ckpt_pool_hit[t][k] && !pool_hit[t][k];
         own_ok[t][k] = run;
       end
 
-      share_max[t]  = count_ones(own_ok[t]);
-      max_demand[t] = '0;
-      for (int n = 0; n <= RENAME_WIDTH; n++) begin
-        if (share_max[t] == count_t'(n)) begin
-          max_demand[t] = demand[t][n];
-        end
+      own_len[t][0] = !own_ok[t][0];
+      for (int n = 1; n < RENAME_WIDTH; n++) begin
+        own_len[t][n] = own_ok[t][n-1] && !own_ok[t][n];
       end
-      max_banks[t] = '0;
-      for (int k = 0; k < RENAME_WIDTH; k++) begin
-        if (own_ok[t][k]) begin
-          max_banks[t][bank[t][k]] = 1'b1;
+      own_len[t][RENAME_WIDTH] = own_ok[t][RENAME_WIDTH-1];
+
+      lead_banks[t][0] = '0;
+      for (int n = 1; n <= RENAME_WIDTH; n++) begin
+        lead_banks[t][n] = lead_banks[t][n-1] | (ROB_BANKS'(1) << bank[t][n-1]);
+      end
+    end
+  end
+
+  // second share checks for every first thread and first length, from the
+  // queue heads only, so the first thread's choice just selects among them
+  always_comb begin
+    joint_ckpt_hit = '0;
+    joint_run      = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int f = 0; f < NUM_THREADS; f++) begin
+        for (int m = 1; m < RENAME_WIDTH; m++) begin
+          logic run;
+          run = (f != t);
+          for (int k = 0; k + m < RENAME_WIDTH; k++) begin
+            count_t total_int;
+            count_t total_fp;
+            count_t total_sched;
+            count_t total_lq;
+            count_t total_sq;
+            count_t total_ckpt;
+            logic   pool_over;
+            total_int = demand[f][m][RES_INT] + demand[t][k+1][RES_INT];
+            total_fp = demand[f][m][RES_FP] + demand[t][k+1][RES_FP];
+            total_sched = demand[f][m][RES_SCHED] + demand[t][k+1][RES_SCHED];
+            total_lq = demand[f][m][RES_LQ] + demand[t][k+1][RES_LQ];
+            total_sq = demand[f][m][RES_SQ] + demand[t][k+1][RES_SQ];
+            total_ckpt = demand[f][m][RES_CKPT] + demand[t][k+1][RES_CKPT];
+            joint_ckpt_hit[t][f][m][k] = need_ckpt[t][k] && !ckpt_room[total_ckpt];
+            pool_over = !int_room[total_int] || !fp_room[total_fp] || !sched_room[total_sched]
+                || !lq_room[total_lq] || !sq_room[total_sq]
+                || (lead_banks[f][m][bank[t][k]] && !rows_avail[bank[t][k]][1]);
+            run = run && !joint_ckpt_hit[t][f][m][k] && !pool_over;
+            joint_run[t][f][m][k] = run;
+          end
         end
       end
     end
@@ -217,59 +351,34 @@ module gw_acct_share
       end
     end
 
-    first        = '0;
-    second       = '0;
-    n1           = '0;
-    first_demand = '0;
-    first_banks  = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (first_oh[t]) begin
-        first        = thread_t'(t);
-        n1           = share_max[t];
-        first_demand = max_demand[t];
-        first_banks  = max_banks[t];
+      first_len[t] = own_len[t] & {(RENAME_WIDTH + 1) {first_oh[t]}};
+    end
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      logic [NUM_THREADS-1:0] lead;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        lead[t] = first_oh[t] && own_ok[t][k];
       end
-      if (second_oh[t]) begin
-        second = thread_t'(t);
-      end
+      first_run[k] = lead != '0;
     end
   end
 
-  // second share against the pools left by the first
+  // second share, selected by the first thread and its length
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic run;
-      run = 1'b1;
       for (int k = 0; k < RENAME_WIDTH; k++) begin
-        count_t total_int;
-        count_t total_fp;
-        count_t total_sched;
-        count_t total_lq;
-        count_t total_sq;
-        count_t total_ckpt;
-        total_int = first_demand[RES_INT] + demand[t][k+1][RES_INT];
-        total_fp = first_demand[RES_FP] + demand[t][k+1][RES_FP];
-        total_sched = first_demand[RES_SCHED] + demand[t][k+1][RES_SCHED];
-        total_lq = first_demand[RES_LQ] + demand[t][k+1][RES_LQ];
-        total_sq = first_demand[RES_SQ] + demand[t][k+1][RES_SQ];
-        total_ckpt = first_demand[RES_CKPT] + demand[t][k+1][RES_CKPT];
-
-        joint_ckpt_hit[t][k] = need_ckpt[t][k] && total_ckpt > ckpt_avail;
-        joint_pool_hit[t][k] = total_int > int_avail || total_fp > fp_avail
-            || OCC_W'(total_sched) > i_sched_free || OCC_W'(total_lq) > i_lq_free
-            || OCC_W'(total_sq) > i_sq_free
-            || (first_banks[bank[t][k]] && !rows_avail[bank[t][k]][1]);
-
-        run = run && own_ok[t][k] && !joint_ckpt_hit[t][k] && !joint_pool_hit[t][k]
-            && 32'(n1) + k < RENAME_WIDTH;
-        second_ok[t][k] = run;
-      end
-    end
-
-    n2 = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (second_oh[t]) begin
-        n2 = count_ones(second_ok[t]);
+        logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] fit;
+        logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] ckpt_end;
+        fit      = '0;
+        ckpt_end = '0;
+        for (int f = 0; f < NUM_THREADS; f++) begin
+          for (int m = 1; m + k < RENAME_WIDTH; m++) begin
+            fit[f][m]      = first_len[f][m] && joint_run[t][f][m][k];
+            ckpt_end[f][m] = first_len[f][m] && joint_ckpt_hit[t][f][m][k];
+          end
+        end
+        second_ok[t][k] = own_ok[t][k] && fit != '0;
+        second_joint_ckpt[t][k] = ckpt_end != '0;
       end
     end
   end
@@ -277,14 +386,93 @@ module gw_acct_share
   // takes and used resources
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      take_run[t] = (own_ok[t] & {RENAME_WIDTH{first_oh[t]}})
+          | (second_ok[t] & {RENAME_WIDTH{second_oh[t]}});
+      take_len[t][0] = !take_run[t][0];
+      for (int n = 1; n < RENAME_WIDTH; n++) begin
+        take_len[t][n] = take_run[t][n-1] && !take_run[t][n];
+      end
+      take_len[t][RENAME_WIDTH] = take_run[t][RENAME_WIDTH-1];
+
       o_take[t] = '0;
       o_used[t] = '0;
-      if (first_oh[t]) begin
-        o_take[t] = n1;
-        o_used[t] = demand[t][n1];
-      end else if (second_oh[t]) begin
-        o_take[t] = n2;
-        o_used[t] = demand[t][n2];
+      for (int n = 1; n <= RENAME_WIDTH; n++) begin
+        o_take[t] = o_take[t] | (count_t'(n) & {SLOT_CNT_W{take_len[t][n]}});
+        for (int r = 0; r < NUM_RES; r++) begin
+          o_used[t][r] = o_used[t][r] | (demand[t][n][r] & {SLOT_CNT_W{take_len[t][n]}});
+        end
+      end
+    end
+  end
+
+  // every source a slot can take, with its place in the group worked out
+  // ahead of the thread choice
+  function automatic place_t place_of(int t, int k, index_t int_ahead, index_t fp_ahead,
+                                      index_t ckpt_ahead, logic second,
+                                      logic [ROB_BANKS-1:0] banks_ahead);
+    place_t slot;
+    bank_t  slot_bank;
+    slot        = '0;
+    slot.second = second;
+    if (need_int[t][k]) begin
+      slot.preg  = i_int_pre[int_ahead];
+      slot.offer = int_ahead;
+    end else if (need_fp[t][k]) begin
+      slot.preg  = i_fp_pre[fp_ahead];
+      slot.offer = fp_ahead;
+    end
+
+    // the second thread takes row 1 only in a bank the first thread also uses
+    slot_bank = bank[t][k];
+    slot.rob  = {i_rob_pre_row[slot_bank][second&&banks_ahead[slot_bank]], slot_bank};
+
+    if (need_ckpt[t][k]) begin
+      slot.ckpt    = i_ckpt_pre[ckpt_ahead];
+      slot.ckpt_wr = MAX_CKPT_PER_CYCLE'(1) << ckpt_ahead;
+    end
+    return slot;
+  endfunction
+
+  always_comb begin
+    place     = '0;
+    place_sel = '0;
+    entry_sel = '0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        // first share
+        place_sel[s][t] = first_oh[t] && own_ok[t][s];
+        place[s][t] = place_of(
+          t,
+          s,
+          index_t'(demand[t][s][RES_INT]),
+          index_t'(demand[t][s][RES_FP]),
+          index_t'(demand[t][s][RES_CKPT]),
+          1'b0,
+          '0
+        );
+        entry_sel[s][t*RENAME_WIDTH+s] = place_sel[s][t];
+
+        // second share behind first thread f with m entries
+        for (int f = 0; f < NUM_THREADS; f++) begin
+          for (int m = 1; m <= s; m++) begin
+            if (f != t) begin
+              int     c;
+              int     k;
+              index_t int_ahead;
+              index_t fp_ahead;
+              index_t ckpt_ahead;
+              k = s - m;
+              c = NUM_THREADS + (t * NUM_THREADS + f) * RENAME_WIDTH + m;
+              int_ahead = index_t'(demand[f][m][RES_INT] + demand[t][k][RES_INT]);
+              fp_ahead = index_t'(demand[f][m][RES_FP] + demand[t][k][RES_FP]);
+              ckpt_ahead = index_t'(demand[f][m][RES_CKPT] + demand[t][k][RES_CKPT]);
+              place_sel[s][c] = second_oh[t] && own_ok[t][k] && first_len[f][m]
+                  && joint_run[t][f][m][k];
+              place[s][c] = place_of(t, k, int_ahead, fp_ahead, ckpt_ahead, 1'b1, lead_banks[f][m]);
+              entry_sel[s][t*RENAME_WIDTH+k] = entry_sel[s][t*RENAME_WIDTH+k] || place_sel[s][c];
+            end
+          end
+        end
       end
     end
   end
@@ -302,89 +490,39 @@ module gw_acct_share
     o_ckpt_wr_sq    = '0;
 
     for (int s = 0; s < RENAME_WIDTH; s++) begin
-      logic                     in_first;
-      logic                     in_second;
-      thread_t                  t;
-      count_t                   k;
-      count_t  [   NUM_RES-1:0] ahead;
-      count_t                   through_int;
-      count_t                   through_fp;
-      count_t                   through_lq;
-      count_t                   through_sq;
-      logic    [SLOT_IDX_W-1:0] int_index;
-      logic    [SLOT_IDX_W-1:0] fp_index;
-      count_t                   ckpt_index;
-      bank_t                    slot_bank;
+      slot_entry[s]       = pick_entry(entry_sel[s], entry);
+      slot_place[s]       = pick_place(place_sel[s], place[s]);
 
-      in_first    = count_t'(s) < n1;
-      in_second   = !in_first && count_t'(s) < n1 + n2;
-      t           = in_first ? first : second;
-      k           = in_first ? count_t'(s) : count_t'(s) - n1;
+      o_r1[s].valid       = entry_sel[s] != '0;
+      o_r1[s].thread      = slot_entry[s].thread;
+      o_r1[s].second      = slot_place[s].second;
+      o_r1[s].seq         = slot_entry[s].seq;
+      o_r1[s].uop         = slot_entry[s].uop;
+      o_r1[s].int_dst     = slot_entry[s].int_dst;
+      o_r1[s].fp_dst      = slot_entry[s].fp_dst;
+      o_r1[s].is_load     = slot_entry[s].is_load;
+      o_r1[s].is_store    = slot_entry[s].is_store;
+      o_r1[s].needs_sched = slot_entry[s].needs_sched;
+      o_r1[s].takes_ckpt  = slot_entry[s].takes_ckpt;
+      o_r1[s].ckpt        = slot_place[s].ckpt;
+      o_r1[s].preg        = slot_place[s].preg;
+      o_r1[s].offer       = slot_place[s].offer;
+      o_r1[s].rob         = slot_place[s].rob;
+    end
 
-      // group-wide counts of the slots before this one
-      ahead       = in_second ? first_demand : '0;
-      through_int = '0;
-      through_fp  = '0;
-      through_lq  = '0;
-      through_sq  = '0;
-      slot_bank   = '0;
-      for (int n = 0; n < RENAME_WIDTH; n++) begin
-        if (k == count_t'(n)) begin
-          for (int r = 0; r < NUM_RES; r++) begin
-            ahead[r] = ahead[r] + demand[t][n][r];
-          end
-          through_int = demand[t][n+1][RES_INT];
-          through_fp  = demand[t][n+1][RES_FP];
-          through_lq  = demand[t][n+1][RES_LQ];
-          through_sq  = demand[t][n+1][RES_SQ];
-        end
-      end
-      int_index  = SLOT_IDX_W'(ahead[RES_INT]);
-      fp_index   = SLOT_IDX_W'(ahead[RES_FP]);
-      ckpt_index = ahead[RES_CKPT];
-
-      if (in_first || in_second) begin
-        o_r1[s].valid       = 1'b1;
-        o_r1[s].thread      = t;
-        o_r1[s].second      = in_second;
-        o_r1[s].seq         = i_seq_next[t] + seq_t'(k);
-        o_r1[s].uop         = i_head_uop[t][SLOT_IDX_W'(k)];
-        o_r1[s].int_dst     = need_int[t][SLOT_IDX_W'(k)];
-        o_r1[s].fp_dst      = need_fp[t][SLOT_IDX_W'(k)];
-        o_r1[s].is_load     = need_load[t][SLOT_IDX_W'(k)];
-        o_r1[s].is_store    = need_store[t][SLOT_IDX_W'(k)];
-        o_r1[s].needs_sched = need_sched[t][SLOT_IDX_W'(k)];
-        o_r1[s].takes_ckpt  = need_ckpt[t][SLOT_IDX_W'(k)];
-
-        if (o_r1[s].int_dst) begin
-          o_r1[s].preg = i_int_pre[int_index];
-        end else if (o_r1[s].fp_dst) begin
-          o_r1[s].preg = i_fp_pre[fp_index];
-        end
-
-        // the second thread takes row 1 only in a bank the first thread also uses
-        slot_bank = bank[t][SLOT_IDX_W'(k)];
-        if (in_second && first_banks[slot_bank]) begin
-          o_r1[s].rob = {i_rob_pre_row[slot_bank][1], slot_bank};
-        end else begin
-          o_r1[s].rob = {i_rob_pre_row[slot_bank][0], slot_bank};
-        end
-
-        if (o_r1[s].takes_ckpt) begin
-          for (int j = 0; j < MAX_CKPT_PER_CYCLE; j++) begin
-            if (ckpt_index == count_t'(j)) begin
-              o_r1[s].ckpt       = i_ckpt_pre[j];
-              o_ckpt_wr_valid[j] = 1'b1;
-              o_ckpt_wr_owner[j] = t;
-              o_ckpt_wr_seq[j]   = o_r1[s].seq;
-              o_ckpt_wr_ftag[j]  = o_r1[s].uop.ftag;
-              o_ckpt_wr_int[j]   = i_int_alloc[t] + OCC_W'(through_int);
-              o_ckpt_wr_fp[j]    = i_fp_alloc[t] + OCC_W'(through_fp);
-              o_ckpt_wr_lq[j]    = i_lq_alloc[t] + OCC_W'(through_lq);
-              o_ckpt_wr_sq[j]    = i_sq_alloc[t] + OCC_W'(through_sq);
-            end
-          end
-        end
+    // checkpoint indices are distinct within the group
+    for (int j = 0; j < MAX_CKPT_PER_CYCLE; j++) begin
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        logic hit;
+        hit                = slot_place[s].ckpt_wr[j];
+        o_ckpt_wr_valid[j] = o_ckpt_wr_valid[j] || hit;
+        o_ckpt_wr_owner[j] = o_ckpt_wr_owner[j] | (slot_entry[s].thread & {THREAD_W{hit}});
+        o_ckpt_wr_seq[j]   = o_ckpt_wr_seq[j] | (slot_entry[s].seq & {SEQ_W{hit}});
+        o_ckpt_wr_ftag[j]  = o_ckpt_wr_ftag[j] | (slot_entry[s].uop.ftag & {FTAG_W{hit}});
+        o_ckpt_wr_int[j]   = o_ckpt_wr_int[j] | (slot_entry[s].snap_int & {OCC_W{hit}});
+        o_ckpt_wr_fp[j]    = o_ckpt_wr_fp[j] | (slot_entry[s].snap_fp & {OCC_W{hit}});
+        o_ckpt_wr_lq[j]    = o_ckpt_wr_lq[j] | (slot_entry[s].snap_lq & {OCC_W{hit}});
+        o_ckpt_wr_sq[j]    = o_ckpt_wr_sq[j] | (slot_entry[s].snap_sq & {OCC_W{hit}});
       end
     end
   end
@@ -392,15 +530,13 @@ module gw_acct_share
   // stall cause and cap failure
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic   left;
-      logic   own_end;
-      logic   joint_end;
-      logic   ckpt_hit;
-      logic   any_cap_hit;
-      logic   own_cap_end;
-      count_t taken;
+      logic left;
+      logic own_end;
+      logic joint_end;
+      logic ckpt_hit;
+      logic any_cap_hit;
+      logic own_cap_end;
 
-      taken       = o_take[t];
       left        = 1'b0;
       own_end     = 1'b0;
       joint_end   = 1'b0;
@@ -408,14 +544,16 @@ module gw_acct_share
       any_cap_hit = 1'b0;
       own_cap_end = 1'b0;
       for (int k = 0; k < RENAME_WIDTH; k++) begin
-        if (taken == count_t'(k)) begin
-          left        = i_head_valid[t][k];
-          own_end     = !own_ok[t][k];
-          joint_end   = second_oh[t] && own_ok[t][k] && 32'(n1) + k < RENAME_WIDTH;
-          ckpt_hit    = own_end ? ckpt_cap_hit[t][k] || ckpt_pool_hit[t][k] : joint_ckpt_hit[t][k];
+        logic own_stop;
+        own_stop = !own_ok[t][k];
+        if (take_len[t][k]) begin
+          left = i_head_valid[t][k];
+          own_end = own_stop;
+          joint_end = second_oh[t] && own_ok[t][k] && !first_run[RENAME_WIDTH-1-k];
+          ckpt_hit = own_stop ? ckpt_cap_hit[t][k] || ckpt_pool_hit[t][k] : second_joint_ckpt[t][k];
           any_cap_hit = cap_hit[t][k];
         end
-        if (share_max[t] == count_t'(k)) begin
+        if (own_len[t][k]) begin
           own_cap_end = i_head_valid[t][k] && (cap_hit[t][k] || ckpt_cap_hit[t][k]);
         end
       end

@@ -105,13 +105,13 @@ module gw_freelist_file
   vec_t      [NUM_CHECKPOINTS-1:0]                   mask_nxt;
 
   logic      [   RENAME_WIDTH-1:0]                   slot_alloc;
-  vec_t      [   RENAME_WIDTH-1:0]                   slot_vec;
+  logic      [   RENAME_WIDTH-1:0][RENAME_WIDTH-1:0] slot_offer;
+  vec_t      [   RENAME_WIDTH-1:0]                   offer_vec;
   vec_t                                              alloc_all;
-  logic      [       NUM_REGS-1:0][  SLOT_IDX_W-1:0] alloc_slot;
-  thread_t   [   RENAME_WIDTH-1:0]                   slot_thread;
+  logic      [    NUM_THREADS-1:0][RENAME_WIDTH-1:0] thread_taken;
   vec_t      [    NUM_THREADS-1:0]                   alloc_thread;
+  logic      [NUM_CHECKPOINTS-1:0][RENAME_WIDTH-1:0] ckpt_taken;
   logic      [NUM_CHECKPOINTS-1:0]                   ckpt_start;
-  logic      [NUM_CHECKPOINTS-1:0][RENAME_WIDTH-1:0] ckpt_add;
 
   vec_t      [   COMMIT_WIDTH-1:0]                   commit_dst;
   vec_t      [   COMMIT_WIDTH-1:0]                   commit_old;
@@ -139,35 +139,37 @@ module gw_freelist_file
   logic      [   RENAME_WIDTH-1:0]                   pre_valid_r;
   preg_t     [   RENAME_WIDTH-1:0]                   pre_r;
 
-  // allocation in R1
-  // R1 never holds a slot of a thread in its flush cycle (a_r1_not_flushed), so the flush is not
-  // looked at here and stays off the path from the grant to the pre-selection.
+  // offers as vectors, from flops only
   always_comb begin
-    alloc_all  = '0;
-    alloc_slot = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      offer_vec[k] = '0;
+      offer_vec[k][pre_r[k]] = pre_valid_r[k];
+    end
+  end
+
+  // allocation in R1
+  // Each slot names the offer it took, so the grant reaches the vectors only through a
+  // select of the registered offers. R1 never holds a slot of a thread in its flush cycle
+  // (a_r1_not_flushed), so the flush is not looked at here either.
+  always_comb begin
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       slot_alloc[s] = i_r1[s].valid && (FP ? i_r1[s].fp_dst : i_r1[s].int_dst);
-      slot_vec[s]   = '0;
-      if (slot_alloc[s]) begin
-        slot_vec[s][i_r1[s].preg] = 1'b1;
-      end
-      alloc_all = alloc_all | slot_vec[s];
-      slot_thread[s] = i_r1[s].thread;
+      slot_offer[s] = RENAME_WIDTH'(slot_alloc[s]) << i_r1[s].offer;
     end
 
-    // slots take distinct registers, so each register has at most one
-    // allocating slot and the masks below select by its index
-    for (int r = 0; r < NUM_REGS; r++) begin
-      for (int s = 0; s < RENAME_WIDTH; s++) begin
-        if (slot_vec[s][r]) begin
-          alloc_slot[r] = alloc_slot[r] | SLOT_IDX_W'(s);
-        end
-      end
+    pre_taken    = '0;
+    thread_taken = '0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      pre_taken = pre_taken | slot_offer[s];
+      thread_taken[i_r1[s].thread] = thread_taken[i_r1[s].thread] | slot_offer[s];
     end
 
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int r = 0; r < NUM_REGS; r++) begin
-        alloc_thread[t][r] = alloc_all[r] && slot_thread[alloc_slot[r]] == thread_t'(t);
+    alloc_all = '0;
+    alloc_thread = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      alloc_all = alloc_all | (offer_vec[k] & {NUM_REGS{pre_taken[k]}});
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        alloc_thread[t] = alloc_thread[t] | (offer_vec[k] & {NUM_REGS{thread_taken[t][k]}});
       end
     end
   end
@@ -187,10 +189,14 @@ module gw_freelist_file
       end
     end
 
+    // offers taken by those slots
+    ckpt_taken = '0;
     for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
       for (int s = 0; s < RENAME_WIDTH; s++) begin
-        ckpt_add[k][s] = ckpt_start[k] ? start_add[k][s] :
+        logic add;
+        add = ckpt_start[k] ? start_add[k][s] :
             i_ckpt_valid[k] && (i_ckpt_owner[k] == i_r1[s].thread);
+        ckpt_taken[k] = ckpt_taken[k] | (slot_offer[s] & {RENAME_WIDTH{add}});
       end
     end
   end
@@ -258,9 +264,9 @@ module gw_freelist_file
   // free a register that is already mapped
   for (genvar k = 0; k < NUM_CHECKPOINTS; k++) begin : g_mask
     always_comb begin
-      for (int r = 0; r < NUM_REGS; r++) begin
-        mask_nxt[k][r] = (i_ckpt_valid[k] && !ckpt_start[k] && mask_r[k][r] && survive[r]) ||
-            (alloc_all[r] && ckpt_add[k][alloc_slot[r]]);
+      mask_nxt[k] = mask_r[k] & survive & {NUM_REGS{i_ckpt_valid[k] && !ckpt_start[k]}};
+      for (int o = 0; o < RENAME_WIDTH; o++) begin
+        mask_nxt[k] = mask_nxt[k] | (offer_vec[o] & {NUM_REGS{ckpt_taken[k][o]}});
       end
     end
   end
@@ -281,18 +287,11 @@ module gw_freelist_file
   always_comb begin
     on_offer = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (pre_valid_r[k]) begin
-        on_offer[pre_r[k]] = 1'b1;
-      end
+      on_offer = on_offer | offer_vec[k];
     end
-    pick_src = (free_r & ~on_offer) | commit_old_all | clear;
-
-    pick_low_bits = '0;
-    pick_high_bits = '0;
-    for (int r = 0; r < NUM_REGS; r++) begin
-      pick_low_bits[r]           = pick_src[r];
-      pick_high_bits[LEAVES-1-r] = pick_src[r];
-    end
+    pick_src       = (free_r & ~on_offer) | commit_old_all | clear;
+    pick_low_bits  = leaf_vec_t'(pick_src);
+    pick_high_bits = {<<{pick_low_bits}};
   end
 
   // two pickers from each end
@@ -319,31 +318,34 @@ module gw_freelist_file
   end
 
   // untaken offers stay, picks fill the rest
+  // Only the keep bits come from the grant, so every position and count below is a small
+  // function of four bits and the picks are selected last.
   always_comb begin
-    logic [SLOT_CNT_W-1:0] count;
+    logic [RENAME_WIDTH-1:0]                 keep;
+    logic [RENAME_WIDTH-1:0][SLOT_CNT_W-1:0] place;
+    logic [  SLOT_CNT_W-1:0]                 kept;
 
+    keep = pre_valid_r & ~pre_taken;
+    kept = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      pre_taken[k] = 1'b0;
-      for (int s = 0; s < RENAME_WIDTH; s++) begin
-        pre_taken[k] = pre_taken[k] || (slot_alloc[s] && i_r1[s].preg == pre_r[k]);
-      end
+      place[k] = kept;
+      kept     = kept + SLOT_CNT_W'(keep[k]);
     end
 
-    count         = '0;
     pre_nxt       = '0;
     pre_valid_nxt = '0;
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (pre_valid_r[k] && !pre_taken[k]) begin
-        pre_nxt[count[SLOT_IDX_W-1:0]]       = pre_r[k];
-        pre_valid_nxt[count[SLOT_IDX_W-1:0]] = 1'b1;
-        count                                = count + 1'b1;
+    for (int i = 0; i < RENAME_WIDTH; i++) begin
+      for (int k = i; k < RENAME_WIDTH; k++) begin
+        if (keep[k] && place[k] == SLOT_CNT_W'(i)) begin
+          pre_nxt[i]       = pre_nxt[i] | pre_r[k];
+          pre_valid_nxt[i] = 1'b1;
+        end
       end
-    end
-    for (int p = 0; p < PICKS; p++) begin
-      if (pick_valid[p] && count < SLOT_CNT_W'(RENAME_WIDTH)) begin
-        pre_nxt[count[SLOT_IDX_W-1:0]]       = pick_preg[p];
-        pre_valid_nxt[count[SLOT_IDX_W-1:0]] = 1'b1;
-        count                                = count + 1'b1;
+      for (int p = 0; p <= i && p < PICKS; p++) begin
+        if (pick_valid[p] && kept == SLOT_CNT_W'(i - p)) begin
+          pre_nxt[i]       = pre_nxt[i] | pick_preg[p];
+          pre_valid_nxt[i] = 1'b1;
+        end
       end
     end
   end
@@ -387,18 +389,22 @@ module gw_freelist_file
     owner_bad = inflight_overlap || ((free_r & i_mapped) != '0) || (((free_r | i_mapped) & seen) != '0) ||
         ((free_r | i_mapped | seen) != '1);
 
-    // taken registers are free, pre-selected and distinct
+    // taken registers are free, pre-selected and distinct, and each slot names the offer
+    // that holds its register
     take_bad = 1'b0;
     seen = '0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
+      vec_t slot_vec;
       logic offered;
-      offered = 1'b0;
-      for (int k = 0; k < RENAME_WIDTH; k++) begin
-        offered = offered || (pre_valid_r[k] && pre_r[k] == i_r1[s].preg);
-      end
-      take_bad = take_bad || ((slot_vec[s] & seen) != '0) || ((slot_vec[s] & ~free_r) != '0) ||
+      slot_vec = '0;
+      slot_vec[i_r1[s].preg] = slot_alloc[s];
+      offered = pre_valid_r[i_r1[s].offer] && pre_r[i_r1[s].offer] == i_r1[s].preg;
+      take_bad = take_bad || ((slot_vec & seen) != '0) || ((slot_vec & ~free_r) != '0) ||
           (slot_alloc[s] && !offered) || (slot_alloc[s] && int'(i_r1[s].preg) >= NUM_REGS);
-      seen = seen | slot_vec[s];
+      for (int u = 0; u < s; u++) begin
+        take_bad = take_bad || ((slot_offer[s] & slot_offer[u]) != '0);
+      end
+      seen = seen | slot_vec;
     end
 
     // released registers are not free and are released once

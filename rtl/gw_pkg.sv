@@ -258,20 +258,22 @@ package gw_pkg;
 
   // one slot of the rename group at the end of R1
   typedef struct packed {
-    logic      valid;
-    thread_t   thread;
-    logic      second;
-    seq_t      seq;
-    dec_uop_t  uop;
-    logic      int_dst;
-    logic      fp_dst;
-    logic      is_load;
-    logic      is_store;
-    logic      needs_sched;
-    logic      takes_ckpt;
-    ckpt_idx_t ckpt;
-    preg_t     preg;
-    rob_idx_t  rob;
+    logic                  valid;
+    thread_t               thread;
+    logic                  second;
+    seq_t                  seq;
+    dec_uop_t              uop;
+    logic                  int_dst;
+    logic                  fp_dst;
+    logic                  is_load;
+    logic                  is_store;
+    logic                  needs_sched;
+    logic                  takes_ckpt;
+    ckpt_idx_t             ckpt;
+    preg_t                 preg;
+    // entry of the file's pre-selection that preg came from
+    logic [SLOT_IDX_W-1:0] offer;
+    rob_idx_t              rob;
   } r1_slot_t;
 
   // one slot entering dispatch

@@ -148,6 +148,7 @@ R1Slot unpack_r1_slot(const uint32_t *words, int element) {
   slot.takes_ckpt = u.take(1);
   slot.ckpt = int(u.take(CKPT_W));
   slot.preg = int(u.take(PREG_W));
+  slot.offer = int(u.take(SLOT_IDX_W));
   slot.rob = int(u.take(ROB_W));
   return slot;
 }

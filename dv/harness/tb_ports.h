@@ -102,7 +102,8 @@ constexpr int LATE_W = THREAD_W + ROB_W + SEQ_W + 1 + CAUSE_W + 1 + TAG_W;
 constexpr int COMMIT_PORT_W = THREAD_W + ROB_W + SEQ_W + FTAG_W + 2 + AREG_W + PREG_W + 2;
 constexpr int FLUSH_PORT_W = 2 + SEQ_W + FTAG_W + 1 + TARGET_W;
 constexpr int TRAP_PORT_W = FTAG_W + CAUSE_W;
-constexpr int R1_SLOT_W = 1 + THREAD_W + 1 + SEQ_W + DEC_UOP_W + 6 + CKPT_W + PREG_W + ROB_W;
+constexpr int SLOT_IDX_W = clog2(RENAME_WIDTH);
+constexpr int R1_SLOT_W = 1 + THREAD_W + 1 + SEQ_W + DEC_UOP_W + 6 + CKPT_W + PREG_W + SLOT_IDX_W + ROB_W;
 
 // physical registers in the free pool of each file after reset, as RES_SIZE in gw_pkg
 constexpr int INT_POOL = INT_PREGS - 1 - NUM_THREADS * (ARCH_REGS - 1);
@@ -271,6 +272,7 @@ struct R1Slot {
   bool takes_ckpt = false;
   int ckpt = 0;
   int preg = 0;
+  int offer = 0;
   int rob = 0;
 };
 

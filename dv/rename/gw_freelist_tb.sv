@@ -315,6 +315,7 @@ module gw_freelist_tb;
           fail($sformatf("file %0d register %0d allocated while not free", request.file, uop.preg));
         model_free[request.file][uop.preg] = 1'b0;
         r1[s].preg = preg_t'(uop.preg);
+        r1[s].offer = SLOT_IDX_W'(request.offer);
       end
       if (request.branch) begin
         int k;

@@ -592,6 +592,9 @@ module gw_rename_tb;
     if (slot.int_dst) slot.preg = int_pre[int_used];
     else if (slot.fp_dst) slot.preg = fp_pre[fp_used];
     else slot.preg = int_pre[int_used<RENAME_WIDTH?int_used : RENAME_WIDTH-1];
+    if (slot.int_dst) slot.offer = SLOT_IDX_W'(int_used);
+    else if (slot.fp_dst) slot.offer = SLOT_IDX_W'(fp_used);
+    else slot.offer = SLOT_IDX_W'(rng.below(RENAME_WIDTH));
     slot.rob = rob_idx_t'({ROB_ROW_W'(rng.below(ROB_ROWS)), seq_next[t][ROB_BANK_W-1:0]});
   endfunction
 
