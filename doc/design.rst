@@ -111,15 +111,25 @@ to it:
    * - ``is_load``, ``is_store``, ``needs_sched``, ``takes_ckpt``
      - class and checkpoint request, all cleared by a decode exception
        (``needs_sched`` is set for every micro-op without one)
-   * - ``preg``
+   * - ``preg``, ``offer``
      - the k-th integer (or FP) destination of the group takes pre-selected
-       register k of ``gw_freelist``
+       register k of ``gw_freelist``, and ``offer`` is k
    * - ``rob``
      - bank ``seq mod 4``, row from ``gw_rob``'s pre-selected row 0 of that
        bank, or row 1 when the first thread of the group already uses the bank
    * - ``ckpt``
      - the k-th checkpoint request of the group takes pre-selected checkpoint k
        of ``gw_acct``
+
+The grant is built for a short path from the queue heads to the slots.
+``gw_acct`` forms each thread's headroom under every cap and each pool from
+registered state, as a thermometer of at most five bits, so each check of a
+prefix is a select of one headroom bit by its demand. The second share is
+checked for every possible first thread and first share length in parallel,
+and the first thread's one-hot choice selects the result. Each slot is an OR
+of precomputed sources under one-hot select bits. ``gw_freelist`` updates its
+vectors through the offer index of each slot and offers decoded from its flops,
+without comparing or decoding register numbers behind the grant.
 
 Every resource is allocated at the end of R1 by the unit that owns it:
 ``gw_freelist`` removes the registers from its free vectors and adds them to

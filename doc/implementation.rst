@@ -820,6 +820,119 @@ registers after another 990 ps, so that path depends on how early the flush
 decision of gw_flush is ready in the engine.
 
 
+R1 grant and free-list update
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The R1 grant of ``gw_acct_share`` and the R1 side of ``gw_freelist_file``
+were restructured in commit 0a13714 (see the unit documents for the
+structure). Both units were synthesized again at full size
+(``make synth-unit-UNIT``) and timed as their own tops
+(``make synth-unit-sta-UNIT``). The arrival behind a group of input ports
+was taken with ``make synth-unit-paths-UNIT PATH_FROM=...``, which sets the
+input budget of those ports to zero, so the arrival is the delay through the
+unit from a port driven by a flop. The figures before the change are from
+the same queries on the unit netlists of the whole-engine run in `After the
+area and timing changes`_.
+
+.. list-table:: R1 paths before and after commit 0a13714 (``make synth-unit-paths-UNIT``, WC)
+   :header-rows: 1
+
+   * - Unit
+     - From
+     - To
+     - Before (ps, levels)
+     - After (ps, levels)
+   * - gw_acct
+     - ``i_head_uop``
+     - ``o_r1``
+     - 2,146, 52
+     - 1,528, 36
+   * - gw_acct
+     - ``i_head_uop``
+     - ``o_take``
+     - 1,721, 46
+     - 1,330, 30
+   * - gw_acct
+     - ``i_head_uop``
+     - ``u_ckpt.o_live``
+     - 2,503, 70
+     - 1,786, 47
+   * - gw_freelist
+     - ``i_r1``
+     - ``u_int.o_pre_valid``
+     - 1,238, 27
+     - 707, 19
+   * - gw_freelist
+     - ``i_r1``
+     - ``u_int.o_pre``
+     - 1,232, 28
+     - 697, 19
+   * - gw_freelist
+     - ``i_r1``
+     - ``u_fp.o_pre``
+     - 1,032, 24
+     - 703, 19
+   * - gw_freelist
+     - ``i_r1``
+     - ``u_int.mask_r``
+     - 672, 15
+     - 819, 20
+   * - gw_freelist
+     - ``i_r1``
+     - ``u_fp.inflight_r``
+     - 659, 16
+     - 840, 19
+
+.. list-table:: Units as their own tops after commit 0a13714 (``make synth-unit-sta-UNIT``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WC (ps)
+     - Failing endpoints WC
+     - Worst group at WC (levels)
+   * - gw_acct
+     - 47,621
+     - 5,232
+     - -269.3
+     - 453
+     - ``i_miss_cap`` to ``o_r1`` (41)
+   * - gw_freelist
+     - 102,170
+     - 12,392
+     - 647.3
+     - 0
+     - ``i_commit`` to ``u_fp.o_pre`` (34)
+
+Before the change gw_acct had 46,361 cells and gw_freelist 130,237 cells
+and 14,480 um2. The grant reaches the R1 slots about 620 ps and ``o_take``
+about 390 ps earlier. The worst group of gw_acct as a unit top now starts at
+the miss caps (``i_miss_cap``), which pass the port budget of a quarter cycle
+on each side of the unit, and in the engine this input is a flop of
+gw_capctl. The pre-selection is now about 530 ps closer to the R1 slots. The allocation
+masks and in-flight vectors are about 150 ps further from them, because every
+taken-entry bit now drives a whole register vector through a buffer tree,
+where the decoded register number of a slot did before. Keeping registered
+one-hot copies of the offers would not shorten this, since the offers are
+already decoded from flops off the R1 path. The whole engine was not
+synthesized again. Adding the unit arrivals, the R1 slots reach the
+pre-selection about 2,240 ps and the allocation masks about 2,370 ps after
+the queue heads, against about 3,380 ps and 2,820 ps before, which is an
+estimate from the unit runs only.
+
+The new grant was checked against the old one with a Yosys SAT proof of a
+wrapper that drives both versions of ``gw_acct_share`` from the same inputs
+and compares every output except the new ``offer`` field, for every input
+with a legal thread order (a permutation). The proof passed in the small and
+the full build. The wrapper is not part of the tree.
+
+On the free-list testbench (``make test-rename``, ``gw_freelist_tb`` full
+build, seed 1, 18,743 cycles) the simulation time fell from 32.0 s to 6.1 s
+of CPU time, mostly from writing the per-register loops as vector
+expressions.
+
+
 Whole engine
 ~~~~~~~~~~~~
 

@@ -152,13 +152,17 @@ Implementation
        free-list pre-selection, -839.6 ps (77 levels). Each group has had one
        attempt. See :doc:`implementation`.
    * - R1 grant of gw_acct at full size (``make synth-unit-sta-gw_acct``)
-     - Failing, best slack -951.9 ps as a unit top on commit 1570f38
-       (``i_head_uop`` to ``o_r1``, 51 logic levels). The grant takes
-       2,254 ps inside the unit, so every unit that registers an R1 slot can
-       fail behind it in the engine even without the flush terms. The share
-       and cap check of gw_acct needs restructuring, for example with the
-       R1 slot naming the offer it took so that the free list need not
-       compare register numbers behind the grant.
+     - Failing as a unit top, -269.3 ps on commit 0a13714 (``i_miss_cap`` to
+       ``o_r1``, 41 logic levels, both ends under a quarter-cycle port
+       budget). The grant takes 1,528 ps from ``i_head_uop`` to ``o_r1``
+       (``make synth-unit-paths-gw_acct``), against 2,146 ps before. The
+       whole engine was not synthesized again after this change.
+   * - R1 slot to the free-list masks (``make synth-unit-paths-gw_freelist``)
+     - Weakness. Since commit 0a13714 the allocation masks and in-flight
+       vectors are about 150 ps further behind the R1 slots (819 to 840 ps),
+       because each taken-entry bit drives a whole register vector through
+       a buffer tree. The grant ahead of them became about 620 ps shorter, so
+       the sum is still shorter.
    * - Size of the full build
      - 1,122,267 cells and 127,434 um2 before placement (``make synth``),
        about four times the architecture's estimate of 300,000 cells, with

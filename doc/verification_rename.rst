@@ -93,7 +93,7 @@ Neighbor timing
      - one or two cycles, with idle or random inputs, anywhere in the traffic
 
 Fields that have no meaning in a cycle are driven with random values: the
-contents of invalid R1 slots, the ``preg`` of a slot without a destination,
+contents of invalid R1 slots, the ``preg`` and ``offer`` of a slot without a destination,
 the ``ckpt`` of a slot that takes none, ``seq`` and ``ckpt`` of a thread
 without a flush, ``ckpt`` of a full flush and idle restore ports.
 
@@ -353,7 +353,8 @@ ownership assertions of the unit run on every cycle.
 
 The testbench stands in for ``gw_acct``, ``gw_rob`` and ``gw_flush`` under the
 rules of the rename testbench, with two differences: a group can take the
-offered registers in any order, and it can take up to four checkpoints.
+offered registers in any order, and it can take up to four checkpoints. Each
+slot with a destination names the offer it took in ``offer``.
 
 .. list-table:: Checks, every cycle
    :header-rows: 1

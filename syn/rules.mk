@@ -81,6 +81,16 @@ synth-sta: $(TOP_STA_NETLIST)
 synth-unit-sta-%:
 	$(call netlist_sta,$(FULL_DIR)/$*,$(call unit_netlist,$*),$*,)
 
+# arrival behind a group of input ports of a unit top, e.g. PATH_FROM=i_head_uop*
+PATH_FROM ?= *
+synth-unit-paths-%:
+	@mkdir -p $(FULL_DIR)/$*/sta
+	$(CORNER_LIBS) NETLIST="$(call unit_netlist,$*)" TOP=$* SDC=$(GW_ROOT)/syn/constraint.sdc \
+	  PATH_FROM='$(PATH_FROM)' REPORT=$(FULL_DIR)/$*/sta/paths.txt \
+	  nice -n 10 $(STA) -no_splash -exit $(GW_ROOT)/syn/port_paths.tcl > $(FULL_DIR)/$*/sta/paths.log 2>&1 \
+	  || (tail -20 $(FULL_DIR)/$*/sta/paths.log; exit 1)
+	@head -n 12 $(FULL_DIR)/$*/sta/paths.txt
+
 small-sta:
 	$(call netlist_sta,$(SMALL_DIR)/gw_top,$(SMALL_TOP)/1_2_yosys.v,gw_top,$(ENGINE_UNITS))
 

@@ -68,6 +68,31 @@ flush. ``i_flush`` is therefore not looked at by the share sizing, which
 keeps the recovery decision off the grant path, and ``a_flush_takes_nothing``
 checks the rule.
 
+Grant structure
+---------------
+
+The checks are arranged so that the queue heads reach the R1 slots through
+few gates. The cap and pool arithmetic uses registered inputs only. For every
+thread and capped structure ``cap_headroom`` forms ``cap - occ`` once and
+keeps it as a thermometer of five bits, bit d being set when d more entries
+still fit (no bit is set when the thread is above its cap). The pools are
+kept the same way. Every check is then a select of one headroom bit by a
+prefix demand of at most four, in place of an ``OCC_W``-bit add and compare
+behind the demand.
+
+The second share is checked for every possible first thread f and first
+share length m (``joint_run[t][f][m][k]``) from the queue heads and the
+pools alone. The one-hot choice of the first thread and the one-hot form of
+its length (``first_len``) select among these results at the end.
+
+Each slot has a fixed list of sources: entry s of the first thread, or entry
+s-m of the second thread behind a first share of length m from thread f.
+For every source the register, offer index, reorder buffer row and
+checkpoint are worked out in advance (``place_of``), and each source has a
+select bit that is an AND of one-hot and thermometer terms. The slot is an
+OR tree over the selected sources, so an invalid slot is zero without a
+separate gate.
+
 Group assembly
 --------------
 
@@ -77,7 +102,9 @@ follows the slot table of the microarchitecture document, with these rules
 for the pre-selected resources:
 
 * The k-th integer destination of the group takes ``i_int_pre[k]``, and the
-  k-th FP destination ``i_fp_pre[k]``, counting across both shares.
+  k-th FP destination ``i_fp_pre[k]``, counting across both shares. The slot
+  carries k in ``offer`` as well as the register in ``preg``. ``offer`` is
+  zero in a slot without a destination.
 * ``rob`` is ``{row, bank}``. A slot of the first thread takes row 0 of its
   bank. A slot of the second thread takes row 1 when the first thread uses
   the same bank and row 0 otherwise.
@@ -312,6 +339,9 @@ Assertions
        threads and names at most two threads
    * - ``a_rob_unique``, ``a_preg_unique``, ``a_rob_rows``, ``a_group_pools``
      - no entry or register is given twice and no pool is overdrawn
+   * - ``a_offer_named``
+     - the k-th integer (or FP) destination of the group names offer k in
+       ``offer``, and that offer holds its ``preg``
    * - ``a_int_pre_prefix``, ``a_rob_pre_prefix``
      - the pre-selected registers and rows of the neighbors form prefixes
    * - ``a_flush_takes_nothing``

@@ -61,8 +61,11 @@ and not on offer now:
 * the registers returned by a restore or a full flush.
 
 R1 can only take offered registers, so the candidates do not depend on the
-R1 group. The late R1 signals reach only the merge into the buffer, through
-an equality compare of each slot's ``preg`` with each entry.
+R1 group. The late R1 signals reach only the merge into the buffer. Each slot
+names the entry it took in ``offer``, so the taken entries are an OR of
+decoded two-bit indices, with no compare of register numbers. The positions of
+the untaken entries and the count that places the picks behind them are
+functions of these four bits.
 
 Two pickers take the lowest and second-lowest candidate, and two take the
 highest and second-highest. Each pair comes from a binary tree over the
@@ -86,8 +89,8 @@ so registers are offered from the first cycle after reset.
 Allocation and commit
 ---------------------
 
-Every valid ``i_r1`` slot with ``int_dst`` (or ``fp_dst``) takes its ``preg``
-at the end of R1. The register leaves the free vector and enters the in-flight
+Every valid ``i_r1`` slot with ``int_dst`` (or ``fp_dst``) takes the register
+of its ``offer`` entry at the end of R1, which is also its ``preg``. The register leaves the free vector and enters the in-flight
 mask of the slot's thread and the allocation mask of every live checkpoint
 owned by that thread.
 
@@ -106,12 +109,15 @@ the same group. From the next cycle, while the checkpoint is live, every
 allocation of its owner is added. A mask whose checkpoint is not live and not
 being taken is cleared.
 
-The slots of a group take distinct registers, so every register has at most
-one allocating slot in a cycle. Each register's slot index (``alloc_slot``)
-is formed once per file, and every mask and in-flight bit selects its
-update through that index rather than combining four decoded slot vectors.
-Likewise a committed register is cleared from every in-flight mask without
-a per-thread decode, because it can only be in the mask of its own thread.
+Every offer entry is decoded into a register vector (``offer_vec``) from the
+flops of the buffer, off the path from R1. The slots then only decide which
+entries each vector takes: every entry taken (``pre_taken``), the entries
+taken by each thread (``thread_taken``) and the entries added to each
+allocation mask (``ckpt_taken``). The free vector, the in-flight masks and
+the allocation masks are updated with whole-vector AND and OR of the four
+entry vectors. A committed register is cleared from every in-flight mask
+without a per-thread decode, because it can only be in the mask of its own
+thread.
 
 Recovery
 --------
@@ -164,8 +170,9 @@ Assertions
    * - ``a_inflight_disjoint``
      - the in-flight masks of different threads are disjoint
    * - ``a_take_free``
-     - every allocated register is free, valid among the pre-selected ones,
-       within the file and taken by one slot only
+     - every allocated register is free, within the file and taken by one
+       slot only, and the offer entry that its slot names is valid and holds
+       it (so no more registers are taken than are pre-selected, DR-12)
    * - ``a_release_once``
      - no released register is free, and no register is released twice in
        one cycle by commit, restore or full flush
