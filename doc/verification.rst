@@ -136,13 +136,6 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
      - ``if (append[t][b] && live_after[t][b]) head_nxt[t][b] = append_row[t][b];``
      - ``make test-top-small``
      - killed
-   * - M03
-     - ``gw_acct_share.sv`` 188
-     - control
-     - ``if (share_max[t] == count_t'(n)) begin``
-     - ``if (share_max[t] != count_t'(n)) begin``
-     - ``make test-top-small``
-     - killed
    * - M04
      - ``gw_rob.sv`` 200
      - control
@@ -171,18 +164,11 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
      - ``o_thread_empty[t] = occ[t] != '0;``
      - ``make test-top-small``
      - killed
-   * - M08
-     - ``gw_acct_share.sv`` 367
-     - control
-     - ``if (in_second && first_banks[slot_bank]) begin``
-     - ``if (in_second || first_banks[slot_bank]) begin``
-     - ``make test-top-small``
-     - killed
    * - M09
-     - ``gw_sched.sv`` 559
+     - ``gw_sched.sv`` 728
      - control
-     - ``o_release[t] = count_ones(release_entry & of_thread);``
-     - ``o_release[t] = count_ones(release_entry | of_thread);``
+     - ``o_release[t] = count_ones(release_r & of_thread);``
+     - ``o_release[t] = count_ones(release_r | of_thread);``
      - ``make test-sched``
      - killed
    * - M10
@@ -218,13 +204,6 @@ is kept in step with the RTL. Results are in ``build/mutants/results.tsv``.
      - control
      - ``o_restore_seq_next[t] = seq_r[i_flush[t].ckpt] + 1'b1;``
      - ``o_restore_seq_next[t] = seq_r[i_flush[t].ckpt] - 1'b1;``
-     - ``make test-top-small``
-     - killed
-   * - M16
-     - ``gw_acct_share.sv`` 319
-     - data
-     - ``in_first    = count_t'(s) < n1;``
-     - ``in_first    = count_t'(s) <= n1;``
      - ``make test-top-small``
      - killed
    * - M17
