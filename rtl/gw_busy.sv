@@ -33,6 +33,7 @@ module gw_busy
   localparam int WRITERS = NUM_PORTS + NUM_LATE + RENAME_WIDTH;
   localparam int LOW_W = PREG_W / 2;
   localparam int HIGH_W = PREG_W - LOW_W;
+  localparam int FP_SRC = 2;
 
   // file 0 is the integer file, file 1 the FP file
   logic    [FILES-1:0][PREG_MAX-1:0] ready_r;
@@ -120,7 +121,9 @@ module gw_busy
 
         // Scheduled buses are merged with an OR, which is exact only because no two live ones
         // carry the same tag (a_wake_distinct). A late bus then clears the poison, and
-        // allocation wins over both.
+        // allocation wins over both. Allocation clears the ready bit alone and leaves the poison
+        // for one cycle, to keep the late R1 slots off the poison flops. Nothing reads the poison
+        // of a register that is not ready, and the next edge clears it.
         always_comb begin
           for (int w = 0; w < WRITERS; w++) begin
             hit[w] = writer_high[f][w][r>>LOW_W] && writer_low[w][r%(2**LOW_W)];
@@ -133,7 +136,7 @@ module gw_busy
 
           ready_nxt = !allocated && (kept || woken || late);
           for (int i = 0; i < NUM_SLOTS; i++) begin
-            poison_nxt[i] = !late && !allocated && (|(wake_hit & wake_bit_columns[i])
+            poison_nxt[i] = !late && (|(wake_hit & wake_bit_columns[i])
                 || kept && poison_r[f][r][i] && !i_clear_mask[i]);
           end
         end
@@ -163,8 +166,14 @@ module gw_busy
         ready  = 1'b0;
         poison = '0;
 
-        // table
-        if (in_file(tag)) begin
+        // Source 2 is always an FP register, so it reads the FP table alone and takes its file
+        // bit as set (a_source2_fp).
+        if (k == FP_SRC) begin
+          if (int'(tag.preg) < FP_PREGS) begin
+            ready  = ready_r[1][tag.preg];
+            poison = poison_r[1][tag.preg];
+          end
+        end else if (in_file(tag)) begin
           if (tag.fp) begin
             ready  = ready_r[1][tag.preg];
             poison = poison_r[1][tag.preg];
@@ -178,20 +187,22 @@ module gw_busy
 
         // same-cycle bypass
         for (int b = 0; b < NUM_PORTS; b++) begin
-          if (wake_live[b] && i_wake_tag[b] == tag) begin
+          if (wake_live[b] && (k == FP_SRC ? i_wake_tag[b].fp && i_wake_tag[b].preg == tag.preg
+              : i_wake_tag[b] == tag)) begin
             ready  = 1'b1;
             poison = wake_bits[b];
           end
         end
         for (int l = 0; l < NUM_LATE; l++) begin
-          if (late_live[l] && i_late[l].tag == tag) begin
+          if (late_live[l] && (k == FP_SRC ? i_late[l].tag.fp && i_late[l].tag.preg == tag.preg
+              : i_late[l].tag == tag)) begin
             ready  = 1'b1;
             poison = '0;
           end
         end
 
         if (!i_ds[s].valid || !i_ds[s].src_valid[k]
-            || (!tag.fp && tag.preg == preg_t'(ZERO_PREG))) begin
+            || (k != FP_SRC && !tag.fp && tag.preg == preg_t'(ZERO_PREG))) begin
           ready  = 1'b1;
           poison = '0;
         end
@@ -206,13 +217,31 @@ module gw_busy
 `ifndef SYNTHESIS
 
   // assertions
-  logic stale_poison;
+  logic [FILES-1:0][PREG_MAX-1:0] allocated_now;
+  logic [FILES-1:0][PREG_MAX-1:0] allocated_last;
+  logic                           stale_poison;
 
+  always_comb begin
+    allocated_now = '0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (i_r1[s].valid && int'(i_r1[s].preg) < PREG_MAX) begin
+        if (i_r1[s].int_dst) allocated_now[0][i_r1[s].preg] = 1'b1;
+        if (i_r1[s].fp_dst) allocated_now[1][i_r1[s].preg] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) allocated_last <= '0;
+    else allocated_last <= allocated_now;
+  end
+
+  // only a register allocated at the last edge can hold poison while not ready
   always_comb begin
     stale_poison = 1'b0;
     for (int f = 0; f < FILES; f++) begin
       for (int r = 0; r < PREG_MAX; r++) begin
-        stale_poison |= !ready_r[f][r] && poison_r[f][r] != '0;
+        stale_poison |= !ready_r[f][r] && poison_r[f][r] != '0 && !allocated_last[f][r];
       end
     end
   end
@@ -221,16 +250,17 @@ module gw_busy
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stale_poison);
 
   // A free register can keep the bits of a load killed by a flush, because a dead slot's status
-  // clears nothing. It is cleared again when allocated, so only held registers are checked.
+  // clears nothing. Its poison is read again only once it is ready after an allocation, so
+  // only held registers that are ready are checked.
   logic [INT_PREGS-1:0] int_poison_dead;
   logic [ FP_PREGS-1:0] fp_poison_dead;
 
   always_comb begin
     for (int r = 0; r < INT_PREGS; r++) begin
-      int_poison_dead[r] = !i_int_free[r] && (poison_r[0][r] & ~i_slot_live) != '0;
+      int_poison_dead[r] = !i_int_free[r] && ready_r[0][r] && (poison_r[0][r] & ~i_slot_live) != '0;
     end
     for (int r = 0; r < FP_PREGS; r++) begin
-      fp_poison_dead[r] = !i_fp_free[r] && (poison_r[1][r] & ~i_slot_live) != '0;
+      fp_poison_dead[r] = !i_fp_free[r] && ready_r[1][r] && (poison_r[1][r] & ~i_slot_live) != '0;
     end
   end
 
@@ -271,6 +301,11 @@ module gw_busy
       |-> in_file(
         tag_t'{fp: i_r1[s].fp_dst, preg: i_r1[s].preg}
     ));
+
+    a_source2_fp :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ds[s].valid && i_ds[s].src_valid[FP_SRC] |-> i_ds[s].src_tag[FP_SRC].fp)
+    else $error("slot %0d source 2 names integer register %0d", s, i_ds[s].src_tag[FP_SRC].preg);
 
     for (genvar k = 0; k < NUM_SRCS; k++) begin : g_src
       a_source_in_file :
