@@ -617,21 +617,20 @@ gw_busy come from the sections Size of :doc:`units/gw_sched` and
      - 8,112
      - Each of the four threads' maps takes the destinations of the four
        R2 slots of that thread in slot order.
-   * - gw_busy (158,939)
+   * - gw_busy (147,144)
      - Table update
-     - 89,400
+     - 88,954
      - Every one of the 448 registers forms its ready bit and 10 poison bits
        from the hits of 12 writers. The merge of the wake-bus poison is
-       59,451 of it.
+       58,557 of it.
    * - gw_busy
      - Dispatch lookups
-     - 62,942
-     - 12 reads (4 slots, 3 sources) of 11 bits over 448 registers. Source 2
-       could read the FP table alone, since the interface now rules it is
-       always an FP register, which was not yet done.
+     - 51,605
+     - 8 reads (4 slots, sources 0 and 1) of 11 bits over 448 registers and
+       4 reads of source 2 over the 192 FP registers.
    * - gw_busy
      - Writer decode
-     - 1,584
+     - 1,572
      - 12 tags decoded once to one-hot halves.
 
 Synthesis runs
@@ -1317,6 +1316,79 @@ binary that holds both changes.
      - passed
    * - ``dv/mutants/run.sh`` on M21 (gw_flush), M02 and M04 (gw_rob)
      - all three killed by ``test-top-small``
+
+Source 2 and the allocation write of gw_busy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two changes were made to gw_busy in commit 58bbbbd. Source 2 of each
+dispatch slot reads the FP table alone, because the interface allows only an
+FP register there, and ``a_source2_fp`` checks that rule in simulation.
+Allocation in R1 now clears the ready bit alone, so the R1 slots reach the 447
+ready flops and none of the 4,470 poison flops. The poison of a register that
+is not ready is never read, so the ports give the same values in every cycle
+(see :doc:`units/gw_busy`).
+
+.. list-table:: gw_busy alone, full build, before and after
+   :header-rows: 1
+
+   * - Figure
+     - Commit c9abe28
+     - Commit 58bbbbd
+   * - Fine gates (``make unit-sizes UNIT_BUILD=full SIZE_UNITS=gw_busy``)
+     - 158,939
+     - 147,144
+   * - Cells (``make synth-unit-gw_busy``)
+     - 183,730
+     - 158,684
+   * - Cell area (``make synth-unit-gw_busy``)
+     - 20,159 um2
+     - 17,144 um2
+   * - Worst setup, WC / BC (``make synth-unit-sta-gw_busy``)
+     - 716.3 ps / 1014.9 ps
+     - 693.2 ps / 1003.2 ps
+   * - Worst hold, WC / BC (``make synth-unit-sta-gw_busy``)
+     - 112.9 ps / 55.7 ps
+     - 114.5 ps / 56.5 ps
+   * - R1 slots to ``poison_r``, delay inside the unit at WC
+     - 432.3 ps, 10 cells
+     - no path
+   * - R1 slots to ``ready_r``, delay inside the unit at WC
+     - 358.9 ps, 9 cells
+     - 343.5 ps, 9 cells
+
+The fine gates of commit c9abe28 come from the section Size of
+:doc:`units/gw_busy` and were not counted again, because the RTL of gw_busy
+had not changed since. Cells, area and slack were measured on both commits.
+The R1 delays are the arrival at the flop data pin of the worst path from
+``i_r1`` less the 651 ps input budget of the SDC, taken by an OpenSTA run
+(``find_timing_paths -from [get_ports i_r1*]``) on the netlist of ``make
+synth-unit-gw_busy``, which is not a make target. The whole engine was not
+timed again with ``make synth-sta``, so its slack into ``u_busy/ready_r``
+after the change was not measured.
+
+The worst setup path of the unit is still the dispatch lookup from ``i_ds`` to
+``o_src_poison``, with 23.1 ps less slack at WC than before after the lookups
+were mapped again. No path fails at either corner. The synthesis of commit
+58bbbbd took 6 minutes and 1.4 GB, against 19 minutes and 1.6 GB for commit
+c9abe28 on the same loaded machine.
+
+.. list-table:: Checks of the gw_busy changes
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - Port equivalence of the two forms of gw_busy, a SymbiYosys k-induction
+       of a miter with source 2 constrained to the FP file, outside the make
+       targets
+     - proved at depth 3 on the small build, and on the small build with 20
+       FP registers against 24 integer ones. A copy whose source-2 bypass
+       ignored the file bit failed in the first step.
+   * - ``make test-sched``
+     - 4 full-build seeds of 25 cases and 2 small-build seeds of 24 passed
+   * - ``make test-top-small``
+     - 12 passed, 93,974 cycles over 3 seeds
+   * - ``make lint``, ``make elab``
+     - passed
 
 
 Layout of the small build

@@ -167,9 +167,13 @@ Implementation
        and write ports of the shared tables: the twelve dispatch reads of
        gw_busy, the issue read-out, wakeup compare and age matrix of
        gw_sched, the commit and completion ports of gw_rob and the map and
-       checkpoint ports of gw_rat. The source-2 reads of gw_busy still cover
-       the integer table, although the interface now rules that source 2 is
-       always an FP register (about 11,000 fine gates).
+       checkpoint ports of gw_rat. The source-2 reads of gw_busy cover the FP
+       table alone since commit 58bbbbd. With the allocation write taken off
+       the poison flops in the same commit, the unit went from 158,939 to
+       147,144 fine gates (``make unit-sizes UNIT_BUILD=full
+       SIZE_UNITS=gw_busy``) and from 183,730 to 158,684 cells (``make
+       synth-unit-gw_busy``). The whole engine was not synthesized again
+       after that change.
    * - Setup slack of the small build before placement (``make small-sta``)
      - Failing. Commit 1570f38 gave -639.5 ps at WC with 2,171 failing
        endpoints, every one behind the flush decision of gw_flush and the R1

@@ -23,7 +23,8 @@ State
        (reset to 1)
    * - ``poison_r[f][r]``
      - register
-     - shadow slot bits the value was woken with (reset to 0)
+     - shadow slot bits the value was woken with, read only while the
+       register is ready (reset to 0)
 
 File ``f`` is 0 for the integer file and 1 for the FP file. Every register is
 ready with no poison after reset. The architecturally mapped registers must
@@ -58,7 +59,7 @@ step overrides an earlier one on the same register.
      - ready, no poison
    * - allocation
      - ``i_r1[s].valid`` with ``int_dst`` or ``fp_dst``
-     - not ready, no poison, for ``i_r1[s].preg`` of that file
+     - not ready, for ``i_r1[s].preg`` of that file
    * - zero register
      - integer register 0
      - ready, no poison
@@ -71,6 +72,15 @@ ready. Such a broadcast breaks the flush contract and is flagged by
 ``a_wake_not_allocated`` and ``a_late_not_allocated``. A tag whose register
 number is not below the size of its file is ignored.
 
+Allocation writes the ready bit only. The R1 slots arrive late in the cycle,
+and leaving them out of the 4,470 poison flops keeps them off the widest part
+of the update. The poison of a register that is not ready is never read,
+because both the update and the lookup gate it with the ready bit, and a
+register that stays not ready has its poison cleared at the next edge. A newly
+allocated register therefore holds its old poison for exactly one cycle, and
+the ports see the same values in every cycle as with the poison cleared at
+allocation.
+
 The twelve writers (6 scheduled buses, 2 late buses and 4 allocations) are
 decoded once each. The register number is split into two halves, each half is
 decoded to a one-hot vector, and a register's hit from a writer is the AND of
@@ -80,8 +90,7 @@ its twelve hits:
 * ready when no allocation hits and the register is kept, woken by a
   scheduled bus or completed by a late bus,
 * poison bit i as the OR over the scheduled buses of hit and bus bit i, or the
-  kept bit i without ``i_clear_mask``, and no poison when a late bus or an
-  allocation hits.
+  kept bit i without ``i_clear_mask``, and no poison when a late bus hits.
 
 A register is kept when it is ready, its poison has no bit in
 ``i_cancel_mask`` and no scheduled bus hits it. The OR over the scheduled
@@ -103,9 +112,14 @@ allocation step:
 * Otherwise the table entry is read. It is ready only if its poison has no bit
   in ``i_cancel_mask``, and its poison is given minus ``i_clear_mask``.
 
+Source 2 reads the FP table alone, and its bypass compares only the buses
+that carry an FP tag, because the interface allows only an FP register there
+(``a_source2_fp``). Sources 0 and 1 read either table by the file bit of the
+tag.
+
 A slot with ``valid`` low, a source with ``src_valid`` low and integer register
-0 read ready with no poison. A source that is not ready always reads no
-poison. A source produced by an earlier slot of the same group is not ready,
+0 on source 0 or 1 read ready with no poison. A source that is not ready always
+reads no poison. A source produced by an earlier slot of the same group is not ready,
 because its register was allocated in R1 two cycles before and no broadcast
 can have reached it, which is the correct answer.
 
@@ -123,7 +137,8 @@ Assertions
    * - Assertion
      - Checks
    * - ``a_not_ready_no_poison``
-     - a register that is not ready holds no poison
+     - a register that is not ready holds no poison, unless it was allocated
+       at the last edge
    * - ``a_masks_disjoint``
      - no slot is both cleared and cancelled in one cycle
    * - ``a_alloc_not_zero``, ``a_alloc_one_file``, ``a_alloc_in_file``
@@ -135,19 +150,22 @@ Assertions
      - no bus carries the tag of a register allocated in the same cycle
    * - ``a_wake_in_file``, ``a_source_in_file``
      - bus and source tags name existing registers
+   * - ``a_source2_fp``
+     - a valid source 2 names an FP register
    * - ``a_wake_distinct``
      - two live scheduled buses never carry the same tag in one cycle
    * - ``a_poison_live``
-     - every poison bit of a register that is not free names a slot held by a
-       live load (``i_slot_live``)
+     - every poison bit of a ready register that is not free names a slot held
+       by a live load (``i_slot_live``)
    * - ``a_lookup_poison_live``
      - every poison bit of a dispatch lookup names a slot held by a live load
 
 A free register can keep the bits of a load that was killed by a flush,
-because the status of a dead slot clears nothing. Nothing reads it before it
-is allocated again, and allocation clears it, so ``a_poison_live`` skips free
-registers. ``i_slot_live``, ``i_int_free`` and ``i_fp_free`` are used by these
-assertions only.
+because the status of a dead slot clears nothing. Nothing reads them before
+the register is allocated again and made ready by a bus, which replaces them,
+so ``a_poison_live`` checks only registers that are held and ready.
+``i_slot_live``, ``i_int_free`` and ``i_fp_free`` are used by these assertions
+only.
 
 Size
 ----
@@ -164,34 +182,35 @@ arrive.
      - Fine gates
      - Sized by
    * - Table update
-     - 89,400
+     - 88,954
      - 447 registers (integer register 0 has none), each merging the hits of
        12 writers into 11 bits and checking its poison against the cancel
        and clear masks
    * - Dispatch lookups
-     - 62,942
-     - 12 reads (4 slots of 3 sources), each a 448:1 multiplexer of 11 bits,
-       with the bypass of the 8 buses
+     - 51,605
+     - 8 reads of sources 0 and 1, each a 448:1 multiplexer of 11 bits, and
+       4 reads of source 2, each a 192:1 multiplexer, with the bypass of the
+       8 buses
    * - Writer decode
-     - 1,584
+     - 1,572
      - 12 writers, each two one-hot halves per file
    * - Flops
      - 4,917
      - 447 ready bits and 4,470 poison bits
 
-The unit has 158,939 fine gates including flops, against 249,074 with the
-chained writes. The figures come from ``make unit-sizes UNIT_BUILD=full
-SIZE_UNITS=gw_busy`` and ``make unit-structures-gw_busy UNIT_BUILD=full``,
-which count Yosys gates before technology mapping. Of the update, 59,451 gates
-are the poison merge of the scheduled buses with its late and allocation
-gating, 10 bits of a 6-way AND-OR per register.
+The unit has 147,144 fine gates including flops on commit 58bbbbd. It had
+158,939 before source 2 was limited to the FP table and allocation was taken
+off the poison, and 249,074 with the chained writes. The figures come from
+``make unit-sizes UNIT_BUILD=full SIZE_UNITS=gw_busy`` and ``make
+unit-structures-gw_busy UNIT_BUILD=full``, which count Yosys gates before
+technology mapping. Of the update, 58,557 gates are the poison merge of the
+scheduled buses with its late gating, 10 bits of a 6-way AND-OR per register.
 
 Each lookup is a tree of 447 two-input stages per bit. ABC maps such a stage to
 about two ASAP7 cells, so after mapping the lookups are expected to be the
 larger part. They are left as multiplexer trees, because a one-hot form of one
 lookup, mapped alone with the flow's ABC area script, gave more cells than the
-tree. Nothing at the ports limits a source to one file, so every lookup covers
-both files.
+tree. Sources 0 and 1 can name either file, so their lookups cover both.
 
 The table update was first written as twelve indexed assignments in turn,
 which Yosys builds as chained 448-entry multiplexer layers. A generic-gate
