@@ -1387,6 +1387,13 @@ c9abe28 on the same loaded machine.
      - 4 full-build seeds of 25 cases and 2 small-build seeds of 24 passed
    * - ``make test-top-small``
      - 12 passed, 93,974 cycles over 3 seeds
+   * - ``make test-top-smoke``
+     - 3 passed, 5,482 cycles over 2 seeds
+   * - ``make test-top-directed``
+     - 11 passed, 17,112 cycles
+   * - 8 of the 22 runs of ``make test-top-random``, one or two of each kind,
+       through ``dv/harness/top_runs.py``
+     - 8 passed, 381,654 cycles over 8 seeds
    * - ``make lint``, ``make elab``
      - passed
 
