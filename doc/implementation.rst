@@ -1391,9 +1391,10 @@ c9abe28 on the same loaded machine.
      - 3 passed, 5,482 cycles over 2 seeds
    * - ``make test-top-directed``
      - 11 passed, 17,112 cycles
-   * - 8 of the 22 runs of ``make test-top-random``, one or two of each kind,
-       through ``dv/harness/top_runs.py``
-     - 8 passed, 381,654 cycles over 8 seeds
+   * - The 22 runs of ``make test-top-random``, in two batches through
+       ``dv/harness/top_runs.py``
+     - 22 passed, 1,056,051 cycles over 22 seeds, the same cycle count as
+       before the change
    * - ``make lint``, ``make elab``
      - passed
 
