@@ -121,9 +121,7 @@ module gw_busy
 
         // Scheduled buses are merged with an OR, which is exact only because no two live ones
         // carry the same tag (a_wake_distinct). A late bus then clears the poison, and
-        // allocation wins over both. Allocation clears the ready bit alone and leaves the poison
-        // for one cycle, to keep the late R1 slots off the poison flops. Nothing reads the poison
-        // of a register that is not ready, and the next edge clears it.
+        // allocation wins over both.
         always_comb begin
           for (int w = 0; w < WRITERS; w++) begin
             hit[w] = writer_high[f][w][r>>LOW_W] && writer_low[w][r%(2**LOW_W)];
@@ -136,7 +134,7 @@ module gw_busy
 
           ready_nxt = !allocated && (kept || woken || late);
           for (int i = 0; i < NUM_SLOTS; i++) begin
-            poison_nxt[i] = !late && (|(wake_hit & wake_bit_columns[i])
+            poison_nxt[i] = !late && !allocated && (|(wake_hit & wake_bit_columns[i])
                 || kept && poison_r[f][r][i] && !i_clear_mask[i]);
           end
         end
@@ -217,31 +215,13 @@ module gw_busy
 `ifndef SYNTHESIS
 
   // assertions
-  logic [FILES-1:0][PREG_MAX-1:0] allocated_now;
-  logic [FILES-1:0][PREG_MAX-1:0] allocated_last;
-  logic                           stale_poison;
+  logic stale_poison;
 
-  always_comb begin
-    allocated_now = '0;
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      if (i_r1[s].valid && int'(i_r1[s].preg) < PREG_MAX) begin
-        if (i_r1[s].int_dst) allocated_now[0][i_r1[s].preg] = 1'b1;
-        if (i_r1[s].fp_dst) allocated_now[1][i_r1[s].preg] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) allocated_last <= '0;
-    else allocated_last <= allocated_now;
-  end
-
-  // only a register allocated at the last edge can hold poison while not ready
   always_comb begin
     stale_poison = 1'b0;
     for (int f = 0; f < FILES; f++) begin
       for (int r = 0; r < PREG_MAX; r++) begin
-        stale_poison |= !ready_r[f][r] && poison_r[f][r] != '0 && !allocated_last[f][r];
+        stale_poison |= !ready_r[f][r] && poison_r[f][r] != '0;
       end
     end
   end
@@ -250,17 +230,16 @@ module gw_busy
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stale_poison);
 
   // A free register can keep the bits of a load killed by a flush, because a dead slot's status
-  // clears nothing. Its poison is read again only once it is ready after an allocation, so
-  // only held registers that are ready are checked.
+  // clears nothing. It is cleared again when allocated, so only held registers are checked.
   logic [INT_PREGS-1:0] int_poison_dead;
   logic [ FP_PREGS-1:0] fp_poison_dead;
 
   always_comb begin
     for (int r = 0; r < INT_PREGS; r++) begin
-      int_poison_dead[r] = !i_int_free[r] && ready_r[0][r] && (poison_r[0][r] & ~i_slot_live) != '0;
+      int_poison_dead[r] = !i_int_free[r] && (poison_r[0][r] & ~i_slot_live) != '0;
     end
     for (int r = 0; r < FP_PREGS; r++) begin
-      fp_poison_dead[r] = !i_fp_free[r] && ready_r[1][r] && (poison_r[1][r] & ~i_slot_live) != '0;
+      fp_poison_dead[r] = !i_fp_free[r] && (poison_r[1][r] & ~i_slot_live) != '0;
     end
   end
 

@@ -59,7 +59,7 @@ step overrides an earlier one on the same register.
      - ready, no poison
    * - allocation
      - ``i_r1[s].valid`` with ``int_dst`` or ``fp_dst``
-     - not ready, for ``i_r1[s].preg`` of that file
+     - not ready, no poison, for ``i_r1[s].preg`` of that file
    * - zero register
      - integer register 0
      - ready, no poison
@@ -72,14 +72,8 @@ ready. Such a broadcast breaks the flush contract and is flagged by
 ``a_wake_not_allocated`` and ``a_late_not_allocated``. A tag whose register
 number is not below the size of its file is ignored.
 
-Allocation writes the ready bit only. The R1 slots arrive late in the cycle,
-and leaving them out of the 4,470 poison flops keeps them off the widest part
-of the update. The poison of a register that is not ready is never read,
-because both the update and the lookup gate it with the ready bit, and a
-register that stays not ready has its poison cleared at the next edge. A newly
-allocated register therefore holds its old poison for exactly one cycle, and
-the ports see the same values in every cycle as with the poison cleared at
-allocation.
+Allocation clears both the ready bit and the poison of the new destination, so
+a register that is not ready never holds poison (``a_not_ready_no_poison``).
 
 The twelve writers (6 scheduled buses, 2 late buses and 4 allocations) are
 decoded once each. The register number is split into two halves, each half is
@@ -137,8 +131,7 @@ Assertions
    * - Assertion
      - Checks
    * - ``a_not_ready_no_poison``
-     - a register that is not ready holds no poison, unless it was allocated
-       at the last edge
+     - a register that is not ready holds no poison
    * - ``a_masks_disjoint``
      - no slot is both cleared and cancelled in one cycle
    * - ``a_alloc_not_zero``, ``a_alloc_one_file``, ``a_alloc_in_file``
@@ -155,15 +148,14 @@ Assertions
    * - ``a_wake_distinct``
      - two live scheduled buses never carry the same tag in one cycle
    * - ``a_poison_live``
-     - every poison bit of a ready register that is not free names a slot held
-       by a live load (``i_slot_live``)
+     - every poison bit of a register that is not free names a slot held by
+       a live load (``i_slot_live``)
    * - ``a_lookup_poison_live``
      - every poison bit of a dispatch lookup names a slot held by a live load
 
 A free register can keep the bits of a load that was killed by a flush,
-because the status of a dead slot clears nothing. Nothing reads them before
-the register is allocated again and made ready by a bus, which replaces them,
-so ``a_poison_live`` checks only registers that are held and ready.
+because the status of a dead slot clears nothing. Allocation clears them, so
+``a_poison_live`` checks only registers that are not free.
 ``i_slot_live``, ``i_int_free`` and ``i_fp_free`` are used by these assertions
 only.
 
