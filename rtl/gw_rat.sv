@@ -62,6 +62,8 @@ module gw_rat
   dst_t      [      RENAME_WIDTH-1:0]               r2_dst;
   preg_t     [      RENAME_WIDTH-1:0][NUM_SRCS-1:0] r2_src_preg_r;
   preg_t     [      RENAME_WIDTH-1:0]               r2_old_preg_r;
+  logic      [      RENAME_WIDTH-1:0]               r2_int_writes;
+  logic      [      RENAME_WIDTH-1:0]               r2_fp_writes;
   logic      [      RENAME_WIDTH-1:0]               r2_kill;
   logic      [      RENAME_WIDTH-1:0]               r2_live;
 
@@ -129,6 +131,8 @@ module gw_rat
       r2_dst[s].int_dst = r2_slot_r[s].int_dst;
       r2_dst[s].fp_dst  = r2_slot_r[s].fp_dst;
       r2_dst[s].areg    = r2_slot_r[s].uop.dst.areg;
+      r2_int_writes[s]  = dst_writes(r2_dst[s], 1'b0, r2_dst[s].areg);
+      r2_fp_writes[s]   = dst_writes(r2_dst[s], 1'b1, r2_dst[s].areg);
       r2_kill[s] = r2_valid_r[s] && i_flush[r2_slot_r[s].thread].valid;
       r2_live[s] = r2_valid_r[s] && !r2_kill[s];
     end
@@ -253,13 +257,11 @@ module gw_rat
         snap_maps[s] = snap_maps[s-1];
       end
 
-      for (int a = 0; a < ARCH_REGS; a++) begin
-        if (r2_valid_r[s] && dst_writes(r2_dst[s], 1'b0, areg_t'(a))) begin
-          snap_maps[s].int_map[a] = r2_slot_r[s].preg;
-        end
-        if (r2_valid_r[s] && dst_writes(r2_dst[s], 1'b1, areg_t'(a))) begin
-          snap_maps[s].fp_map[a] = r2_slot_r[s].preg;
-        end
+      if (r2_valid_r[s] && r2_int_writes[s]) begin
+        snap_maps[s].int_map[r2_dst[s].areg] = r2_slot_r[s].preg;
+      end
+      if (r2_valid_r[s] && r2_fp_writes[s]) begin
+        snap_maps[s].fp_map[r2_dst[s].areg] = r2_slot_r[s].preg;
       end
 
       snap_en[s]  = r2_valid_r[s] && r2_slot_r[s].takes_ckpt;
@@ -304,17 +306,12 @@ module gw_rat
   // committed maps, youngest commit wins
   always_comb begin
     cmt_nxt = cmt_r;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int a = 0; a < ARCH_REGS; a++) begin
-        for (int c = 0; c < COMMIT_WIDTH; c++) begin
-          if (i_commit[c].valid && i_commit[c].dst_valid && i_commit[c].thread == thread_t'(t) &&
-              i_commit[c].dst_areg == areg_t'(a)) begin
-            if (i_commit[c].dst_fp) begin
-              cmt_nxt[t].fp_map[a] = i_commit[c].dst_preg;
-            end else if (a != 0) begin
-              cmt_nxt[t].int_map[a] = i_commit[c].dst_preg;
-            end
-          end
+    for (int c = 0; c < COMMIT_WIDTH; c++) begin
+      if (i_commit[c].valid && i_commit[c].dst_valid) begin
+        if (i_commit[c].dst_fp) begin
+          cmt_nxt[i_commit[c].thread].fp_map[i_commit[c].dst_areg] = i_commit[c].dst_preg;
+        end else if (i_commit[c].dst_areg != '0) begin
+          cmt_nxt[i_commit[c].thread].int_map[i_commit[c].dst_areg] = i_commit[c].dst_preg;
         end
       end
     end
@@ -323,20 +320,16 @@ module gw_rat
   // speculative maps, youngest slot wins, recovery last
   always_comb begin
     spec_nxt = spec_r;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int a = 0; a < ARCH_REGS; a++) begin
-        for (int s = 0; s < RENAME_WIDTH; s++) begin
-          if (r2_live[s] && r2_slot_r[s].thread == thread_t'(t)) begin
-            if (dst_writes(r2_dst[s], 1'b0, areg_t'(a))) begin
-              spec_nxt[t].int_map[a] = r2_slot_r[s].preg;
-            end
-            if (dst_writes(r2_dst[s], 1'b1, areg_t'(a))) begin
-              spec_nxt[t].fp_map[a] = r2_slot_r[s].preg;
-            end
-          end
-        end
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (r2_live[s] && r2_int_writes[s]) begin
+        spec_nxt[r2_slot_r[s].thread].int_map[r2_dst[s].areg] = r2_slot_r[s].preg;
       end
+      if (r2_live[s] && r2_fp_writes[s]) begin
+        spec_nxt[r2_slot_r[s].thread].fp_map[r2_dst[s].areg] = r2_slot_r[s].preg;
+      end
+    end
 
+    for (int t = 0; t < NUM_THREADS; t++) begin
       if (i_flush[t].valid) begin
         spec_nxt[t] = i_flush[t].full ? cmt_nxt[t] : thread_restore[t];
       end

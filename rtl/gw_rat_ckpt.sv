@@ -18,15 +18,12 @@ module gw_rat_ckpt
 
   // snapshots are only read after their branch has written them, so the
   // array needs no reset
-  logic [NUM_CHECKPOINTS-1:0][WIDTH-1:0] snap_r;
+  logic [WIDTH-1:0] snap_r[NUM_CHECKPOINTS];
 
+  // the last write port wins
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
-      for (int p = 0; p < WRITES; p++) begin
-        if (i_wr_en[p] && i_wr_idx[p] == ckpt_idx_t'(k)) begin
-          snap_r[k] <= i_wr_data[p];
-        end
-      end
+    for (int p = 0; p < WRITES; p++) begin
+      if (i_wr_en[p]) snap_r[i_wr_idx[p]] <= i_wr_data[p];
     end
   end
 

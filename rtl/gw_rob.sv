@@ -54,13 +54,6 @@ module gw_rob
   } rob_dst_t;
 
   typedef struct packed {
-    logic valid;
-    logic complete;
-    logic exc;
-    logic missed;
-  } entry_ctl_t;
-
-  typedef struct packed {
     thread_t            owner;
     seq_t               seq;
     ftag_t              ftag;
@@ -84,18 +77,18 @@ module gw_rob
     logic [CAUSE_W-1:0] cause;
   } report_t;
 
-  // entry views
+  // entry state
   logic         [    ROB_ENTRIES-1:0]                         valid_r;
-  logic         [    ROB_ENTRIES-1:0]                         kept;
+  logic         [    ROB_ENTRIES-1:0]                         valid_nxt;
   logic         [    ROB_ENTRIES-1:0]                         complete_r;
+  logic         [    ROB_ENTRIES-1:0]                         complete_nxt;
   logic         [    ROB_ENTRIES-1:0]                         exc_r;
+  logic         [    ROB_ENTRIES-1:0]                         exc_nxt;
   logic         [    ROB_ENTRIES-1:0]                         missed_r;
-  thread_t      [    ROB_ENTRIES-1:0]                         owner_r;
-  seq_t         [    ROB_ENTRIES-1:0]                         seq_r;
-  ftag_t        [    ROB_ENTRIES-1:0]                         ftag_r;
-  logic         [    ROB_ENTRIES-1:0][           CAUSE_W-1:0] cause_r;
-  row_t         [    ROB_ENTRIES-1:0]                         link_r;
-  rob_dst_t     [    ROB_ENTRIES-1:0]                         dst_r;
+  logic         [    ROB_ENTRIES-1:0]                         missed_nxt;
+  logic         [    ROB_ENTRIES-1:0]                         released;
+  logic         [    ROB_ENTRIES-1:0]                         kept;
+  entry_data_t                                                data_r        [ROB_ENTRIES];
 
   // chains
   seq_t         [    NUM_THREADS-1:0]                         head_seq_r;
@@ -133,7 +126,6 @@ module gw_rob
   logic         [    NUM_THREADS-1:0][        SLOT_CNT_W-1:0] take_count;
   logic         [    NUM_THREADS-1:0]                         trap;
   rob_idx_t     [   COMMIT_WIDTH-1:0]                         take_idx;
-  commit_read_t [      ROB_BANKS-1:0][          ROB_ROWS-1:0] bank_entry;
   commit_read_t [      ROB_BANKS-1:0][                   1:0] bank_read;
   logic         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] take_here;
   logic         [    NUM_THREADS-1:0][         ROB_BANKS-1:0] live_after;
@@ -162,11 +154,9 @@ module gw_rob
   endfunction
 
   // entry holds this micro-op
-  function automatic logic holds(rob_idx_t idx, thread_t thread, seq_t seq,
-                                 logic [ROB_ENTRIES-1:0] valid, thread_t [ROB_ENTRIES-1:0] owner,
-                                 seq_t [ROB_ENTRIES-1:0] seqs);
+  function automatic logic holds(rob_idx_t idx, thread_t thread, seq_t seq);
     if (int'(idx) >= ROB_ENTRIES) return 1'b0;
-    return valid[idx] && owner[idx] == thread && seqs[idx] == seq;
+    return valid_r[idx] && data_r[idx].owner == thread && data_r[idx].seq == seq;
   endfunction
 
   // head reads
@@ -206,12 +196,13 @@ module gw_rob
       idx = oldest_idx[t];
       o_head_valid[t] = live[t] != '0;
       o_head_seq[t] = head_seq_r[t];
-      o_head_ftag[t] = ftag_r[idx];
-      o_head_missed[t] = o_head_valid[t] && missed_r[idx] && dst_r[idx].is_load && !complete_r[idx];
+      o_head_ftag[t] = data_r[idx].ftag;
+      o_head_missed[t] = o_head_valid[t] && missed_r[idx] && data_r[idx].dst.is_load &&
+          !complete_r[idx];
       o_trap_req[t].valid = trap[t];
       o_trap_req[t].seq = head_seq_r[t];
-      o_trap_req[t].ftag = ftag_r[idx];
-      o_trap_req[t].cause = cause_r[idx];
+      o_trap_req[t].ftag = data_r[idx].ftag;
+      o_trap_req[t].cause = data_r[idx].cause;
     end
   end
 
@@ -227,12 +218,14 @@ module gw_rob
     end
 
     for (int b = 0; b < ROB_BANKS; b++) begin
-      for (int r = 0; r < ROB_ROWS; r++) begin
-        bank_entry[b][r].ftag = ftag_r[entry_idx(row_t'(r), bank_t'(b))];
-        bank_entry[b][r].dst  = dst_r[entry_idx(row_t'(r), bank_t'(b))];
-      end
-      bank_read[b][0] = bank_entry[b][head_r[take_thread[0]][b]];
-      bank_read[b][1] = bank_entry[b][head_r[other_thread][b]];
+      rob_idx_t first_idx;
+      rob_idx_t other_idx;
+      first_idx = entry_idx(head_r[take_thread[0]][b], bank_t'(b));
+      other_idx = entry_idx(head_r[other_thread][b], bank_t'(b));
+      bank_read[b][0].ftag = data_r[first_idx].ftag;
+      bank_read[b][0].dst = data_r[first_idx].dst;
+      bank_read[b][1].ftag = data_r[other_idx].ftag;
+      bank_read[b][1].dst = data_r[other_idx].dst;
     end
   end
 
@@ -311,7 +304,7 @@ module gw_rob
       restore = i_flush[t].valid && !i_flush[t].full;
       for (int b = 0; b < ROB_BANKS; b++) begin
         if (append[t][b] && !live_after[t][b]) head_nxt[t][b] = append_row[t][b];
-        else if (take_here[t][b]) head_nxt[t][b] = link_r[head_idx[t][b]];
+        else if (take_here[t][b]) head_nxt[t][b] = data_r[head_idx[t][b]].link;
         else head_nxt[t][b] = head_r[t][b];
 
         if (append[t][b]) tail_nxt[t][b] = append_row[t][b];
@@ -364,124 +357,126 @@ module gw_rob
       report[NUM_PORTS+l].cause  = i_late[l].cause;
     end
     for (int r = 0; r < NUM_REPORTS; r++) begin
-      report_hit[r] = report[r].valid &&
-          holds(report[r].rob, report[r].thread, report[r].seq, valid_r, owner_r, seq_r);
+      report_hit[r] = report[r].valid && holds(report[r].rob, report[r].thread, report[r].seq);
     end
     for (int q = 0; q < NUM_LOAD_PORTS; q++) begin
-      miss_hit[q] = i_miss[q].valid &&
-          holds(i_miss[q].rob, i_miss[q].thread, i_miss[q].seq, valid_r, owner_r, seq_r);
+      miss_hit[q] = i_miss[q].valid && holds(i_miss[q].rob, i_miss[q].thread, i_miss[q].seq);
     end
     for (int i = 0; i < RENAME_WIDTH; i++) begin
       ds_hit[i] = i_ds[i].valid;
     end
   end
 
-  // entries
-  for (genvar e = 0; e < ROB_ENTRIES; e++) begin : g_entry
-    localparam rob_pos_t POS = rob_idx_t'(e);
-
-    entry_ctl_t  ctl_r;
-    entry_ctl_t  ctl_nxt;
-    entry_data_t data_r;
-    entry_data_t data_nxt;
-    logic        commit_hit;
-    logic        kill_hit;
-
-    always_comb begin
-      logic flush_valid;
-      logic flush_full;
-      seq_t flush_seq;
-
-      // released by commit or recovery
-      commit_hit = 1'b0;
-      for (int j = 0; j < COMMIT_WIDTH; j++) begin
-        if (take_valid[j] && take_idx[j] == rob_idx_t'(e)) commit_hit = 1'b1;
+  // entries released by commit or recovery
+  always_comb begin
+    released = '0;
+    for (int j = 0; j < COMMIT_WIDTH; j++) begin
+      if (take_valid[j]) released[take_idx[j]] = 1'b1;
+    end
+    for (int e = 0; e < ROB_ENTRIES; e++) begin
+      thread_t owner;
+      owner = data_r[e].owner;
+      if (valid_r[e] && i_flush[owner].valid && (i_flush[owner].full || seq_younger(
+              data_r[e].seq, i_flush[owner].seq
+          ))) begin
+        released[e] = 1'b1;
       end
-      flush_valid = i_flush[data_r.owner].valid;
-      flush_full = i_flush[data_r.owner].full;
-      flush_seq = i_flush[data_r.owner].seq;
-      kill_hit = ctl_r.valid && flush_valid && (flush_full || seq_younger(data_r.seq, flush_seq));
+    end
+    kept = valid_r & ~released;
+  end
 
-      ctl_nxt = ctl_r;
-      data_nxt = data_r;
-      if (commit_hit || kill_hit) ctl_nxt.valid = 1'b0;
+  // entry control bits, written in the same order as the entry data
+  always_comb begin
+    valid_nxt    = kept;
+    complete_nxt = complete_r;
+    exc_nxt      = exc_r;
+    missed_nxt   = missed_r;
 
-      // missed loads
-      for (int q = 0; q < NUM_LOAD_PORTS; q++) begin
-        if (miss_hit[q] && i_miss[q].rob == rob_idx_t'(e)) ctl_nxt.missed = 1'b1;
+    // missed loads
+    for (int q = 0; q < NUM_LOAD_PORTS; q++) begin
+      if (miss_hit[q]) missed_nxt[i_miss[q].rob] = 1'b1;
+    end
+
+    // decode exceptions
+    for (int i = 0; i < RENAME_WIDTH; i++) begin
+      if (ds_hit[i] && i_ds[i].exc) begin
+        complete_nxt[i_ds[i].rob] = 1'b1;
+        exc_nxt[i_ds[i].rob]      = 1'b1;
       end
+    end
 
-      // dispatch write
-      for (int i = 0; i < RENAME_WIDTH; i++) begin
-        if (ds_hit[i] && i_ds[i].rob == rob_idx_t'(e)) begin
-          data_nxt.dst.old_preg = i_ds[i].old_preg;
-          if (i_ds[i].exc) begin
-            ctl_nxt.complete = 1'b1;
-            ctl_nxt.exc      = 1'b1;
-            data_nxt.cause   = i_ds[i].cause;
-          end
-        end
+    // completion, lowest report first
+    for (int r = NUM_REPORTS - 1; r >= 0; r--) begin
+      if (report_hit[r]) begin
+        complete_nxt[report[r].rob] = 1'b1;
+        exc_nxt[report[r].rob]      = report[r].exc;
+        missed_nxt[report[r].rob]   = 1'b0;
       end
+    end
 
-      // completion, lowest report first
-      for (int r = NUM_REPORTS - 1; r >= 0; r--) begin
-        if (report_hit[r] && report[r].rob == rob_idx_t'(e)) begin
-          ctl_nxt.complete = 1'b1;
-          ctl_nxt.exc      = report[r].exc;
-          ctl_nxt.missed   = 1'b0;
-          if (report[r].exc) data_nxt.cause = report[r].cause;
-        end
+    // claim at the end of R1
+    for (int i = 0; i < RENAME_WIDTH; i++) begin
+      if (i_r1[i].valid) begin
+        valid_nxt[i_r1[i].rob]    = 1'b1;
+        complete_nxt[i_r1[i].rob] = 1'b0;
+        exc_nxt[i_r1[i].rob]      = 1'b0;
+        missed_nxt[i_r1[i].rob]   = 1'b0;
       end
+    end
+  end
 
-      // link from a chain tail
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (append[t][POS.bank] && live_after[t][POS.bank] && tail_r[t][POS.bank] == POS.row) begin
-          data_nxt.link = append_row[t][POS.bank];
-        end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r    <= '0;
+      complete_r <= '0;
+      exc_r      <= '0;
+      missed_r   <= '0;
+    end else begin
+      valid_r    <= valid_nxt;
+      complete_r <= complete_nxt;
+      exc_r      <= exc_nxt;
+      missed_r   <= missed_nxt;
+    end
+  end
+
+  // entry data, later writes to an entry win
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < RENAME_WIDTH; i++) begin
+      if (ds_hit[i]) begin
+        data_r[i_ds[i].rob].dst.old_preg <= i_ds[i].old_preg;
+        if (i_ds[i].exc) data_r[i_ds[i].rob].cause <= i_ds[i].cause;
       end
+    end
 
-      // claim at the end of R1
-      for (int i = 0; i < RENAME_WIDTH; i++) begin
-        if (i_r1[i].valid && i_r1[i].rob == rob_idx_t'(e)) begin
-          ctl_nxt.valid          = 1'b1;
-          ctl_nxt.complete       = 1'b0;
-          ctl_nxt.exc            = 1'b0;
-          ctl_nxt.missed         = 1'b0;
-          data_nxt.owner         = i_r1[i].thread;
-          data_nxt.seq           = i_r1[i].seq;
-          data_nxt.ftag          = i_r1[i].uop.ftag;
+    for (int r = NUM_REPORTS - 1; r >= 0; r--) begin
+      if (report_hit[r] && report[r].exc) data_r[report[r].rob].cause <= report[r].cause;
+    end
 
-          // destination fields known in R1, so DS only adds the old register
-          data_nxt.dst.dst_valid = i_r1[i].int_dst || i_r1[i].fp_dst;
-          data_nxt.dst.dst_fp    = i_r1[i].fp_dst;
-          data_nxt.dst.dst_areg  = (i_r1[i].int_dst || i_r1[i].fp_dst) ? i_r1[i].uop.dst.areg : '0;
-          data_nxt.dst.dst_preg  = (i_r1[i].int_dst || i_r1[i].fp_dst) ? i_r1[i].preg : '0;
-          data_nxt.dst.is_load   = i_r1[i].is_load;
-          data_nxt.dst.is_store  = i_r1[i].is_store;
+    // link from a chain tail
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int b = 0; b < ROB_BANKS; b++) begin
+        if (append[t][b] && live_after[t][b]) begin
+          data_r[entry_idx(tail_r[t][b], bank_t'(b))].link <= append_row[t][b];
         end
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) ctl_r <= '0;
-      else ctl_r <= ctl_nxt;
+    // claim at the end of R1
+    // destination fields are known in R1, so DS only adds the old register
+    for (int i = 0; i < RENAME_WIDTH; i++) begin
+      if (i_r1[i].valid) begin
+        data_r[i_r1[i].rob].owner <= i_r1[i].thread;
+        data_r[i_r1[i].rob].seq <= i_r1[i].seq;
+        data_r[i_r1[i].rob].ftag <= i_r1[i].uop.ftag;
+        data_r[i_r1[i].rob].dst.dst_valid <= i_r1[i].int_dst || i_r1[i].fp_dst;
+        data_r[i_r1[i].rob].dst.dst_fp <= i_r1[i].fp_dst;
+        data_r[i_r1[i].rob].dst.dst_areg  <=
+            (i_r1[i].int_dst || i_r1[i].fp_dst) ? i_r1[i].uop.dst.areg : '0;
+        data_r[i_r1[i].rob].dst.dst_preg <= (i_r1[i].int_dst || i_r1[i].fp_dst) ? i_r1[i].preg : '0;
+        data_r[i_r1[i].rob].dst.is_load <= i_r1[i].is_load;
+        data_r[i_r1[i].rob].dst.is_store <= i_r1[i].is_store;
+      end
     end
-
-    always_ff @(posedge i_clk) begin
-      data_r <= data_nxt;
-    end
-
-    assign valid_r[e]    = ctl_r.valid;
-    assign kept[e]       = ctl_r.valid && !commit_hit && !kill_hit;
-    assign complete_r[e] = ctl_r.complete;
-    assign exc_r[e]      = ctl_r.exc;
-    assign missed_r[e]   = ctl_r.missed;
-    assign owner_r[e]    = data_r.owner;
-    assign seq_r[e]      = data_r.seq;
-    assign ftag_r[e]     = data_r.ftag;
-    assign cause_r[e]    = data_r.cause;
-    assign link_r[e]     = data_r.link;
-    assign dst_r[e]      = data_r.dst;
   end
 
   // row pre-selection
@@ -492,8 +487,7 @@ module gw_rob
     for (int b = 0; b < ROB_BANKS; b++) begin
       logic [          ROB_ROWS-1:0] free;
       logic [ROB_BANK_PRESELECT-1:0] stays;
-      logic                          low_found;
-      logic                          high_found;
+      logic                          found;
       row_t                          low_row;
       row_t                          high_row;
 
@@ -502,21 +496,14 @@ module gw_rob
         if (pre_valid_r[b][k]) free[pre_row_r[b][k]] = 1'b0;
       end
 
-      low_found  = 1'b0;
-      high_found = 1'b0;
-      low_row    = '0;
-      high_row   = '0;
+      found    = |free;
+      low_row  = '0;
+      high_row = '0;
       for (int r = ROB_ROWS - 1; r >= 0; r--) begin
-        if (free[r]) begin
-          low_found = 1'b1;
-          low_row   = row_t'(r);
-        end
+        if (free[r]) low_row = row_t'(r);
       end
       for (int r = 0; r < ROB_ROWS; r++) begin
-        if (free[r]) begin
-          high_found = 1'b1;
-          high_row   = row_t'(r);
-        end
+        if (free[r]) high_row = row_t'(r);
       end
 
       // offers not claimed in R1
@@ -535,12 +522,12 @@ module gw_rob
       end else if (stays[0] || stays[1]) begin
         pre_valid_nxt[b][0] = 1'b1;
         pre_row_nxt[b][0]   = stays[0] ? pre_row_r[b][0] : pre_row_r[b][1];
-        pre_valid_nxt[b][1] = low_found;
+        pre_valid_nxt[b][1] = found;
         pre_row_nxt[b][1]   = low_row;
       end else begin
-        pre_valid_nxt[b][0] = low_found;
+        pre_valid_nxt[b][0] = found;
         pre_row_nxt[b][0]   = low_row;
-        pre_valid_nxt[b][1] = high_found && (high_row != low_row);
+        pre_valid_nxt[b][1] = found && (high_row != low_row);
         pre_row_nxt[b][1]   = high_row;
       end
     end
@@ -584,7 +571,7 @@ module gw_rob
   for (genvar i = 0; i < RENAME_WIDTH; i++) begin : g_ds_checks
     a_ds_holds :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ds[i].valid |-> holds(
-        i_ds[i].rob, i_ds[i].thread, i_ds[i].seq, valid_r, owner_r, seq_r
+        i_ds[i].rob, i_ds[i].thread, i_ds[i].seq
     ));
   end
 
@@ -631,8 +618,8 @@ module gw_rob
       a_head_holds_oldest :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         chain_live[t][b] |->
-          valid_r[head_idx[t][b]] && owner_r[head_idx[t][b]] == thread_t'(t) &&
-          seq_r[head_idx[t][b]] == head_seq_r[t] + head_gap[t][b]);
+          valid_r[head_idx[t][b]] && data_r[head_idx[t][b]].owner == thread_t'(t) &&
+          data_r[head_idx[t][b]].seq == head_seq_r[t] + head_gap[t][b]);
     end
   end
 
@@ -640,8 +627,8 @@ module gw_rob
     a_commit_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_valid[j] |->
-        valid_r[take_idx[j]] && owner_r[take_idx[j]] == take_thread[j] &&
-        seq_r[take_idx[j]] == commit_nxt[j].seq && complete_r[take_idx[j]] &&
+        valid_r[take_idx[j]] && data_r[take_idx[j]].owner == take_thread[j] &&
+        data_r[take_idx[j]].seq == commit_nxt[j].seq && complete_r[take_idx[j]] &&
         !exc_r[take_idx[j]]);
   end
 

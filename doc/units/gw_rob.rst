@@ -23,9 +23,9 @@ State
    * - Register
      - Per
      - Content
-   * - ``ctl_r``
+   * - ``valid_r``, ``complete_r``, ``exc_r``, ``missed_r``
      - entry
-     - valid, complete, exception and missed bits (reset to 0)
+     - valid, complete, exception and missed bits, one vector each (reset to 0)
    * - ``data_r``
      - entry
      - owner thread, sequence number, fetch tag, cause, link row, destination
