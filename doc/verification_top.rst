@@ -692,6 +692,58 @@ soak run of a million cycles thus takes 11 to 14 minutes of one core, and the
 soak 19 to 23 core hours. The wall time follows, because every run takes one
 core.
 
+The reorder buffer entries and the checkpoint snapshots were then moved into
+arrays written per port, and the map tables are written by index (commit
+9a435c3). The logic is meant to be unchanged. An equivalence check of both
+units against the previous RTL with eqy on the small build did not finish
+within 20 minutes per unit, and the unit and top-level tests passed on the
+new RTL. Its binary and the one of
+the previous RTL were measured in turn, because the load of the shared
+machine moves the speed of one binary far more than the change does. The
+previous binary ran at 258 cycles per second at a load of 15 and at 1,301 at
+a load of 10. The table gives cycles per second of run time, which the
+harness counts in whole seconds.
+
+.. list-table:: ``make top-speed`` before and after commit 9a435c3
+   :header-rows: 1
+
+   * - Binary
+     - Load
+     - ``stress`` 3
+     - ``smoke`` 3
+     - ``parks`` 10
+     - All three
+   * - 9a435c3
+     - 12
+     - 1,009
+     - 1,063
+     - 1,554
+     - 1,147
+   * - previous RTL
+     - 12
+     - 961
+     - 842
+     - 1,188
+     - 983
+   * - 9a435c3
+     - 11
+     - 1,681
+     - 1,443
+     - 1,443
+     - 1,523
+   * - previous RTL
+     - 10
+     - 961
+     - 1,554
+     - 1,554
+     - 1,301
+
+The same nine runs per binary, timed by hand with ``/usr/bin/time`` in
+alternating pairs at a load of 6 to 11, ran at 1,930 to 2,748 cycles per CPU
+second per set of three on 9a435c3 and at 1,498 to 1,716 before, about a third faster. A
+single earlier pair of ``stress`` 3 alone, at a load of 9, gave 1,875 against
+1,951. The full-build binary shrank from 6.0 MB to 4.2 MB.
+
 .. list-table:: Soak wall time at the speed of ``make top-speed`` (1,351 cycles per second)
    :header-rows: 1
 
