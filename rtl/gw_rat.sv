@@ -49,38 +49,40 @@ module gw_rat
     return (dst.areg == areg) && ((fp && dst.fp_dst) || (!fp && dst.int_dst && areg != '0));
   endfunction
 
-  maps_t     [       NUM_THREADS-1:0]               spec_r;
-  maps_t     [       NUM_THREADS-1:0]               spec_nxt;
-  maps_t     [       NUM_THREADS-1:0]               cmt_r;
-  maps_t     [       NUM_THREADS-1:0]               cmt_nxt;
+  maps_t     [       NUM_THREADS-1:0]                spec_r;
+  maps_t     [       NUM_THREADS-1:0]                spec_nxt;
+  maps_t     [       NUM_THREADS-1:0]                cmt_r;
+  maps_t     [       NUM_THREADS-1:0]                cmt_nxt;
 
   // the decode payload and the share bookkeeping ride along unused here
   /* verilator lint_off UNUSEDSIGNAL */
-  r1_slot_t  [      RENAME_WIDTH-1:0]               r2_slot_r;
+  r1_slot_t  [      RENAME_WIDTH-1:0]                r2_slot_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [      RENAME_WIDTH-1:0]               r2_valid_r;
-  dst_t      [      RENAME_WIDTH-1:0]               r2_dst;
-  preg_t     [      RENAME_WIDTH-1:0][NUM_SRCS-1:0] r2_src_preg_r;
-  preg_t     [      RENAME_WIDTH-1:0]               r2_old_preg_r;
-  logic      [      RENAME_WIDTH-1:0]               r2_int_writes;
-  logic      [      RENAME_WIDTH-1:0]               r2_fp_writes;
-  logic      [      RENAME_WIDTH-1:0]               r2_kill;
-  logic      [      RENAME_WIDTH-1:0]               r2_live;
+  logic      [      RENAME_WIDTH-1:0]                r2_valid_r;
+  dst_t      [      RENAME_WIDTH-1:0]                r2_dst;
+  preg_t     [      RENAME_WIDTH-1:0][ NUM_SRCS-1:0] r2_src_preg_r;
+  preg_t     [      RENAME_WIDTH-1:0]                r2_old_preg_r;
+  logic      [      RENAME_WIDTH-1:0][ARCH_REGS-1:0] r2_int_writes;
+  logic      [      RENAME_WIDTH-1:0][ARCH_REGS-1:0] r2_fp_writes;
+  logic      [      COMMIT_WIDTH-1:0][ARCH_REGS-1:0] cmt_int_writes;
+  logic      [      COMMIT_WIDTH-1:0][ARCH_REGS-1:0] cmt_fp_writes;
+  logic      [      RENAME_WIDTH-1:0]                r2_kill;
+  logic      [      RENAME_WIDTH-1:0]                r2_live;
 
-  preg_t     [      RENAME_WIDTH-1:0][NUM_SRCS-1:0] r1_src_preg;
-  preg_t     [      RENAME_WIDTH-1:0]               r1_old_preg;
+  preg_t     [      RENAME_WIDTH-1:0][ NUM_SRCS-1:0] r1_src_preg;
+  preg_t     [      RENAME_WIDTH-1:0]                r1_old_preg;
 
-  ds_slot_t  [      RENAME_WIDTH-1:0]               ds_nxt;
-  ds_slot_t  [      RENAME_WIDTH-1:0]               ds_slot_r;
-  logic      [      RENAME_WIDTH-1:0]               ds_valid_r;
+  ds_slot_t  [      RENAME_WIDTH-1:0]                ds_nxt;
+  ds_slot_t  [      RENAME_WIDTH-1:0]                ds_slot_r;
+  logic      [      RENAME_WIDTH-1:0]                ds_valid_r;
 
-  logic      [      RENAME_WIDTH-1:0]               snap_en;
-  ckpt_idx_t [      RENAME_WIDTH-1:0]               snap_idx;
-  maps_t     [      RENAME_WIDTH-1:0]               snap_maps;
-  ckpt_idx_t [RESTORES_PER_CYCLE-1:0]               restore_idx;
-  maps_t     [RESTORES_PER_CYCLE-1:0]               restore_maps;
-  maps_t     [       NUM_THREADS-1:0]               thread_restore;
-  logic      [       NUM_THREADS-1:0]               thread_restore_hit;
+  logic      [      RENAME_WIDTH-1:0]                snap_en;
+  ckpt_idx_t [      RENAME_WIDTH-1:0]                snap_idx;
+  maps_t     [      RENAME_WIDTH-1:0]                snap_maps;
+  ckpt_idx_t [RESTORES_PER_CYCLE-1:0]                restore_idx;
+  maps_t     [RESTORES_PER_CYCLE-1:0]                restore_maps;
+  maps_t     [       NUM_THREADS-1:0]                thread_restore;
+  logic      [       NUM_THREADS-1:0]                thread_restore_hit;
 
   // map read in R1
   always_comb begin
@@ -131,8 +133,10 @@ module gw_rat
       r2_dst[s].int_dst = r2_slot_r[s].int_dst;
       r2_dst[s].fp_dst  = r2_slot_r[s].fp_dst;
       r2_dst[s].areg    = r2_slot_r[s].uop.dst.areg;
-      r2_int_writes[s]  = dst_writes(r2_dst[s], 1'b0, r2_dst[s].areg);
-      r2_fp_writes[s]   = dst_writes(r2_dst[s], 1'b1, r2_dst[s].areg);
+      for (int a = 0; a < ARCH_REGS; a++) begin
+        r2_int_writes[s][a] = dst_writes(r2_dst[s], 1'b0, areg_t'(a));
+        r2_fp_writes[s][a]  = dst_writes(r2_dst[s], 1'b1, areg_t'(a));
+      end
       r2_kill[s] = r2_valid_r[s] && i_flush[r2_slot_r[s].thread].valid;
       r2_live[s] = r2_valid_r[s] && !r2_kill[s];
     end
@@ -257,11 +261,9 @@ module gw_rat
         snap_maps[s] = snap_maps[s-1];
       end
 
-      if (r2_valid_r[s] && r2_int_writes[s]) begin
-        snap_maps[s].int_map[r2_dst[s].areg] = r2_slot_r[s].preg;
-      end
-      if (r2_valid_r[s] && r2_fp_writes[s]) begin
-        snap_maps[s].fp_map[r2_dst[s].areg] = r2_slot_r[s].preg;
+      for (int a = 0; a < ARCH_REGS; a++) begin
+        if (r2_valid_r[s] && r2_int_writes[s][a]) snap_maps[s].int_map[a] = r2_slot_r[s].preg;
+        if (r2_valid_r[s] && r2_fp_writes[s][a]) snap_maps[s].fp_map[a] = r2_slot_r[s].preg;
       end
 
       snap_en[s]  = r2_valid_r[s] && r2_slot_r[s].takes_ckpt;
@@ -305,13 +307,21 @@ module gw_rat
 
   // committed maps, youngest commit wins
   always_comb begin
+    for (int c = 0; c < COMMIT_WIDTH; c++) begin
+      for (int a = 0; a < ARCH_REGS; a++) begin
+        cmt_fp_writes[c][a]  = i_commit[c].dst_fp && i_commit[c].dst_areg == areg_t'(a);
+        cmt_int_writes[c][a] = !i_commit[c].dst_fp && a != 0 && i_commit[c].dst_areg == areg_t'(a);
+      end
+    end
+
     cmt_nxt = cmt_r;
     for (int c = 0; c < COMMIT_WIDTH; c++) begin
-      if (i_commit[c].valid && i_commit[c].dst_valid) begin
-        if (i_commit[c].dst_fp) begin
-          cmt_nxt[i_commit[c].thread].fp_map[i_commit[c].dst_areg] = i_commit[c].dst_preg;
-        end else if (i_commit[c].dst_areg != '0) begin
-          cmt_nxt[i_commit[c].thread].int_map[i_commit[c].dst_areg] = i_commit[c].dst_preg;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (i_commit[c].valid && i_commit[c].dst_valid && i_commit[c].thread == thread_t'(t)) begin
+          for (int a = 0; a < ARCH_REGS; a++) begin
+            if (cmt_fp_writes[c][a]) cmt_nxt[t].fp_map[a] = i_commit[c].dst_preg;
+            if (cmt_int_writes[c][a]) cmt_nxt[t].int_map[a] = i_commit[c].dst_preg;
+          end
         end
       end
     end
@@ -321,11 +331,13 @@ module gw_rat
   always_comb begin
     spec_nxt = spec_r;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
-      if (r2_live[s] && r2_int_writes[s]) begin
-        spec_nxt[r2_slot_r[s].thread].int_map[r2_dst[s].areg] = r2_slot_r[s].preg;
-      end
-      if (r2_live[s] && r2_fp_writes[s]) begin
-        spec_nxt[r2_slot_r[s].thread].fp_map[r2_dst[s].areg] = r2_slot_r[s].preg;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (r2_live[s] && r2_slot_r[s].thread == thread_t'(t)) begin
+          for (int a = 0; a < ARCH_REGS; a++) begin
+            if (r2_int_writes[s][a]) spec_nxt[t].int_map[a] = r2_slot_r[s].preg;
+            if (r2_fp_writes[s][a]) spec_nxt[t].fp_map[a] = r2_slot_r[s].preg;
+          end
+        end
       end
     end
 
