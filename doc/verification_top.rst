@@ -742,7 +742,10 @@ The same nine runs per binary, timed by hand with ``/usr/bin/time`` in
 alternating pairs at a load of 6 to 11, ran at 1,930 to 2,748 cycles per CPU
 second per set of three on 9a435c3 and at 1,498 to 1,716 before, about a third faster. A
 single earlier pair of ``stress`` 3 alone, at a load of 9, gave 1,875 against
-1,951. The full-build binary shrank from 6.0 MB to 4.2 MB.
+1,951. The full-build binary shrank from 6.0 MB to 4.2 MB. The next commit
+(fff933a) writes the rename maps through a decode per slot and register
+again, because the writes by index cost synthesis about 13% more cells on the
+small build. Its speed has not been measured.
 
 .. list-table:: Soak wall time at the speed of ``make top-speed`` (1,351 cycles per second)
    :header-rows: 1
