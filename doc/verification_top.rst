@@ -694,11 +694,12 @@ core.
 
 The reorder buffer entries and the checkpoint snapshots were then moved into
 arrays written per port, and the map tables are written by index (commit
-9a435c3). The logic is meant to be unchanged. An equivalence check of both
-units against the previous RTL with eqy on the small build did not finish
-within 20 minutes per unit, and the unit and top-level tests passed on the
-new RTL. Its binary and the one of
-the previous RTL were measured in turn, because the load of the shared
+9a435c3). The logic is meant to be unchanged. On the small build, eqy proved
+``gw_rat`` of commit fff933a equivalent to the previous RTL (1,544
+partitions in 14 minutes). For ``gw_rob`` it did not finish within its 20
+minutes, with 125 of 872 partitions proved and none failed, because each
+entry control bit takes about nine minutes of SAT. The binary of 9a435c3 and
+the one of the previous RTL were measured in turn, because the load of the shared
 machine moves the speed of one binary far more than the change does. The
 previous binary ran at 258 cycles per second at a load of 15 and at 1,301 at
 a load of 10. The table gives cycles per second of run time, which the
