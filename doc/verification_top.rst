@@ -746,7 +746,9 @@ single earlier pair of ``stress`` 3 alone, at a load of 9, gave 1,875 against
 1,951. The full-build binary shrank from 6.0 MB to 4.2 MB. The next commit
 (fff933a) writes the rename maps through a decode per slot and register
 again, because the writes by index cost synthesis about 13% more cells on the
-small build. Its speed has not been measured.
+small build. At a load of 3 to 5, ``make top-speed`` measured 1,564 cycles
+per second on fff933a (1,681, 1,683 and 1,347 for the three runs) and 1,091
+on the previous RTL right after (917, 1,122 and 1,263). Its binary is 5.3 MB.
 
 .. list-table:: Soak wall time at the speed of ``make top-speed`` (1,351 cycles per second)
    :header-rows: 1
