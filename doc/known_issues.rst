@@ -16,19 +16,22 @@ Targets and measurements
      - Reason
    * - One-thread rename rate below 4 per cycle (``make
        test-top-measure``, measure-1t)
-     - Missed by a few slots. The mix of measure-1t keeps every port
-       at most 77% busy and holds 3.6 of the 16 checkpoints on average, and
-       its groups take three and four checkpoints 1,505 to 1,612 and 150 to
-       263 times per seed. The rate is 3.999, 4.000 and 3.999 on seeds 1 to
-       3 (69, 41 and 82 slots short of 400,000). Every lost slot is a full
-       scheduler (``STALL_POOL``, 16 to 36 cycles per seed) or all 16
-       checkpoints held (``STALL_CKPT``, 4 or 5 cycles), in bursts of a few
-       cycles in which no other pool is short. In 71 of the 84 scheduler
+     - Missed by about a hundred slots in 400,000. The mix of measure-1t
+       keeps every port at most 77% busy and holds 3.6 of the 16 checkpoints
+       on average, and its groups take three and four checkpoints 1,496 to
+       1,576 and 184 to 246 times per seed. The rate is 3.999 on seeds 1 to 3
+       (105, 97 and 110 slots short of 400,000). Every lost slot is a full
+       scheduler (``STALL_POOL``, 41 to 60 cycles per seed) or all 16
+       checkpoints held (``STALL_CKPT``, 1 to 5 cycles), in bursts of a few
+       cycles in which no other pool is short. In 125 of the 159 scheduler
        stalls ready loads wait behind an older store that waits on its
        operands, because a load issues only after every older store of its
-       thread, and the other entries wait on operand chains. The scheduler
-       count matches the testbench's split of its holders in every stall
-       cycle.
+       thread, and the other entries wait on operand chains. Scheduler
+       releases are counted one cycle after the entry is freed, which adds
+       about four entries to the mean scheduler count (27.5 on seed 1) and
+       raised the lost slots from 41 to 82 per seed before that change. The
+       scheduler count matches the testbench's split of its holders in every
+       stall cycle.
    * - One-thread rename rate with saturated ports (``make
        measure-rate-saturated``, measure-1t-35 and measure-1t-20)
      - Missed, and not a free-resource case. At 35% branches (measure-1t-35)

@@ -1184,9 +1184,9 @@ can be traced to checkpoints, caps, free pools or slots.
      - Result
    * - ``rename_1t``
      - 1 to 3
-     - 3.999 (seed 1), 4.000 (seed 2, 41 slots short of 400,000), 3.999
-       (seed 3), each stall a full scheduler (``STALL_POOL``) or all 16
-       checkpoints held (``STALL_CKPT``)
+     - 3.999 on each seed (105, 97 and 110 slots short of 400,000), each
+       stall a full scheduler (``STALL_POOL``) or all 16 checkpoints held
+       (``STALL_CKPT``)
      - 4.0
      - missed
    * - ``rename_1t_35`` (``make measure-rate-saturated``)
@@ -1368,21 +1368,24 @@ With ``--verbose`` every ``STALL_CKPT`` cycle is also printed.
 In ``rename_1t`` (``make test-top-measure``) the ports issue 0.77 (P0), 0.70
 (P1), 0.58 (P2), 0.63 (P3), 0.64 (P4) and 0.67 (P5) micro-ops per cycle on
 every seed, which matches the demand above, and the pools hold on average
-(seed 1) 74.9 integer and 25.7 FP registers, 124.7 reorder buffer, 23.5
-scheduler, 34.5 load queue and 5.1 store queue entries and 3.6 checkpoints.
-Its R1 groups take three and four checkpoints in one cycle 1,505 to 1,612 and
-150 to 263 times per seed. Fewer groups of four are seen than branch quads
+(seed 1) 70.9 integer and 24.3 FP registers, 118.0 reorder buffer, 27.5
+scheduler, 32.7 load queue and 4.8 store queue entries and 3.6 checkpoints.
+Its R1 groups take three and four checkpoints in one cycle 1,496 to 1,576 and
+184 to 246 times per seed. Fewer groups of four are seen than branch quads
 were written, because each lost slot shifts the quads against the R1 groups.
-69, 41 and 82 slots are lost on seeds 1 to 3, in bursts of a few cycles. Every
-``STALL_POOL`` cycle (32, 16 and 36) is a full scheduler, counted at 61 to 64
-entries before the group, while at least 39 integer and 25 FP registers are
-free and the reorder buffer holds at most 140 entries. In 71 of the 84 such
-cycles the scheduler holds ready loads behind an older store that waits on its
-operands, up to 20 in one cycle, and the rest of its entries wait on operand
-chains. The ``STALL_CKPT`` cycles (4, 5 and 4) fall in the same bursts, with
-all 16 checkpoints held by branches that mostly wait on operands. The mix
-therefore leaves every port and pool free on average, but its dependence
-chains and the load-after-store rule fill the scheduler in rare bursts.
+105, 97 and 110 slots are lost on seeds 1 to 3, in bursts of a few cycles.
+Every ``STALL_POOL`` cycle (58, 41 and 60) is a full scheduler, counted at 61
+to 64 entries before the group, while no register, reorder buffer or queue
+pool is short. In 125 of the 159 such cycles the scheduler holds ready loads
+behind an older store that waits on its operands, and the rest of its entries
+wait on operand chains. The ``STALL_CKPT`` cycles (3, 5 and 1) fall in the
+same bursts, with all 16 checkpoints held by branches that mostly wait on
+operands. The mix therefore leaves every port and pool free on average, but
+its dependence chains and the load-after-store rule fill the scheduler in rare
+bursts. Because the scheduler's releases reach its count one cycle after the
+entry is freed, the mean count is about four entries higher than with the
+count in the same cycle, and the same runs lost 69, 41 and 82 slots before
+that change (commit a8f7220).
 
 ``rename_1t_35`` (``make measure-rate-saturated``) is the earlier mix of
 ``rename_1t``, and it saturates P0 and P1 (0.96 and 0.94 micro-ops per cycle)

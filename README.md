@@ -95,7 +95,7 @@ measured it, on the full build.
 
 | Target | Specification | Measured | Make target |
 | --- | --- | --- | --- |
-| Renames per cycle, one thread, free resources, 100,000 cycles, ports 58% to 77% busy, groups of three and four branches | 4 | 3.999, worst of seeds 1 to 3 (missed by 41 to 82 slots, the scheduler full in a few bursts behind stores that wait on operands, see the known issues) | `make test-top-measure` (measure-1t) |
+| Renames per cycle, one thread, free resources, 100,000 cycles, ports 58% to 77% busy, groups of three and four branches | 4 | 3.999 on each of seeds 1 to 3 (missed by 97 to 110 slots, the scheduler full in a few bursts behind stores that wait on operands, see the known issues) | `make test-top-measure` (measure-1t) |
 | The same at 35% branches, P0, P1 and the checkpoints saturated | 4 | 3.967, worst of seeds 1 to 3 (missed, every lost slot a checkpoint stall) | `make measure-rate-saturated` (measure-1t-35) |
 | The same at 20% branches, P0 to P2 saturated | 4 | 3.998, worst of seeds 1 to 3 (missed, full scheduler and checkpoint tail) | `make measure-rate-saturated` (measure-1t-20) |
 | Renames per cycle, four threads, ALU mix, no misses, 100,000 cycles | at least 3.6 | 4.000, worst of seeds 1 to 3 | `make test-top-measure` (measure-4t) |
