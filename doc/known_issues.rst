@@ -119,6 +119,12 @@ Tests and checks
        SOAK_CYCLES=20000``) on commit cf54767: 100 runs, 2,028,909 cycles,
        no failure, 18 minutes at three jobs. That is about 2% of the cycles
        that the soak asks for.
+   * - Mutant table (``make mutants-ci``)
+     - 24 rows against the 30 that the requirements ask for. Six rows left
+       the table (one did not build, five lines are gone after rewrites of
+       ``gw_freelist_file``, ``gw_acct`` and ``gw_acct_share``), and
+       ``dv/mutants/draw.py`` has no mode yet that adds a later draw to the
+       table.
    * - Reorder buffer changes (per-bank commit reads, destination written
        at R1)
      - Tested only at the top level (``make test``). ``gw_rob`` has no unit

@@ -308,6 +308,19 @@ that change the rows of ``gw_acct.sv`` and ``gw_freelist_file.sv`` (M05, M06,
 M07, M18, M20, M23, M27, M28 and M29) were run again with
 ``dv/mutants/run.sh``, and all nine were killed.
 
+The R1 grant of ``gw_acct_share`` was later rewritten with thermometer
+headrooms and one-hot selects, and M03, M08 and M16 have left the table
+because their lines are gone from the file. M09 counted the releases of
+``gw_sched`` in the cycle they happen. That count now reads the registered
+release vector (``release_r``), and the row follows the rewritten line with
+the same fault. After these changes the 17 rows of the changed files
+(``gw_acct.sv``, ``gw_acct_share.sv``, ``gw_freelist_file.sv``,
+``gw_sched.sv`` and ``gw_rob.sv``: M02, M04, M05, M06, M07, M09, M11, M17,
+M18, M19, M20, M23, M24, M26, M27, M28 and M29) were run again with
+``dv/mutants/run.sh``. Sixteen were killed and M19 survived, still
+equivalent for the reason above. The table now has 24 rows, six fewer than
+the 30 drawn, and no later draw has added rows yet.
+
 M03 was first run before the every-cycle checks of the top level existed and
 survived. On the final tree it is killed by an assertion of ``gw_acct_ckpt``
 in the ``stress`` run. M29 (caps on only above two unparked threads) survived
