@@ -559,14 +559,14 @@ follows from its ports times its entries times its width.
      - 21,552
      - Four 448-bit vectors per kind, each built at a dynamic thread index.
 
-The table above is of commit 9df2d17. On the present RTL the four largest
+The table above is of commit 9df2d17. On commit c9abe28 the four largest
 units after mapping are gw_sched, gw_rob, gw_rat and gw_busy, and their three
-largest structures are below (``make unit-sizes UNIT_BUILD=full`` and ``make
+largest structures are below (gw_busy on commit 58bbbbd) (``make unit-sizes UNIT_BUILD=full`` and ``make
 unit-structures-UNIT UNIT_BUILD=full``). The fine gates of gw_sched and
 gw_busy come from the sections Size of :doc:`units/gw_sched` and
 :doc:`units/gw_busy`.
 
-.. list-table:: Largest structures of the four largest units, present RTL
+.. list-table:: Largest structures of the four largest units
    :header-rows: 1
 
    * - Unit (fine gates)
@@ -914,11 +914,9 @@ masks and in-flight vectors are about 150 ps further from them, because every
 taken-entry bit now drives a whole register vector through a buffer tree,
 where the decoded register number of a slot did before. Keeping registered
 one-hot copies of the offers would not shorten this, since the offers are
-already decoded from flops off the R1 path. The whole engine was not
-synthesized again. Adding the unit arrivals, the R1 slots reach the
-pre-selection about 2,240 ps and the allocation masks about 2,370 ps after
-the queue heads, against about 3,380 ps and 2,820 ps before, which is an
-estimate from the unit runs only.
+already decoded from flops off the R1 path. In the whole engine (`Whole
+engine after the release and grant changes`_) the grant into the allocation
+masks is now the second worst group, with 175.7 ps of slack.
 
 The new grant was checked against the old one with a Yosys SAT proof of a
 wrapper that drives both versions of ``gw_acct_share`` from the same inputs
@@ -1129,12 +1127,12 @@ After the area and timing changes
 
 The units changed since commit 1570f38 (gw_acct, gw_busy, gw_flush,
 gw_freelist, gw_rat, gw_rob and gw_sched) were synthesized again from the RTL
-of the present tree (``make synth-unit-UNIT``), and the assembled netlist was
+of commit c9abe28 (``make synth-unit-UNIT``), and the assembled netlist was
 timed with ``make synth-sta``. The other units and gw_top are unchanged since
 that commit and keep its netlists. The slowest unit was gw_sched, 65 minutes
 and 4.6 GB, and the timing took 4.3 minutes and 5.1 GB.
 
-.. list-table:: Whole engine on the present RTL (``make synth``)
+.. list-table:: Whole engine on commit c9abe28 (``make synth``)
    :header-rows: 1
 
    * - Item
@@ -1152,7 +1150,7 @@ and 4.6 GB, and the timing took 4.3 minutes and 5.1 GB.
    * - Worst hold slack, WC / BC
      - 73.8 ps / 36.7 ps
 
-.. list-table:: Whole engine per unit on the present RTL (``make synth``, ``units.txt``)
+.. list-table:: Whole engine per unit on commit c9abe28 (``make synth``, ``units.txt``)
    :header-rows: 1
 
    * - Unit
@@ -1243,7 +1241,7 @@ and 4.6 GB, and the timing took 4.3 minutes and 5.1 GB.
 Hold is met at both corners (73.8 ps and 36.7 ps), and setup at BC by
 690.5 ps.
 
-.. list-table:: Ten worst setup groups at WC on the present RTL (``make synth``, ``setup_WC.txt``)
+.. list-table:: Ten worst setup groups at WC on commit c9abe28 (``make synth``, ``setup_WC.txt``)
    :header-rows: 1
 
    * - Start
@@ -1309,9 +1307,9 @@ of gw_acct (``sched_free_r`` and ``o_occ``, -1033.8 ps, 93 levels). Every
 other failing group runs from the rename queue heads of gw_tsel through the R1
 grant of gw_acct, worst into the free-list pre-selection (``u_int.o_pre_valid``,
 -839.6 ps, 77 levels). Both needed a restructuring: a registered release
-count, and an R1 slot that names the offer it took. The release count has
-since been registered in gw_sched (see :doc:`units/gw_sched`, Accounting), and
-the full build has not been synthesized again with it.
+count, and an R1 slot that names the offer it took. Both were made, and the
+whole engine after them is in `Whole engine after the release and grant
+changes`_.
 
 The engine is about four times the architecture's estimate of 300,000 cells.
 The flop count is close to its estimate of 55,000, so the excess is in the
@@ -1432,87 +1430,204 @@ binary that holds both changes.
    * - ``dv/mutants/run.sh`` on M21 (gw_flush), M02 and M04 (gw_rob)
      - all three killed by ``test-top-small``
 
-Source 2 and the allocation write of gw_busy
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Source 2 of gw_busy
+~~~~~~~~~~~~~~~~~~~
 
-Two changes were made to gw_busy in commit 58bbbbd. Source 2 of each
-dispatch slot reads the FP table alone, because the interface allows only an
-FP register there, and ``a_source2_fp`` checks that rule in simulation.
-Allocation in R1 now clears the ready bit alone, so the R1 slots reach the 447
-ready flops and none of the 4,470 poison flops. The poison of a register that
-is not ready is never read, so the ports give the same values in every cycle
-(see :doc:`units/gw_busy`).
+Source 2 of each dispatch slot reads the FP table alone, because the
+interface allows only an FP register there, and ``a_source2_fp`` checks that
+rule in simulation. A variant that also took the allocation write off the
+poison flops was measured (commit 58bbbbd, 158,684 cells with ``make
+synth-unit-gw_busy``), but it was not kept: it let a newly allocated register
+hold stale poison for a cycle and narrowed ``a_poison_live`` to ready
+registers, and the faster R1 grant left the allocation path with ample slack
+anyway. The present gw_busy has 162,654 cells in the whole engine (``make
+synth``, `Whole engine after the release and grant changes`_), against
+183,730 before the change.
 
-.. list-table:: gw_busy alone, full build, before and after
+.. list-table:: gw_busy alone, full build, fine gates
    :header-rows: 1
 
-   * - Figure
+   * - Structure (``make unit-sizes UNIT_BUILD=full SIZE_UNITS=gw_busy``)
      - Commit c9abe28
      - Commit 58bbbbd
-   * - Fine gates (``make unit-sizes UNIT_BUILD=full SIZE_UNITS=gw_busy``)
+   * - Whole unit
      - 158,939
      - 147,144
-   * - Cells (``make synth-unit-gw_busy``)
-     - 183,730
-     - 158,684
-   * - Cell area (``make synth-unit-gw_busy``)
-     - 20,159 um2
-     - 17,144 um2
-   * - Worst setup, WC / BC (``make synth-unit-sta-gw_busy``)
-     - 716.3 ps / 1014.9 ps
-     - 693.2 ps / 1003.2 ps
-   * - Worst hold, WC / BC (``make synth-unit-sta-gw_busy``)
-     - 112.9 ps / 55.7 ps
-     - 114.5 ps / 56.5 ps
-   * - R1 slots to ``poison_r``, delay inside the unit at WC
-     - 432.3 ps, 10 cells
-     - no path
-   * - R1 slots to ``ready_r``, delay inside the unit at WC
-     - 358.9 ps, 9 cells
-     - 343.5 ps, 9 cells
+   * - Dispatch lookups
+     - 62,942
+     - 51,605
 
-The fine gates of commit c9abe28 come from the section Size of
-:doc:`units/gw_busy` and were not counted again, because the RTL of gw_busy
-had not changed since. Cells, area and slack were measured on both commits.
-The R1 delays are the arrival at the flop data pin of the worst path from
-``i_r1`` less the 651 ps input budget of the SDC, taken by an OpenSTA run
-(``find_timing_paths -from [get_ports i_r1*]``) on the netlist of ``make
-synth-unit-gw_busy``, which is not a make target. The whole engine was not
-timed again with ``make synth-sta``, so its slack into ``u_busy/ready_r``
-after the change was not measured.
+The fine gates of commit 58bbbbd include the allocation variant, which
+changed the table update by less than 500 fine gates (89,400 to 88,954). The
+fine gates of the present gw_busy were not counted.
 
-The worst setup path of the unit is still the dispatch lookup from ``i_ds`` to
-``o_src_poison``, with 23.1 ps less slack at WC than before after the lookups
-were mapped again. No path fails at either corner. The synthesis of commit
-58bbbbd took 6 minutes and 1.4 GB, against 19 minutes and 1.6 GB for commit
-c9abe28 on the same loaded machine.
+Whole engine after the release and grant changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table:: Checks of the gw_busy changes
+After the scheduler's release count was registered, the R1 grant
+restructured (`R1 grant and free-list update`_), source 2 of gw_busy narrowed
+and gw_rob and gw_rat rewritten for simulation speed, the changed units were
+synthesized again (``make synth-unit-UNIT``) and the assembled netlist was
+timed with ``make synth-sta``. Every netlist is of the RTL of commit 8a5dd54:
+gw_sched, gw_rob, gw_rat, gw_busy, gw_acct, gw_freelist and gw_top were
+synthesized from it or from an earlier commit whose files of that unit and
+whose types are the same, and gw_tsel, gw_capctl, gw_csr, gw_replay and
+gw_flush keep the netlists of `After the area and timing changes`_, their
+RTL being unchanged. gw_sched took 63 minutes and 4.8 GB, gw_rob 40 minutes
+and 6.8 GB, and the timing 4.6 minutes and 5.2 GB, on the shared machine.
+
+.. list-table:: Whole engine on commit 8a5dd54 (``make synth``)
    :header-rows: 1
 
-   * - Run
-     - Result
-   * - Port equivalence of the two forms of gw_busy, a SymbiYosys k-induction
-       of a miter with source 2 constrained to the FP file, outside the make
-       targets
-     - proved at depth 3 on the small build, and on the small build with 20
-       FP registers against 24 integer ones. A copy whose source-2 bypass
-       ignored the file bit failed in the first step.
-   * - ``make test-sched``
-     - 4 full-build seeds of 25 cases and 2 small-build seeds of 24 passed
-   * - ``make test-top-small``
-     - 12 passed, 93,974 cycles over 3 seeds
-   * - ``make test-top-smoke``
-     - 3 passed, 5,482 cycles over 2 seeds
-   * - ``make test-top-directed``
-     - 11 passed, 17,112 cycles
-   * - The 22 runs of ``make test-top-random``, in two batches through
-       ``dv/harness/top_runs.py``
-     - 22 passed, 1,056,051 cycles over 22 seeds, the same cycle count as
-       before the change
-   * - ``make lint``, ``make elab``
-     - passed
+   * - Item
+     - Value
+   * - Cells
+     - 1,141,777
+   * - Flops
+     - 64,720
+   * - Cell area
+     - 129,708 um2
+   * - Worst setup slack, WC / BC
+     - 58.4 ps / 1061.8 ps
+   * - Failing setup endpoints, WC / BC
+     - 0 / 0
+   * - Worst hold slack, WC / BC
+     - 73.8 ps / 36.7 ps
 
+.. list-table:: Whole engine per unit on commit 8a5dd54 (``make synth``, ``units.txt``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+   * - gw_rob
+     - 319,386
+     - 18,154
+     - 35,803
+     - 58.4 / 1241.3
+     - 99.7 / 49.4
+   * - gw_sched
+     - 226,612
+     - 11,903
+     - 26,054
+     - 291.1 / 1311.2
+     - 95.5 / 47.4
+   * - gw_rat
+     - 210,674
+     - 13,432
+     - 23,893
+     - 338.8 / 1508.9
+     - 73.8 / 36.7
+   * - gw_busy
+     - 162,654
+     - 4,917
+     - 17,902
+     - 451.6 / 1454.3
+     - 126.2 / 61.9
+   * - gw_freelist
+     - 102,170
+     - 9,480
+     - 12,392
+     - 175.7 / 1432.0
+     - 103.5 / 51.5
+   * - gw_acct
+     - 47,621
+     - 1,827
+     - 5,232
+     - 538.4 / 1393.0
+     - 102.7 / 51.6
+   * - gw_tsel
+     - 40,046
+     - 2,874
+     - 4,507
+     - 521.1 / 1597.8
+     - 98.6 / 48.8
+   * - gw_capctl
+     - 16,107
+     - 537
+     - 1,926
+     - 636.9 / 1654.7
+     - 101.2 / 49.8
+   * - gw_csr
+     - 6,410
+     - 893
+     - 873
+     - 608.0 / 1640.5
+     - 99.5 / 49.1
+   * - gw_flush
+     - 5,542
+     - 312
+     - 591
+     - 1484.8 / 1728.7
+     - 111.6 / 55.3
+   * - gw_replay
+     - 4,555
+     - 391
+     - 534
+     - 497.6 / 1506.0
+     - 103.2 / 50.9
+
+The slack of a unit is that of the worst path ending in it. The engine's
+ports have 810.3 ps of setup slack at WC.
+
+.. list-table:: Worst setup groups at WC on commit 8a5dd54 (``make synth``, ``setup_WC.txt``)
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+     - Levels
+   * - ``u_flush/o_restore``
+     - ``u_rob/missed_r``
+     - 58.4
+     - 64
+   * - ``u_acct/held_r``
+     - ``u_freelist/u_int.mask_r``
+     - 175.7
+     - 63
+   * - ``u_acct/held_r``
+     - ``u_freelist/u_fp.mask_r``
+     - 182.5
+     - 63
+   * - ``u_acct/held_r``
+     - ``u_freelist/u_int.o_pre_valid``
+     - 215.2
+     - 61
+   * - ``u_acct/held_r``
+     - ``u_freelist/u_fp.o_pre_valid``
+     - 222.2
+     - 60
+   * - ``u_acct/held_r``
+     - ``u_rob/data_r``
+     - 222.4
+     - 57
+   * - ``u_acct/held_r``
+     - ``u_freelist/u_int.o_pre``
+     - 225.7
+     - 61
+   * - ``u_acct/held_r``
+     - ``u_freelist/u_fp.o_pre``
+     - 232.7
+     - 60
+
+The whole engine meets setup and hold at both corners before placement. The
+release of a flushed thread's scheduler entries, which failed by 1033.8 ps,
+now reaches gw_acct from the registered release vectors, and the R1 grant,
+which failed by 839.6 ps into the free-list pre-selection, now leaves
+175.7 ps. The worst path is the flush restore into the miss marks of gw_rob
+(``missed_r``). The ALU wakeup and select loop of gw_sched stays in one cycle
+and passes. Wire load is not counted before placement, so the margin of 58 ps
+at WC is thin, and the layout of the engine has not been made.
+
+gw_rob grew from 249,650 to 319,386 cells and from 13,962 to 18,154 flops.
+Its entry fields are now one unpacked array (``data_r``), and Yosys maps it as
+a memory of 256 words of 64 bits, although the array has 192 entries, so 64
+words that no index reaches are built with their write enables and read
+multiplexers (4,096 flops). The other units are smaller than in `After the
+area and timing changes`_, and the engine has 19,510 more cells in all.
 
 Layout of the small build
 -------------------------

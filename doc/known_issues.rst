@@ -150,47 +150,39 @@ Implementation
    * - Item
      - Reason
    * - Setup slack of the full build before placement (``make synth``)
-     - Failing. The whole engine of commit 1570f38 gave -1521.3 ps at WC,
-       every failing group behind the flush decision of gw_flush and the R1
-       grant of gw_acct (105 logic levels). Since then the flush compare is
-       registered at capture, the redundant flush terms are gone from the
-       grant, and gw_rob no longer waits for R1 to search its free rows. The
-       present RTL gives -1033.8 ps with 23,627 failing endpoints. The worst
-       group is the release of a flushed thread's scheduler entries, from
-       gw_flush through gw_replay and gw_sched into the scheduler occupancy
-       of gw_acct (93 levels), and the next is the R1 grant into the
-       free-list pre-selection, -839.6 ps (77 levels). Each group has had one
-       attempt. Since then gw_sched registers its freed entries and counts
-       them a cycle later, so the population counts and occupancy sums are
-       off the first group's path. The full build was not synthesized again
-       after that change. See :doc:`implementation`.
-   * - R1 grant of gw_acct at full size (``make synth-unit-sta-gw_acct``)
-     - Failing as a unit top, -269.3 ps on commit 0a13714 (``i_miss_cap`` to
-       ``o_r1``, 41 logic levels, both ends under a quarter-cycle port
-       budget). The grant takes 1,528 ps from ``i_head_uop`` to ``o_r1``
-       (``make synth-unit-paths-gw_acct``), against 2,146 ps before. The
-       whole engine was not synthesized again after this change.
+     - Met with a thin margin. Commit 8a5dd54 gives +58.4 ps at WC and
+       +1061.8 ps at BC with no failing endpoint, and hold is met. The worst
+       path runs from the flush restore into the miss marks of gw_rob (64
+       logic levels), and the R1 grant into the free-list masks has
+       +175.7 ps. Wire load is not counted before placement, and the engine
+       has not been laid out. See :doc:`implementation`.
+   * - R1 grant of gw_acct as a unit top (``make synth-unit-sta-gw_acct``)
+     - Failing as a unit top only, -269.3 ps on commit 0a13714
+       (``i_miss_cap`` to ``o_r1``, 41 logic levels), because the one SDC
+       gives each side of a unit a quarter cycle. In the whole engine both
+       ends are flops and the path passes.
    * - R1 slot to the free-list masks (``make synth-unit-paths-gw_freelist``)
      - Weakness. Since commit 0a13714 the allocation masks and in-flight
        vectors are about 150 ps further behind the R1 slots (819 to 840 ps),
        because each taken-entry bit drives a whole register vector through
-       a buffer tree. The grant ahead of them became about 620 ps shorter, so
-       the sum is still shorter.
+       a buffer tree. The grant ahead of them became about 620 ps shorter,
+       and in the whole engine the masks are the second worst group
+       (+175.7 ps).
    * - Size of the full build
-     - 1,122,267 cells and 127,434 um2 before placement (``make synth``),
-       about four times the architecture's estimate of 300,000 cells, with
-       60,400 flops against its 55,000. gw_busy went from 199,361 to 183,730
-       cells and gw_sched from 259,599 to 230,764. The largest remaining structures are the read
-       and write ports of the shared tables: the twelve dispatch reads of
-       gw_busy, the issue read-out, wakeup compare and age matrix of
-       gw_sched, the commit and completion ports of gw_rob and the map and
-       checkpoint ports of gw_rat. The source-2 reads of gw_busy cover the FP
-       table alone since commit 58bbbbd. With the allocation write taken off
-       the poison flops in the same commit, the unit went from 158,939 to
-       147,144 fine gates (``make unit-sizes UNIT_BUILD=full
-       SIZE_UNITS=gw_busy``) and from 183,730 to 158,684 cells (``make
-       synth-unit-gw_busy``). The whole engine was not synthesized again
-       after that change.
+     - 1,141,777 cells, 64,720 flops and 129,708 um2 before placement
+       (``make synth``, commit 8a5dd54), about four times the architecture's
+       estimate of 300,000 cells and above its 55,000 flops. The largest
+       structures are the read and write ports of the shared tables: the
+       dispatch reads of gw_busy, the issue read-out, wakeup compare and age
+       matrix of gw_sched, the commit and completion ports of gw_rob and the
+       map and checkpoint ports of gw_rat.
+   * - Entry array of gw_rob (``make synth``)
+     - Defect in area. Yosys maps the 192-entry array ``data_r`` as a memory
+       of 256 words of 64 bits, so 64 words that no index reaches are built
+       (4,096 flops with their write enables and read multiplexers). gw_rob
+       grew from 249,650 to 319,386 cells and 13,962 to 18,154 flops when the
+       entries were moved from a generate loop into the array for
+       simulation speed.
    * - Setup slack of the small build before placement (``make small-sta``)
      - Met with little margin. Commit 8ba36e1, synthesized with ``make
        gate-netlist``, gives +5.2 ps at WC and no failing endpoint. The worst
@@ -201,6 +193,8 @@ Implementation
        +576.4 ps from gw_flush (``sched_free_r``) and +510.4 ps
        (``o_occ``). Commit 1570f38 gave -639.5 ps with 2,171 failing
        endpoints. Placement and routing will add wire delay to these paths.
+       The small build was not synthesized again after the R1 grant was
+       restructured (commit 0a13714).
    * - Layout of every unit and the gate-level top-level test (``make pnr``)
      - Five units pass every layout check on an earlier RTL. gw_tsel, gw_rat,
        gw_busy, gw_rob and gw_sched were not laid out, and no top-level test

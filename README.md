@@ -116,7 +116,7 @@ measured it, on the full build.
 | Cap controller at the top: global trace over 40 epochs, miss hold after MISS_DELAY, uncapped thread, isolation on seed 1 | pass | `make test-top-caps` |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` |
 | Mutants (27 rows, deliberate test bugs) | 25 killed, 2 waived as equivalent (M01, M19) | `make mutants-ci` |
-| Full-build synthesis and timing before placement | 1,122,267 cells, 127,434 um2, setup -1033.8 ps at WC (failing, 23,627 endpoints), +690.5 ps at BC, hold met; units synthesized one by one, the longest (gw_sched) in 65 to 102 minutes | `make synth` |
+| Full-build synthesis and timing before placement | 1,141,777 cells, 64,720 flops, 129,708 um2; setup met, +58.4 ps at WC and +1061.8 ps at BC; hold met; units synthesized one by one, the longest (gw_sched) in 63 minutes | `make synth` |
 | Soak, 100 seeds of one million cycles | not run at full length. Shortened to 20,000 cycles a seed on commit cf54767: 100 runs, 2,028,909 cycles, 0 failures | `make soak SOAK_RUNS=100 SOAK_CYCLES=20000` |
 | CI wall time | 44 min 40 s on a clean clone with an empty HOME, 8 cores shared with a synthesis run and the shortened soak; 17 parts passed | `bash .ci/run` |
 
