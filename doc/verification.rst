@@ -319,7 +319,9 @@ the same fault. After these changes the 17 rows of the changed files
 M18, M19, M20, M23, M24, M26, M27, M28 and M29) were run again with
 ``dv/mutants/run.sh``. Sixteen were killed and M19 survived, still
 equivalent for the reason above. The table now has 24 rows, six fewer than
-the 30 drawn, and no later draw has added rows yet.
+the 30 drawn, and no later draw has added rows yet. ``make mutants-ci`` in
+``bash .ci/run`` on commit 8a5dd54 ran all 24 rows: 22 were killed, and M01
+and M19 survived and are waived.
 
 M03 was first run before the every-cycle checks of the top level existed and
 survived. On the final tree it is killed by an assertion of ``gw_acct_ckpt``

@@ -601,7 +601,9 @@ check failing on any error and the stall split check on. The runs decided
 the split in about 2.0 million cycles and judged the gate low in about
 740,000. With the cap level check added, the same 22 runs passed again and the
 check compared every level in every cycle of each run, because none of them
-writes a level setting or reaches the first epoch end. The directed tests,
+writes a level setting or reaches the first epoch end. On commit 8a5dd54,
+after the scheduler release and R1 grant changes, the 22 runs passed with
+1,055,584 cycles at four runs at a time, in 110 s of wall time. The directed tests,
 ``make test-top-smoke``, ``make test-top-caps`` and seed 1 of both mispredict
 measurements passed on that build as well. Each run took 28 to 125 s at about
 500 to 1,000 cycles per second,

@@ -111,14 +111,14 @@ measured it, on the full build.
 | Murphi, message model | 554,885 states, no error | `make model` |
 | Murphi, cycle model | 322,980 states, no error | `make model` |
 | Register ownership, small build | bounded proof to depth 6 passes (66 s), 6 cover points reached within 4 steps, among them a mispredict restore and a full flush each with commits of the same thread | `make formal` |
-| Top-level random runs, every-cycle invariant checks on | 22 runs, 1,056,051 cycles over 22 seeds, all pass | `make test-top-random` |
+| Top-level random runs, every-cycle invariant checks on | 22 runs, 1,055,584 cycles over 22 seeds, all pass | `make test-top-random` |
 | Directed top-level tests | 11 of 11 pass | `make test-top-directed` |
 | Cap controller at the top: global trace over 40 epochs, miss hold after MISS_DELAY, uncapped thread, isolation on seed 1 | pass | `make test-top-caps` |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` |
-| Mutants (27 rows, deliberate test bugs) | 25 killed, 2 waived as equivalent (M01, M19) | `make mutants-ci` |
+| Mutants (24 rows, deliberate test bugs) | 22 killed, 2 waived as equivalent (M01, M19) | `make mutants-ci` |
 | Full-build synthesis and timing before placement | 1,141,777 cells, 64,720 flops, 129,708 um2; setup met, +58.4 ps at WC and +1061.8 ps at BC; hold met; units synthesized one by one, the longest (gw_sched) in 63 minutes | `make synth` |
 | Soak, 100 seeds of one million cycles | not run at full length. Shortened to 20,000 cycles a seed on commit cf54767: 100 runs, 2,028,909 cycles, 0 failures | `make soak SOAK_RUNS=100 SOAK_CYCLES=20000` |
-| CI wall time | 44 min 40 s on a clean clone with an empty HOME, 8 cores shared with a synthesis run and the shortened soak; 17 parts passed | `bash .ci/run` |
+| CI wall time | 36 min 42 s on a clean clone with an empty HOME, 8 cores shared with the soak runs; 17 parts passed | `bash .ci/run` |
 
 `make pnr` lays out the small build unit by unit (each unit a layout top, one
 config and SDC), because the small build maps to about 140,000 cells. The
