@@ -1458,8 +1458,8 @@ synth``, `Whole engine after the release and grant changes`_), against
      - 51,605
 
 The fine gates of commit 58bbbbd include the allocation variant, which
-changed the table update by less than 500 fine gates (89,400 to 88,954). The
-fine gates of the present gw_busy were not counted.
+changed the table update by less than 500 fine gates (89,400 to 88,954).
+The present gw_busy has 147,591 fine gates (commit 8a5dd54, same target).
 
 Whole engine after the release and grant changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

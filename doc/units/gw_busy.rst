@@ -167,7 +167,7 @@ and ``NUM_SLOTS`` poison bits, because a value woken on a load's speculative
 wakeup must carry the bits of every load it depends on until their statuses
 arrive.
 
-.. list-table:: Parts of ``gw_busy``, full build
+.. list-table:: Parts of ``gw_busy``, full build, commit 58bbbbd
    :header-rows: 1
 
    * - Part
@@ -190,9 +190,11 @@ arrive.
      - 4,917
      - 447 ready bits and 4,470 poison bits
 
-The unit has 147,144 fine gates including flops on commit 58bbbbd. It had
-158,939 before source 2 was limited to the FP table and allocation was taken
-off the poison, and 249,074 with the chained writes. The figures come from
+The parts were counted on commit 58bbbbd, whose allocation write left the
+poison flops. With the poison cleared at allocation again, the unit has
+147,591 fine gates including flops on commit 8a5dd54. It had
+158,939 before source 2 was limited to the FP table, and 249,074 with the
+chained writes. The figures come from
 ``make unit-sizes UNIT_BUILD=full SIZE_UNITS=gw_busy`` and ``make
 unit-structures-gw_busy UNIT_BUILD=full``, which count Yosys gates before
 technology mapping. Of the update, 58,557 gates are the poison merge of the
