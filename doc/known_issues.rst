@@ -111,14 +111,12 @@ Tests and checks
        structure size, so only the two ``caps-low`` runs (fixed level 8)
        hold a thread at a cap in the small build.
    * - Soak (``make soak``)
-     - Not run at its length. ``make top-speed`` measured 1,351 cycles per
-       second on the full build on a shared machine, so 100 seeds of one
-       million cycles take about 21 hours of one core, or about 5.1 hours
-       at four jobs, which did not fit after the last RTL change. The soak
-       was run shortened to 20,000 cycles a seed (``make soak SOAK_RUNS=100
-       SOAK_CYCLES=20000``) on commit cf54767: 100 runs, 2,028,909 cycles,
-       no failure, 18 minutes at three jobs. That is about 2% of the cycles
-       that the soak asks for.
+     - Not run at its length. On commit 8a5dd54, 48 of its 100 seeds ran to
+       one million cycles each (seeds 1001 to 1019, 1036 to 1050 and 1087 to
+       1100, every kind at least four times), 48,013,878 cycles with no
+       failure, before the runs were stopped for the landing. At about 2,300
+       cycles per second per job on a free core the whole soak takes about
+       12 core hours.
    * - Mutant table (``make mutants-ci``)
      - 24 rows against the 30 that the requirements ask for. Six rows left
        the table (one did not build, five lines are gone after rewrites of

@@ -608,7 +608,7 @@ after the scheduler release and R1 grant changes, the 22 runs passed with
 measurements passed on that build as well. Each run took 28 to 125 s at about
 500 to 1,000 cycles per second,
 so the whole list takes about 5 minutes at eight runs at a time on an idle
-machine of that speed. The soak has not been run yet. The binary is
+machine of that speed. The binary is
 ``build/top/obj/Vgw_tb_top``, and logs of the make targets are kept in
 ``build/top/logs``. A test stops at its first error unless
 ``--max-errors`` says otherwise. The options below change a test's settings,
@@ -687,7 +687,13 @@ failed run is either fixed before the landing or listed in
 ``known_failing.txt`` and :doc:`known_issues`.
 
 The soak has not been run at its full length. Shortened to 20,000 cycles a
-seed, it ran on commit cf54767 with three jobs.
+seed, it ran on commit cf54767 with three jobs. On commit 8a5dd54 the seeds
+of ``make soak`` ran at their full million cycles in three groups at once
+(``make soak SOAK_JOBS=2`` from seed 1001 up, and the same runs through
+``dv/harness/top_runs.py`` from seed 1100 down with two jobs and from seed
+1050 down with three), until they were stopped for the landing. 48 of the 100
+seeds had finished, each kind at least four times, and none failed. A run of
+a million cycles took 229 to 1,249 s, depending on the load.
 
 .. list-table:: Soak results
    :header-rows: 1
@@ -704,6 +710,12 @@ seed, it ran on commit cf54767 with three jobs.
      - 2,028,909
      - 0
      - 1,063 s
+   * - 8a5dd54
+     - seeds 1001 to 1019, 1036 to 1050 and 1087 to 1100 of ``make soak``
+     - 48
+     - 48,013,878
+     - 0
+     - 80 minutes at two to seven jobs
 
 ``make top-speed`` measures the simulation speed on three 20,000-cycle runs,
 one at a time, and prints the cycles per second of run time. It measured

@@ -117,7 +117,7 @@ measured it, on the full build.
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` |
 | Mutants (24 rows, deliberate test bugs) | 22 killed, 2 waived as equivalent (M01, M19) | `make mutants-ci` |
 | Full-build synthesis and timing before placement | 1,141,777 cells, 64,720 flops, 129,708 um2; setup met, +58.4 ps at WC and +1061.8 ps at BC; hold met; units synthesized one by one, the longest (gw_sched) in 63 minutes | `make synth` |
-| Soak, 100 seeds of one million cycles | not run at full length. Shortened to 20,000 cycles a seed on commit cf54767: 100 runs, 2,028,909 cycles, 0 failures | `make soak SOAK_RUNS=100 SOAK_CYCLES=20000` |
+| Soak, 100 seeds of one million cycles | not run at full length. On commit 8a5dd54, 48 of the 100 seeds ran to a million cycles each: 48,013,878 cycles, 0 failures | `make soak` (stopped after 48 seeds) |
 | CI wall time | 36 min 42 s on a clean clone with an empty HOME, 8 cores shared with the soak runs; 17 parts passed | `bash .ci/run` |
 
 `make pnr` lays out the small build unit by unit (each unit a layout top, one
