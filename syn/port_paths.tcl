@@ -11,40 +11,11 @@ link_design $::env(TOP)
 read_sdc $::env(SDC)
 set_disable_timing [get_ports i_rst_n]
 
-set clock_ports {}
-foreach source [get_property [get_clocks *] sources] {
-  lappend clock_ports [get_full_name $source]
-}
+source [file join [file dirname [info script]] sta_procs.tcl]
 
 # the input delay of the SDC is what the neighbor is allowed, left out here
 set from [get_ports $::env(PATH_FROM)]
 set_input_delay -max 0 -clock core_clock $from
-
-proc bus_name {pin} {
-  set name [get_full_name $pin]
-  regsub {\$_[A-Z0-9_]+_/[A-Z]+$} $name {} name
-  regsub {/[A-Z0-9]+$} $name {} name
-  regsub -all {\[[0-9]+\]} $name {[*]} name
-  return $name
-}
-
-proc logic_levels {pins} {
-  global clock_ports
-  set seen [dict create]
-  foreach pin $pins {
-    if {[$pin is_top_level_port]} {
-      continue
-    }
-    dict incr seen [get_full_name [$pin instance]]
-  }
-  set levels 0
-  dict for {instance count} $seen {
-    if {$count >= 2} {
-      incr levels
-    }
-  }
-  return $levels
-}
 
 set groups [dict create]
 set order {}
