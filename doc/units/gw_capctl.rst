@@ -57,28 +57,56 @@ At the end of an epoch:
 Per-thread mode
 ---------------
 
-Per-thread mode makes one trial per epoch. Each thread keeps an accepted
-level, a direction and a grace count. The first epoch after reset or a mode
-change runs the accepted levels alone and stores the count. At the end of each
-later epoch:
+Per-thread mode makes one trial per epoch. A trial runs one epoch with one
+thread moved by a step (a thread trial) or with every unparked thread moved by
+a step together (a joint trial), and is kept when the epoch's count is an
+improvement. The joint trial lets the threads travel together when they all
+gain from the same move. A single thread's step changes the count by less
+than the count varies from one epoch to the next, so thread trials alone find
+such a move only after many epochs.
 
-1. If a trial ran, it is accepted on an improvement: the thread keeps the
-   trial level and direction and the count is stored. Otherwise the thread
-   returns to its accepted level, its direction reverses and its grace count
-   becomes GRACE.
-2. If no trial ran, the count is stored.
-3. The next trial is chosen round-robin from the thread after the last one
-   tried. A thread is passed over if it is parked or in grace, and every
-   unparked thread in grace that is passed over has its grace count
-   decremented, because it has sat out one of its turns. The chosen thread
-   runs the next epoch one step from its accepted level.
+There are five candidates, taken round-robin in the order thread 0, 1, 2, 3
+and the joint candidate. Each thread keeps an accepted level, a direction, a
+grace count and a reversed flag. The joint candidate keeps a direction, a
+grace count and a reversed flag of its own, and no level. The first epoch
+after reset or a mode change runs the accepted levels alone and stores the
+count. At the end of each later epoch:
+
+1. If a trial ran and the count is an improvement, the trial is accepted and
+   the count is stored. A thread trial leaves the thread at its trial level
+   with the direction that its step gave. A joint trial leaves every thread
+   it moved at its trial level, and the threads keep their own directions.
+   The joint direction turns if the step turned the direction of any thread
+   it moved, which happens only at a bound. The candidate's reversed flag is
+   cleared.
+2. If a trial ran and was not accepted, every thread returns to its accepted
+   level and the candidate's direction reverses. If the candidate's reversed
+   flag was clear, it is set and no grace starts, so the next trial of the
+   candidate goes the other way. If it was set, the trial in the other
+   direction has failed too, so the flag is cleared and the candidate's grace
+   count becomes GRACE.
+3. If no trial ran, the count is stored.
+4. The next trial is chosen from the candidate after the last one tried. A
+   thread is passed over if it is parked or in grace. The joint candidate is
+   passed over if it is in grace or every thread is parked. Every candidate in
+   grace that is passed over has its grace count decremented, because it has
+   sat out one of its turns, except a parked thread, and the joint candidate
+   while every thread is parked.
+5. A thread trial runs the chosen thread one step from its accepted level in
+   its own direction. A joint trial runs every unparked thread one step from
+   its accepted level in the joint direction, each step clamped and turned at
+   the bounds as above. A parked thread keeps its accepted level.
+
+After reset the first candidate considered is thread 0. A mode change does
+not move the round-robin pointer.
 
 Mode changes
 ------------
 
 A write of MODE takes effect at the end of the current epoch, or in the next
 cycle when EPOCH is 0. The new mode starts with every level at LEVEL_INIT,
-every direction up, no grace and a first epoch. MODE 3 is per-thread mode.
+every direction up (the joint direction too), no grace, every reversed flag
+clear and a first epoch. MODE 3 is per-thread mode.
 
 Assertions
 ----------
