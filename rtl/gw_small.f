@@ -12,9 +12,14 @@ ${GW_ROOT}/rtl/gw_rob_commit.sv
 ${GW_ROOT}/rtl/gw_rob.sv
 ${GW_ROOT}/rtl/gw_flush.sv
 ${GW_ROOT}/rtl/gw_busy.sv
+${GW_ROOT}/rtl/gw_sched_pkg.sv
 ${GW_ROOT}/rtl/gw_sched_age.sv
 ${GW_ROOT}/rtl/gw_sched_delay.sv
 ${GW_ROOT}/rtl/gw_sched_wakeup.sv
+${GW_ROOT}/rtl/gw_sched_write.sv
+${GW_ROOT}/rtl/gw_sched_ready.sv
+${GW_ROOT}/rtl/gw_sched_select.sv
+${GW_ROOT}/rtl/gw_sched_release.sv
 ${GW_ROOT}/rtl/gw_sched.sv
 ${GW_ROOT}/rtl/gw_replay.sv
 ${GW_ROOT}/rtl/gw_capctl.sv
