@@ -8,12 +8,57 @@ selected micro-op appears on its issue port in the next cycle. The scheduler
 drives one wakeup bus per port and compares every waiting source against those
 six buses and the two late buses.
 
-The unit is split into four files. ``gw_sched.sv`` holds the entries, dispatch,
-port binding, requests, issue, release and accounting. ``gw_sched_age.sv``
-holds the age matrix, the six pickers and the store-to-load check.
-``gw_sched_wakeup.sv`` holds the ready and poison state of every source and the
-tag compare. ``gw_sched_delay.sv`` holds the fixed-latency delay lines, whose
-valid bits are also the result-bus reservation.
+The unit is split into eight modules and a package, one to a file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - ``gw_sched``
+     - instances of the parts below, the tag bus outputs, ``release_r``,
+       ``kill_r`` and the release and kill counts per thread
+   * - ``gw_sched_write``
+     - free entry choice, port binding with ``bind_count_r``, the settled
+       source state of each slot, and ``entry_r`` and ``port_r``
+   * - ``gw_sched_ready``
+     - source tags as compared, the unit busy and spacing state, and the
+       requests of every port, around an instance of ``gw_sched_wakeup``
+   * - ``gw_sched_select``
+     - the select-cycle broadcast, the bus merge, the entry read-out, the
+       issue register and the load selection report, around instances of
+       ``gw_sched_age`` and ``gw_sched_delay``
+   * - ``gw_sched_release``
+     - ``valid_r``, ``issued_r``, the flush kill, load release and retry,
+       and the release of every entry
+   * - ``gw_sched_age``
+     - the age matrix, the six pickers and the store-to-load check
+   * - ``gw_sched_wakeup``
+     - the ready and poison state of every source and the tag compare
+   * - ``gw_sched_delay``
+     - the fixed-latency delay lines, whose valid bits are also the
+       result-bus reservation
+
+``gw_sched_pkg`` holds the entry type, the delay constants, the class
+properties and the operand rules that several of the modules use. The ports
+of ``gw_sched`` are unchanged by the split. It also keeps, as plain nets, the
+signals read by the coverage bind ``gw_sched_cover``, which is why
+``gw_sched_ready`` and ``gw_sched_release`` have outputs marked for coverage
+only.
+
+``dv/sched/eqy.sh`` checks with eqy that the split ``gw_sched`` of the small
+build, flattened and with the assertions left out, is equivalent to the
+single-module ``gw_sched`` of commit 7f12961 (``bash dv/sched/eqy.sh 7f12961
+small``). The check has not finished. eqy's own partitioning gives 10,472
+partitions, and the first ones took about 90 s each without a result from the
+``sat`` strategy. As one merged partition, the first base case (1.46 million
+variables) was still unsolved after 8 minutes, when the run was stopped by a
+termination signal from outside eqy.
+
+Instead, ``make test-sched`` and ``make test-top-small`` were run on the split
+(commit ae33405) and on commit 7f12961. Every seed log of ``make test-sched``
+was identical apart from Verilator's run-time lines, and the 12 run logs of
+``make test-top-small`` were identical.
 
 State
 -----
@@ -328,20 +373,20 @@ Assertions
 
    * - Module
      - Property
-   * - gw_sched
+   * - gw_sched_write
      - Dispatch never writes more slots than there are free entries, and never
        over a valid entry.
-   * - gw_sched
+   * - gw_sched_ready
      - Each port grants at most one entry, which is waiting, ready, bound to
        the port and, for DIV and FDIV, not held.
-   * - gw_sched
+   * - gw_sched_write
      - Every valid entry is bound to exactly one port that its class can use.
-   * - gw_sched
+   * - gw_sched_select
      - The age order of valid entries is antisymmetric and agrees with the
        sequence order within each thread.
-   * - gw_sched
+   * - gw_sched_write
      - The entries written in one cycle rise with the slot number.
-   * - gw_sched
+   * - gw_sched_write
      - Every dispatch slot keeps the operand rules of its class: a
        checkpoint only on a branch, source 2 only on FPU and FDIV and always
        FP, and no FP destination on ALU, BRANCH, MUL and DIV.
@@ -351,11 +396,11 @@ Assertions
    * - gw_sched
      - The entries counted as released or killed are exactly those that left
        the valid set in the previous cycle, and none is counted as both.
-   * - gw_sched
+   * - gw_sched_select
      - At most one broadcast per port bus per cycle.
-   * - gw_sched
+   * - gw_sched_release
      - Load release and retry name a valid, issued load entry.
-   * - gw_sched
+   * - gw_sched_ready
      - ``i_clear_mask`` and ``i_cancel_mask`` never share a bit.
    * - gw_sched_age
      - At most one grant per port, and exactly one when the port has a
@@ -367,7 +412,7 @@ Assertions
    * - gw_sched_delay
      - A delay line is written only into a free stage, with a delay from 1 to
        the port's depth.
-   * - gw_sched, gw_sched_delay
+   * - gw_sched_ready, gw_sched_delay
      - Every poison bit of a valid entry or a valid delay-line stage names a
        slot held by a live load (``a_poison_live``, against ``i_slot_live``
        from ``gw_replay``, which is used by these assertions only).
