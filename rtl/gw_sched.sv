@@ -78,14 +78,6 @@ module gw_sched
   tag_t       [    NUM_BUSES-1:0]                    bus_tag;
   poison_t    [    NUM_BUSES-1:0]                    bus_poison;
 
-  // read by the coverage bind only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [SCHED_ENTRIES-1:0][     NUM_SRCS-1:0] src_ready;
-  logic       [    NUM_PORTS-1:0]                    unit_hold;
-  entry_vec_t                                        issued_r;
-  entry_vec_t                                        selected;
-  entry_vec_t                                        load_retry;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   gw_sched_ready u_ready (
       .i_clk         (i_clk),
@@ -110,8 +102,6 @@ module gw_sched
       .o_request     (request),
       .o_poison      (entry_poison),
       .o_cancel      (entry_cancel),
-      .o_ready       (src_ready),
-      .o_unit_hold   (unit_hold),
       .i_slot_live   (i_slot_live)
   );
 
@@ -167,12 +157,9 @@ module gw_sched
       .i_load_retry_entry  (i_load_retry_entry),
       .i_flush             (i_flush),
       .o_valid             (valid_r),
-      .o_issued            (issued_r),
       .o_waiting           (waiting),
       .o_release           (release_entry),
-      .o_kill              (kill),
-      .o_selected          (selected),
-      .o_load_retry        (load_retry)
+      .o_kill              (kill)
   );
 
   // releases and kills per thread, a cycle late

@@ -34,10 +34,6 @@ module gw_sched_ready
     output poison_t    [SCHED_ENTRIES-1:0]                    o_poison,
     output entry_vec_t                                        o_cancel,
 
-    // coverage only
-    output logic [SCHED_ENTRIES-1:0][NUM_SRCS-1:0] o_ready,
-    output logic [    NUM_PORTS-1:0]               o_unit_hold,
-
     // assertions only
     input poison_t i_slot_live
 );
@@ -145,9 +141,7 @@ module gw_sched_ready
     end
   end
 
-  assign o_poison    = entry_poison;
-  assign o_ready     = src_ready;
-  assign o_unit_hold = unit_hold;
+  assign o_poison = entry_poison;
 
 `ifndef SYNTHESIS
   logic [NUM_PORTS-1:0] grant_ok;

@@ -24,12 +24,7 @@ module gw_sched_release
     output entry_vec_t o_valid,
     output entry_vec_t o_waiting,
     output entry_vec_t o_release,
-    output entry_vec_t o_kill,
-
-    // coverage only
-    output entry_vec_t o_issued,
-    output entry_vec_t o_selected,
-    output entry_vec_t o_load_retry
+    output entry_vec_t o_kill
 );
 
   function automatic logic killed(thread_t thread, seq_t seq);
@@ -97,13 +92,10 @@ module gw_sched_release
     end
   end
 
-  assign o_valid      = valid_r;
-  assign o_issued     = issued_r;
-  assign o_waiting    = valid_r & ~issued_r;
-  assign o_release    = release_entry;
-  assign o_kill       = kill;
-  assign o_selected   = selected;
-  assign o_load_retry = load_retry;
+  assign o_valid   = valid_r;
+  assign o_waiting = valid_r & ~issued_r;
+  assign o_release = release_entry;
+  assign o_kill    = kill;
 
 `ifndef SYNTHESIS
   for (genvar l = 0; l < NUM_LOAD_PORTS; l++) begin : g_load_check
