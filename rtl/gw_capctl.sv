@@ -95,6 +95,13 @@ module gw_capctl
   logic [COUNTER_W-1:0] epoch_total;
   assign epoch_total = epoch_commits_r + COUNTER_W'(commit_count);
 
+  // candidates of per-thread mode, the threads and then the joint candidate
+  localparam int NUM_CAND = NUM_THREADS + 1;
+  localparam int JOINT = NUM_THREADS;
+  localparam int CAND_W = $clog2(NUM_CAND);
+
+  typedef logic [CAND_W-1:0] cand_t;
+
   // climber state
   cap_mode_e                                mode_r;
   cap_mode_e                                mode_nxt;
@@ -105,6 +112,14 @@ module gw_capctl
   dir_e      [NUM_THREADS-1:0]              dir_nxt;
   logic      [NUM_THREADS-1:0][GRACE_W-1:0] grace_r;
   logic      [NUM_THREADS-1:0][GRACE_W-1:0] grace_nxt;
+  logic      [NUM_THREADS-1:0]              reversed_r;
+  logic      [NUM_THREADS-1:0]              reversed_nxt;
+  dir_e                                     joint_dir_r;
+  dir_e                                     joint_dir_nxt;
+  logic      [    GRACE_W-1:0]              joint_grace_r;
+  logic      [    GRACE_W-1:0]              joint_grace_nxt;
+  logic                                     joint_reversed_r;
+  logic                                     joint_reversed_nxt;
   logic      [  COUNTER_W-1:0]              stored_r;
   logic      [  COUNTER_W-1:0]              stored_nxt;
   logic                                     first_r;
@@ -113,12 +128,16 @@ module gw_capctl
   logic                                     trial_valid_nxt;
   thread_t                                  trial_thread_r;
   thread_t                                  trial_thread_nxt;
-  level_t                                   trial_level_r;
-  level_t                                   trial_level_nxt;
-  dir_e                                     trial_dir_r;
-  dir_e                                     trial_dir_nxt;
-  thread_t                                  turn_r;
-  thread_t                                  turn_nxt;
+  logic                                     joint_valid_r;
+  logic                                     joint_valid_nxt;
+  logic      [NUM_THREADS-1:0]              trial_moved_r;
+  logic      [NUM_THREADS-1:0]              trial_moved_nxt;
+  level_t    [NUM_THREADS-1:0]              trial_level_r;
+  level_t    [NUM_THREADS-1:0]              trial_level_nxt;
+  dir_e      [NUM_THREADS-1:0]              trial_dir_r;
+  dir_e      [NUM_THREADS-1:0]              trial_dir_nxt;
+  cand_t                                    turn_r;
+  cand_t                                    turn_nxt;
 
   // mode 3 is per-thread
   assign mode_req = (i_cfg.mode == CAP_MODE_FIXED || i_cfg.mode == CAP_MODE_GLOBAL) ?
@@ -127,91 +146,160 @@ module gw_capctl
   logic improved;
   assign improved = {1'b0, epoch_total} > ({1'b0, stored_r} + {1'b0, i_cfg.threshold});
 
-  // outcome of this epoch's trial
-  logic    [NUM_THREADS-1:0][GRACE_W-1:0] grace_after_eval;
-  dir_e    [NUM_THREADS-1:0]              dir_after_eval;
-  level_t  [NUM_THREADS-1:0]              level_after_eval;
-  logic                                   trial_accept;
+  logic all_parked;
+  assign all_parked = &i_park_active;
 
-  // next trial: first thread from the turn pointer that is unparked and out of grace
-  logic    [NUM_THREADS-1:0]              candidate;
-  logic                                   pick_valid;
-  thread_t                                pick_thread;
-  logic    [NUM_THREADS-1:0]              passed;
+  // outcome of this epoch's trial
+  logic   [NUM_THREADS-1:0][GRACE_W-1:0] grace_after_eval;
+  dir_e   [NUM_THREADS-1:0]              dir_after_eval;
+  level_t [NUM_THREADS-1:0]              level_after_eval;
+  logic   [NUM_THREADS-1:0]              reversed_after_eval;
+  logic   [    GRACE_W-1:0]              joint_grace_after_eval;
+  dir_e                                  joint_dir_after_eval;
+  logic                                  joint_reversed_after_eval;
+  logic                                  joint_turned;
+  logic                                  trial_ran;
+  logic                                  trial_accept;
+
+  assign trial_ran    = trial_valid_r || joint_valid_r;
+  assign trial_accept = trial_ran && (first_r || improved);
+
+  // a joint step turned a thread at a bound
+  always_comb begin
+    joint_turned = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (trial_moved_r[t] && trial_dir_r[t] != joint_dir_r) begin
+        joint_turned = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    grace_after_eval          = grace_r;
+    dir_after_eval            = dir_r;
+    level_after_eval          = level_r;
+    reversed_after_eval       = reversed_r;
+    joint_grace_after_eval    = joint_grace_r;
+    joint_dir_after_eval      = joint_dir_r;
+    joint_reversed_after_eval = joint_reversed_r;
+
+    // accepted levels and thread trial
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (trial_accept && trial_moved_r[t]) begin
+        level_after_eval[t] = trial_level_r[t];
+      end
+      if (trial_valid_r && trial_thread_r == thread_t'(t)) begin
+        reversed_after_eval[t] = !trial_accept && !reversed_r[t];
+        if (trial_accept) begin
+          dir_after_eval[t] = trial_dir_r[t];
+        end else begin
+          dir_after_eval[t]   = (dir_r[t] == DIR_UP) ? DIR_DOWN : DIR_UP;
+          grace_after_eval[t] = reversed_r[t] ? i_cfg.grace : grace_r[t];
+        end
+      end
+    end
+
+    // joint trial, the threads keep their own directions
+    if (joint_valid_r) begin
+      joint_reversed_after_eval = !trial_accept && !joint_reversed_r;
+      if (!trial_accept || joint_turned) begin
+        joint_dir_after_eval = (joint_dir_r == DIR_UP) ? DIR_DOWN : DIR_UP;
+      end
+      if (!trial_accept && joint_reversed_r) begin
+        joint_grace_after_eval = i_cfg.grace;
+      end
+    end
+  end
+
+  // next trial: first candidate from the turn pointer that is out of grace and has a thread to move
+  logic  [NUM_CAND-1:0] candidate;
+  logic                 pick_valid;
+  cand_t                pick;
+  logic                 pick_joint;
+  logic  [NUM_CAND-1:0] passed;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       candidate[t] = !i_park_active[t] && (grace_after_eval[t] == '0);
     end
-    pick_valid  = 1'b0;
-    pick_thread = '0;
-    passed      = '0;
-    for (int offset = 0; offset < NUM_THREADS; offset++) begin
-      thread_t index;
-      index = thread_t'((int'(turn_r) + offset) % NUM_THREADS);
+    candidate[JOINT] = !all_parked && (joint_grace_after_eval == '0);
+    pick_valid       = 1'b0;
+    pick             = '0;
+    passed           = '0;
+    for (int offset = 0; offset < NUM_CAND; offset++) begin
+      logic  [CAND_W:0] position;
+      cand_t            index;
+      position = {1'b0, turn_r} + (CAND_W + 1)'(offset);
+      if (position >= (CAND_W + 1)'(NUM_CAND)) begin
+        position = position - (CAND_W + 1)'(NUM_CAND);
+      end
+      index = cand_t'(position);
       if (!pick_valid) begin
         if (candidate[index]) begin
-          pick_valid  = 1'b1;
-          pick_thread = index;
+          pick_valid = 1'b1;
+          pick       = index;
         end else begin
           passed[index] = 1'b1;
         end
       end
     end
+    pick_joint = pick_valid && pick == cand_t'(JOINT);
   end
 
-
-  assign trial_accept = trial_valid_r && (first_r || improved);
+  // Every thread has its own trial step, so no level mux by the picked candidate sits in front of
+  // the adder on the epoch-end path, which is the unit's longest.
+  logic [NUM_THREADS-1:0][LEVEL_W:0] trial_step;
 
   always_comb begin
-    grace_after_eval = grace_r;
-    dir_after_eval   = dir_r;
-    level_after_eval = level_r;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (trial_valid_r && trial_thread_r == thread_t'(t)) begin
-        if (trial_accept) begin
-          level_after_eval[t] = trial_level_r;
-          dir_after_eval[t]   = trial_dir_r;
-        end else begin
-          dir_after_eval[t]   = (dir_r[t] == DIR_UP) ? DIR_DOWN : DIR_UP;
-          grace_after_eval[t] = i_cfg.grace;
-        end
-      end
+      trial_step[t] = step_level(
+        level_after_eval[t],
+        pick_joint ? joint_dir_after_eval : dir_after_eval[t],
+        i_cfg.step,
+        bound_low,
+        bound_high
+      );
     end
   end
-
-  // trial level of the picked thread
-  logic [LEVEL_W:0] pick_step;
-  assign pick_step = step_level(
-      level_after_eval[pick_thread], dir_after_eval[pick_thread], i_cfg.step, bound_low, bound_high
-  );
 
   // global climber step
   logic [LEVEL_W:0] global_step;
   assign global_step = step_level(level_r[0], dir_r[0], i_cfg.step, bound_low, bound_high);
 
   always_comb begin
-    mode_nxt         = mode_r;
-    level_nxt        = level_r;
-    dir_nxt          = dir_r;
-    grace_nxt        = grace_r;
-    stored_nxt       = stored_r;
-    first_nxt        = first_r;
-    trial_valid_nxt  = trial_valid_r;
-    trial_thread_nxt = trial_thread_r;
-    trial_level_nxt  = trial_level_r;
-    trial_dir_nxt    = trial_dir_r;
-    turn_nxt         = turn_r;
+    mode_nxt           = mode_r;
+    level_nxt          = level_r;
+    dir_nxt            = dir_r;
+    grace_nxt          = grace_r;
+    reversed_nxt       = reversed_r;
+    joint_dir_nxt      = joint_dir_r;
+    joint_grace_nxt    = joint_grace_r;
+    joint_reversed_nxt = joint_reversed_r;
+    stored_nxt         = stored_r;
+    first_nxt          = first_r;
+    trial_valid_nxt    = trial_valid_r;
+    trial_thread_nxt   = trial_thread_r;
+    joint_valid_nxt    = joint_valid_r;
+    trial_moved_nxt    = trial_moved_r;
+    trial_level_nxt    = trial_level_r;
+    trial_dir_nxt      = trial_dir_r;
+    turn_nxt           = turn_r;
 
     // a mode change waits for the epoch end, or applies at once with adaptation off
     if ((epoch_end || !adapt_on) && mode_req != mode_r) begin
-      mode_nxt        = mode_req;
-      first_nxt       = 1'b1;
-      trial_valid_nxt = 1'b0;
+      mode_nxt           = mode_req;
+      first_nxt          = 1'b1;
+      trial_valid_nxt    = 1'b0;
+      joint_valid_nxt    = 1'b0;
+      trial_moved_nxt    = '0;
+      joint_dir_nxt      = DIR_UP;
+      joint_grace_nxt    = '0;
+      joint_reversed_nxt = 1'b0;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        level_nxt[t] = i_cfg.init_level;
-        dir_nxt[t]   = DIR_UP;
-        grace_nxt[t] = '0;
+        level_nxt[t]    = i_cfg.init_level;
+        dir_nxt[t]      = DIR_UP;
+        grace_nxt[t]    = '0;
+        reversed_nxt[t] = 1'b0;
       end
     end else if (epoch_end) begin
       case (mode_r)
@@ -233,27 +321,38 @@ module gw_capctl
         end
 
         CAP_MODE_THREAD: begin
-          level_nxt = level_after_eval;
-          dir_nxt   = dir_after_eval;
-          if (trial_accept || !trial_valid_r) begin
+          level_nxt          = level_after_eval;
+          dir_nxt            = dir_after_eval;
+          reversed_nxt       = reversed_after_eval;
+          joint_dir_nxt      = joint_dir_after_eval;
+          joint_reversed_nxt = joint_reversed_after_eval;
+          if (trial_accept || !trial_ran) begin
             stored_nxt = epoch_total;
             first_nxt  = 1'b0;
           end
 
-          // every thread passed over in grace has sat out one turn
+          // every candidate passed over in grace has sat out one turn
           for (int t = 0; t < NUM_THREADS; t++) begin
             grace_nxt[t] = grace_after_eval[t];
             if (passed[t] && !i_park_active[t] && grace_after_eval[t] != '0) begin
               grace_nxt[t] = grace_after_eval[t] - 1'b1;
             end
           end
+          joint_grace_nxt = joint_grace_after_eval;
+          if (passed[JOINT] && !all_parked && joint_grace_after_eval != '0) begin
+            joint_grace_nxt = joint_grace_after_eval - 1'b1;
+          end
 
-          trial_valid_nxt  = pick_valid;
-          trial_thread_nxt = pick_thread;
-          trial_level_nxt  = pick_step[LEVEL_W-1:0];
-          trial_dir_nxt    = dir_e'(pick_step[LEVEL_W]);
+          trial_valid_nxt  = pick_valid && !pick_joint;
+          trial_thread_nxt = thread_t'(pick);
+          joint_valid_nxt  = pick_joint;
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            trial_moved_nxt[t] = pick_joint ? !i_park_active[t] : trial_valid_nxt && pick == cand_t'(t);
+            trial_level_nxt[t] = trial_step[t][LEVEL_W-1:0];
+            trial_dir_nxt[t] = dir_e'(trial_step[t][LEVEL_W]);
+          end
           if (pick_valid) begin
-            turn_nxt = thread_t'((int'(pick_thread) + 1) % NUM_THREADS);
+            turn_nxt = pick_joint ? '0 : pick + 1'b1;
           end
         end
 
@@ -264,35 +363,47 @@ module gw_capctl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      epoch_cycles_r  <= '0;
-      epoch_commits_r <= '0;
-      mode_r          <= CAP_MODE_THREAD;
-      stored_r        <= '0;
-      first_r         <= 1'b1;
-      trial_valid_r   <= 1'b0;
-      trial_thread_r  <= '0;
-      trial_level_r   <= '0;
-      trial_dir_r     <= DIR_UP;
-      turn_r          <= '0;
+      epoch_cycles_r   <= '0;
+      epoch_commits_r  <= '0;
+      mode_r           <= CAP_MODE_THREAD;
+      joint_dir_r      <= DIR_UP;
+      joint_grace_r    <= '0;
+      joint_reversed_r <= 1'b0;
+      stored_r         <= '0;
+      first_r          <= 1'b1;
+      trial_valid_r    <= 1'b0;
+      trial_thread_r   <= '0;
+      joint_valid_r    <= 1'b0;
+      trial_moved_r    <= '0;
+      turn_r           <= '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        level_r[t] <= CFG_RESET.init_level;
-        dir_r[t]   <= DIR_UP;
-        grace_r[t] <= '0;
+        level_r[t]       <= CFG_RESET.init_level;
+        dir_r[t]         <= DIR_UP;
+        grace_r[t]       <= '0;
+        reversed_r[t]    <= 1'b0;
+        trial_level_r[t] <= '0;
+        trial_dir_r[t]   <= DIR_UP;
       end
     end else begin
-      epoch_cycles_r  <= epoch_cycles_nxt;
-      epoch_commits_r <= epoch_commits_nxt;
-      mode_r          <= mode_nxt;
-      level_r         <= level_nxt;
-      dir_r           <= dir_nxt;
-      grace_r         <= grace_nxt;
-      stored_r        <= stored_nxt;
-      first_r         <= first_nxt;
-      trial_valid_r   <= trial_valid_nxt;
-      trial_thread_r  <= trial_thread_nxt;
-      trial_level_r   <= trial_level_nxt;
-      trial_dir_r     <= trial_dir_nxt;
-      turn_r          <= turn_nxt;
+      epoch_cycles_r   <= epoch_cycles_nxt;
+      epoch_commits_r  <= epoch_commits_nxt;
+      mode_r           <= mode_nxt;
+      level_r          <= level_nxt;
+      dir_r            <= dir_nxt;
+      grace_r          <= grace_nxt;
+      reversed_r       <= reversed_nxt;
+      joint_dir_r      <= joint_dir_nxt;
+      joint_grace_r    <= joint_grace_nxt;
+      joint_reversed_r <= joint_reversed_nxt;
+      stored_r         <= stored_nxt;
+      first_r          <= first_nxt;
+      trial_valid_r    <= trial_valid_nxt;
+      trial_thread_r   <= trial_thread_nxt;
+      joint_valid_r    <= joint_valid_nxt;
+      trial_moved_r    <= trial_moved_nxt;
+      trial_level_r    <= trial_level_nxt;
+      trial_dir_r      <= trial_dir_nxt;
+      turn_r           <= turn_nxt;
     end
   end
 
@@ -305,10 +416,7 @@ module gw_capctl
         CAP_MODE_FIXED:  level_now[t] = i_cfg.fixed_level[t];
         CAP_MODE_GLOBAL: level_now[t] = level_r[0];
         default: begin
-          level_now[t] = level_r[t];
-          if (trial_valid_r && trial_thread_r == thread_t'(t)) begin
-            level_now[t] = trial_level_r;
-          end
+          level_now[t] = trial_moved_r[t] ? trial_level_r[t] : level_r[t];
         end
       endcase
     end
@@ -357,9 +465,39 @@ module gw_capctl
       bound_high
   )));
 
-  // trials only in per-thread mode, on an unparked thread when picked
+  // trials only in per-thread mode, one at a time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trial_ran |-> mode_r == CAP_MODE_THREAD);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trial_valid_r && joint_valid_r));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_r < cand_t'(NUM_CAND));
+
+  // a thread trial moves its own thread alone
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    trial_valid_r |-> mode_r == CAP_MODE_THREAD);
+    trial_valid_r |-> trial_moved_r == NUM_THREADS'(1) << trial_thread_r);
+
+  // a joint trial moves some thread, and a trial never moves a thread parked when it was picked
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) joint_valid_r |-> trial_moved_r != '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_end |=> (trial_moved_r & $past(
+      i_park_active
+  )) == '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !trial_ran |-> trial_moved_r == '0);
+
+  // a candidate in grace is never on trial
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    trial_valid_r |-> grace_r[trial_thread_r] == '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) joint_valid_r |-> joint_grace_r == '0);
+
+  // the reversed flag and grace never both set
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_reversed
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) reversed_r[t] |-> grace_r[t] == '0);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    joint_reversed_r |-> joint_grace_r == '0);
 
   // caps never exceed the structure size
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_cap_size
