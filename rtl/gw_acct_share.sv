@@ -59,32 +59,16 @@ module gw_acct_share
   typedef logic [RENAME_WIDTH:0] room_t;
   typedef logic [SLOT_IDX_W-1:0] index_t;
 
-  // what a slot takes from its queue entry
+  // A slot takes some fields from its queue entry and the others from its place in the group.
+  // Each kind of source leaves the other's fields zero, so the two selections are ORed.
   typedef struct packed {
-    thread_t          thread;
-    seq_t             seq;
-    dec_uop_t         uop;
-    logic             int_dst;
-    logic             fp_dst;
-    logic             is_load;
-    logic             is_store;
-    logic             needs_sched;
-    logic             takes_ckpt;
-    logic [OCC_W-1:0] snap_int;
-    logic [OCC_W-1:0] snap_fp;
-    logic [OCC_W-1:0] snap_lq;
-    logic [OCC_W-1:0] snap_sq;
-  } entry_t;
-
-  // what a slot takes from its place in the group
-  typedef struct packed {
-    logic                          second;
-    preg_t                         preg;
-    index_t                        offer;
-    rob_idx_t                      rob;
-    ckpt_idx_t                     ckpt;
+    r1_slot_t                      r1;
     logic [MAX_CKPT_PER_CYCLE-1:0] ckpt_wr;
-  } place_t;
+    logic [OCC_W-1:0]              snap_int;
+    logic [OCC_W-1:0]              snap_fp;
+    logic [OCC_W-1:0]              snap_lq;
+    logic [OCC_W-1:0]              snap_sq;
+  } source_t;
 
   // per-entry needs
   logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] need_int;
@@ -94,7 +78,7 @@ module gw_acct_share
   logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] need_sched;
   logic [NUM_THREADS-1:0][RENAME_WIDTH-1:0] need_ckpt;
   bank_t [NUM_THREADS-1:0][RENAME_WIDTH-1:0] bank;
-  entry_t [NUM_THREADS-1:0][RENAME_WIDTH-1:0] entry;
+  source_t [NUM_THREADS-1:0][RENAME_WIDTH-1:0] entry;
 
   // demand of the first n entries, n = 0 to RENAME_WIDTH
   count_t [NUM_THREADS-1:0][RENAME_WIDTH:0][NUM_RES-1:0] demand;
@@ -135,9 +119,8 @@ module gw_acct_share
   // slot sources
   logic [RENAME_WIDTH-1:0][ENTRIES-1:0] entry_sel;
   logic [RENAME_WIDTH-1:0][PLACES-1:0] place_sel;
-  place_t [RENAME_WIDTH-1:0][PLACES-1:0] place;
-  entry_t [RENAME_WIDTH-1:0] slot_entry;
-  place_t [RENAME_WIDTH-1:0] slot_place;
+  source_t [RENAME_WIDTH-1:0][PLACES-1:0] place;
+  source_t [RENAME_WIDTH-1:0] slot;
 
   function automatic count_t count_ones(logic [RENAME_WIDTH-1:0] bits);
     count_t sum;
@@ -167,23 +150,11 @@ module gw_acct_share
   endfunction
 
   // the candidates are one-hot, so an OR tree selects
-  function automatic entry_t pick_entry(logic [ENTRIES-1:0] sel, entry_t [ENTRIES-1:0] cand);
-    entry_t [ENTRIES-1:0] node;
-    for (int i = 0; i < ENTRIES; i++) begin
-      node[i] = cand[i] & {$bits(entry_t) {sel[i]}};
-    end
-    for (int step = 1; step < ENTRIES; step = 2 * step) begin
-      for (int i = 0; i + step < ENTRIES; i = i + 2 * step) begin
-        node[i] = node[i] | node[i+step];
-      end
-    end
-    return node[0];
-  endfunction
-
-  function automatic place_t pick_place(logic [PLACES-1:0] sel, place_t [PLACES-1:0] cand);
-    place_t [PLACES-1:0] node;
+  // Queue entries are the first ENTRIES candidates with the rest zero, which synthesis removes.
+  function automatic source_t pick(logic [PLACES-1:0] sel, source_t [PLACES-1:0] cand);
+    source_t [PLACES-1:0] node;
     for (int i = 0; i < PLACES; i++) begin
-      node[i] = cand[i] & {$bits(place_t) {sel[i]}};
+      node[i] = cand[i] & {$bits(source_t) {sel[i]}};
     end
     for (int step = 1; step < PLACES; step = 2 * step) begin
       for (int i = 0; i + step < PLACES; i = i + 2 * step) begin
@@ -223,19 +194,20 @@ module gw_acct_share
 
       // checkpoint snapshots count the entry itself
       for (int k = 0; k < RENAME_WIDTH; k++) begin
-        entry[t][k].thread      = thread_t'(t);
-        entry[t][k].seq         = i_seq_next[t] + seq_t'(k);
-        entry[t][k].uop         = i_head_uop[t][k];
-        entry[t][k].int_dst     = need_int[t][k];
-        entry[t][k].fp_dst      = need_fp[t][k];
-        entry[t][k].is_load     = need_load[t][k];
-        entry[t][k].is_store    = need_store[t][k];
-        entry[t][k].needs_sched = need_sched[t][k];
-        entry[t][k].takes_ckpt  = need_ckpt[t][k];
-        entry[t][k].snap_int    = i_int_alloc[t] + OCC_W'(demand[t][k+1][RES_INT]);
-        entry[t][k].snap_fp     = i_fp_alloc[t] + OCC_W'(demand[t][k+1][RES_FP]);
-        entry[t][k].snap_lq     = i_lq_alloc[t] + OCC_W'(demand[t][k+1][RES_LQ]);
-        entry[t][k].snap_sq     = i_sq_alloc[t] + OCC_W'(demand[t][k+1][RES_SQ]);
+        entry[t][k]                = '0;
+        entry[t][k].r1.thread      = thread_t'(t);
+        entry[t][k].r1.seq         = i_seq_next[t] + seq_t'(k);
+        entry[t][k].r1.uop         = i_head_uop[t][k];
+        entry[t][k].r1.int_dst     = need_int[t][k];
+        entry[t][k].r1.fp_dst      = need_fp[t][k];
+        entry[t][k].r1.is_load     = need_load[t][k];
+        entry[t][k].r1.is_store    = need_store[t][k];
+        entry[t][k].r1.needs_sched = need_sched[t][k];
+        entry[t][k].r1.takes_ckpt  = need_ckpt[t][k];
+        entry[t][k].snap_int       = i_int_alloc[t] + OCC_W'(demand[t][k+1][RES_INT]);
+        entry[t][k].snap_fp        = i_fp_alloc[t] + OCC_W'(demand[t][k+1][RES_FP]);
+        entry[t][k].snap_lq        = i_lq_alloc[t] + OCC_W'(demand[t][k+1][RES_LQ]);
+        entry[t][k].snap_sq        = i_sq_alloc[t] + OCC_W'(demand[t][k+1][RES_SQ]);
       end
     end
   end
@@ -407,37 +379,37 @@ module gw_acct_share
 
   // every source a slot can take, with its place in the group worked out
   // ahead of the thread choice
-  function automatic place_t place_of(int t, int k, index_t int_ahead, index_t fp_ahead,
-                                      index_t ckpt_ahead, logic second,
-                                      logic [ROB_BANKS-1:0] banks_ahead);
-    place_t slot;
-    bank_t  slot_bank;
-    slot        = '0;
-    slot.second = second;
+  function automatic source_t place_of(int t, int k, index_t int_ahead, index_t fp_ahead,
+                                       index_t ckpt_ahead, logic second,
+                                       logic [ROB_BANKS-1:0] banks_ahead);
+    source_t source;
+    bank_t   slot_bank;
+    source           = '0;
+    source.r1.second = second;
     if (need_int[t][k]) begin
-      slot.preg  = i_int_pre[int_ahead];
-      slot.offer = int_ahead;
+      source.r1.preg  = i_int_pre[int_ahead];
+      source.r1.offer = int_ahead;
     end else if (need_fp[t][k]) begin
-      slot.preg  = i_fp_pre[fp_ahead];
-      slot.offer = fp_ahead;
+      source.r1.preg  = i_fp_pre[fp_ahead];
+      source.r1.offer = fp_ahead;
     end
 
     // the second thread takes row 1 only in a bank the first thread also uses
-    slot_bank = bank[t][k];
-    slot.rob  = {i_rob_pre_row[slot_bank][second&&banks_ahead[slot_bank]], slot_bank};
+    slot_bank     = bank[t][k];
+    source.r1.rob = {i_rob_pre_row[slot_bank][second&&banks_ahead[slot_bank]], slot_bank};
 
     if (need_ckpt[t][k]) begin
-      slot.ckpt    = i_ckpt_pre[ckpt_ahead];
-      slot.ckpt_wr = MAX_CKPT_PER_CYCLE'(1) << ckpt_ahead;
+      source.r1.ckpt = i_ckpt_pre[ckpt_ahead];
+      source.ckpt_wr = MAX_CKPT_PER_CYCLE'(1) << ckpt_ahead;
     end
-    return slot;
+    return source;
   endfunction
 
   always_comb begin
-    place     = '0;
     place_sel = '0;
     entry_sel = '0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
+      for (int c = 0; c < PLACES; c++) place[s][c] = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         // first share
         place_sel[s][t] = first_oh[t] && own_ok[t][s];
@@ -479,7 +451,6 @@ module gw_acct_share
 
   // group assembly
   always_comb begin
-    o_r1            = '0;
     o_ckpt_wr_valid = '0;
     o_ckpt_wr_owner = '0;
     o_ckpt_wr_seq   = '0;
@@ -490,39 +461,25 @@ module gw_acct_share
     o_ckpt_wr_sq    = '0;
 
     for (int s = 0; s < RENAME_WIDTH; s++) begin
-      slot_entry[s]       = pick_entry(entry_sel[s], entry);
-      slot_place[s]       = pick_place(place_sel[s], place[s]);
-
-      o_r1[s].valid       = entry_sel[s] != '0;
-      o_r1[s].thread      = slot_entry[s].thread;
-      o_r1[s].second      = slot_place[s].second;
-      o_r1[s].seq         = slot_entry[s].seq;
-      o_r1[s].uop         = slot_entry[s].uop;
-      o_r1[s].int_dst     = slot_entry[s].int_dst;
-      o_r1[s].fp_dst      = slot_entry[s].fp_dst;
-      o_r1[s].is_load     = slot_entry[s].is_load;
-      o_r1[s].is_store    = slot_entry[s].is_store;
-      o_r1[s].needs_sched = slot_entry[s].needs_sched;
-      o_r1[s].takes_ckpt  = slot_entry[s].takes_ckpt;
-      o_r1[s].ckpt        = slot_place[s].ckpt;
-      o_r1[s].preg        = slot_place[s].preg;
-      o_r1[s].offer       = slot_place[s].offer;
-      o_r1[s].rob         = slot_place[s].rob;
+      slot[s] = pick(PLACES'(entry_sel[s]), (PLACES * $bits(source_t))'(entry)) |
+          pick(place_sel[s], place[s]);
+      o_r1[s] = slot[s].r1;
+      o_r1[s].valid = entry_sel[s] != '0;
     end
 
     // checkpoint indices are distinct within the group
     for (int j = 0; j < MAX_CKPT_PER_CYCLE; j++) begin
       for (int s = 0; s < RENAME_WIDTH; s++) begin
         logic hit;
-        hit                = slot_place[s].ckpt_wr[j];
+        hit                = slot[s].ckpt_wr[j];
         o_ckpt_wr_valid[j] = o_ckpt_wr_valid[j] || hit;
-        o_ckpt_wr_owner[j] = o_ckpt_wr_owner[j] | (slot_entry[s].thread & {THREAD_W{hit}});
-        o_ckpt_wr_seq[j]   = o_ckpt_wr_seq[j] | (slot_entry[s].seq & {SEQ_W{hit}});
-        o_ckpt_wr_ftag[j]  = o_ckpt_wr_ftag[j] | (slot_entry[s].uop.ftag & {FTAG_W{hit}});
-        o_ckpt_wr_int[j]   = o_ckpt_wr_int[j] | (slot_entry[s].snap_int & {OCC_W{hit}});
-        o_ckpt_wr_fp[j]    = o_ckpt_wr_fp[j] | (slot_entry[s].snap_fp & {OCC_W{hit}});
-        o_ckpt_wr_lq[j]    = o_ckpt_wr_lq[j] | (slot_entry[s].snap_lq & {OCC_W{hit}});
-        o_ckpt_wr_sq[j]    = o_ckpt_wr_sq[j] | (slot_entry[s].snap_sq & {OCC_W{hit}});
+        o_ckpt_wr_owner[j] = o_ckpt_wr_owner[j] | (slot[s].r1.thread & {THREAD_W{hit}});
+        o_ckpt_wr_seq[j]   = o_ckpt_wr_seq[j] | (slot[s].r1.seq & {SEQ_W{hit}});
+        o_ckpt_wr_ftag[j]  = o_ckpt_wr_ftag[j] | (slot[s].r1.uop.ftag & {FTAG_W{hit}});
+        o_ckpt_wr_int[j]   = o_ckpt_wr_int[j] | (slot[s].snap_int & {OCC_W{hit}});
+        o_ckpt_wr_fp[j]    = o_ckpt_wr_fp[j] | (slot[s].snap_fp & {OCC_W{hit}});
+        o_ckpt_wr_lq[j]    = o_ckpt_wr_lq[j] | (slot[s].snap_lq & {OCC_W{hit}});
+        o_ckpt_wr_sq[j]    = o_ckpt_wr_sq[j] | (slot[s].snap_sq & {OCC_W{hit}});
       end
     end
   end

@@ -93,6 +93,16 @@ select bit that is an AND of one-hot and thermometer terms. The slot is an
 OR tree over the selected sources, so an invalid slot is zero without a
 separate gate.
 
+Queue entries and places are held in one type, an ``r1_slot_t`` with the
+checkpoint write bits and the occupancy snapshots added. An entry fills the
+fields that come from the micro-op and a place the fields that come from the
+pools, and each leaves the other fields zero. One OR-tree function
+(``pick``) selects the slot's entry among the queue heads and its place among
+the sources, and the two results are ORed into the slot. This form replaced
+separate entry and place types with a select function for each, and eqy
+proved the two forms of ``gw_acct_share`` equivalent on the small build
+(``syn/eqy_rev.sh gw_acct_share 7f12961 small``, 364 s).
+
 Group assembly
 --------------
 
