@@ -1799,6 +1799,11 @@ pool counts (``lq_free_r``, ``sq_free_r``, ``sched_free_r``), the occupancy
 and the checkpoint pre-selection of gw_acct at the first clock edge after
 reset, and from there the empty flag of the thread that a park waits for.
 
+The four head entries of each rename queue in gw_tsel are now reset, so the
+grant sees known data from the first cycle. With that change on the RTL of
+commit 7f12961, ``make gate-reset`` passes every phase (195 checks, no
+error). Synthesis of the netlist took 1,863 s on the shared machine.
+
 Gate-level top-level test
 -------------------------
 

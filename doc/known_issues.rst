@@ -269,13 +269,12 @@ Implementation
        budgets derived from the whole-engine timing have not been written
        into the SDC.
    * - Gate-level reset check (``make gate-reset``)
-     - Fails in the park phase on commit 665b9e4 (2 errors in 195 checks).
-       X-pessimism from the rename-queue head data, which is not reset,
-       passes through the R1 grant of gw_acct_share into the free-pool counts
-       and the thread-empty flag, and ``o_parked[0]`` goes unknown in the
-       first cycle of the park request. Every binary value of the head data
-       gives zero used resources, so the RTL does not reach the state. The
-       reset, idle and APB phases pass.
+     - Resolved. It failed in the park phase on commit 665b9e4 (2 errors in
+       195 checks), because X-pessimism from the rename-queue head data, which
+       was not reset, passed through the R1 grant of gw_acct_share into the
+       free-pool counts and the thread-empty flag. The four head entries of
+       each rename queue in gw_tsel are now reset, and the check passes with
+       195 checks and no error (RTL of commit 7f12961 with that reset added).
    * - Checks off in the gate-level runs (``make gate-top``)
      - Synthesis ties the committed-ownership vectors of gw_rat to zero, so
        the register ownership check and the mapped half of the isolation

@@ -109,8 +109,18 @@ module gw_tsel
     end
   end
 
+  // Only the entries that R1 reads are reset. A netlist started from X would
+  // otherwise carry their unknown value through the R1 grant into the pool counts.
   always_ff @(posedge i_clk) begin
-    rq_uop_r <= rq_uop_nxt;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < RQ_DEPTH; i++) begin
+        if (!i_rst_n && i < RENAME_WIDTH) begin
+          rq_uop_r[t][i] <= '0;
+        end else begin
+          rq_uop_r[t][i] <= rq_uop_nxt[t][i];
+        end
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin

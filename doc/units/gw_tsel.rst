@@ -86,7 +86,7 @@ Registers
      - Content
    * - ``rq_uop_r[t][i]``
      - ``NUM_THREADS x RQ_DEPTH`` micro-ops
-     - not reset
+     - 0 for ``i < RENAME_WIDTH``, otherwise not reset
      - queue entries, entry 0 is the head
    * - ``rq_cnt_r[t]``
      - ``RQ_CNT_W``
@@ -116,6 +116,12 @@ Registers
      - 1
      - 0
      - ``i_cap_fail`` of the previous cycle
+
+The four head entries of each queue are reset although their valid count is
+zero after reset. R1 reads them in every cycle, and in a netlist started from
+unknown state their data would otherwise pass through the mapped R1 grant of
+``gw_acct_share`` into the pool counts of ``gw_acct``. The other entries only
+reach a head after they are written.
 
 Assertions
 ----------
