@@ -1632,6 +1632,13 @@ words that no index reaches are built with their write enables and read
 multiplexers (4,096 flops). The other units are smaller than in `After the
 area and timing changes`_, and the engine has 19,510 more cells in all.
 
+The 64 extra words came from the flush release, which reads the owner and
+sequence number of every entry. Yosys merges those reads into one wide read
+port and rounds the array up to a power of two. Owner and sequence number
+are now held in vectors of their own (``owner_r``, ``seq_r``), and the other
+fields (``fields_r``) are built with exactly ``ROB_ENTRIES`` words
+(:doc:`units/gw_rob`). The figures above are those of the 256-word array.
+
 Layout of the small build
 -------------------------
 

@@ -54,6 +54,13 @@ module gw_rob
   } rob_dst_t;
 
   typedef struct packed {
+    ftag_t              ftag;
+    logic [CAUSE_W-1:0] cause;
+    row_t               link;
+    rob_dst_t           dst;
+  } fields_t;
+
+  typedef struct packed {
     thread_t            owner;
     seq_t               seq;
     ftag_t              ftag;
@@ -88,7 +95,17 @@ module gw_rob
   logic         [    ROB_ENTRIES-1:0]                         missed_nxt;
   logic         [    ROB_ENTRIES-1:0]                         released;
   logic         [    ROB_ENTRIES-1:0]                         kept;
+  fields_t                                                    fields_r      [ROB_ENTRIES];
+
+  // Owner and sequence number are kept out of fields_r because every flush reads them for all
+  // entries. Yosys merges such reads into one wide port and rounds the array up to 256 words.
+  thread_t      [    ROB_ENTRIES-1:0]                         owner_r;
+  seq_t         [    ROB_ENTRIES-1:0]                         seq_r;
+
+  // whole entries, read only by the bound checkers and the formal harness
+  /* verilator lint_off UNUSEDSIGNAL */
   entry_data_t                                                data_r        [ROB_ENTRIES];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // chains
   seq_t         [    NUM_THREADS-1:0]                         head_seq_r;
@@ -142,6 +159,17 @@ module gw_rob
   logic         [ NUM_LOAD_PORTS-1:0]                         miss_hit;
   logic         [   RENAME_WIDTH-1:0]                         ds_hit;
 
+  always_comb begin
+    for (int e = 0; e < ROB_ENTRIES; e++) begin
+      data_r[e].owner = owner_r[e];
+      data_r[e].seq   = seq_r[e];
+      data_r[e].ftag  = fields_r[e].ftag;
+      data_r[e].cause = fields_r[e].cause;
+      data_r[e].link  = fields_r[e].link;
+      data_r[e].dst   = fields_r[e].dst;
+    end
+  end
+
   function automatic rob_idx_t entry_idx(row_t row, bank_t bank);
     return {row, bank};
   endfunction
@@ -156,7 +184,7 @@ module gw_rob
   // entry holds this micro-op
   function automatic logic holds(rob_idx_t idx, thread_t thread, seq_t seq);
     if (int'(idx) >= ROB_ENTRIES) return 1'b0;
-    return valid_r[idx] && data_r[idx].owner == thread && data_r[idx].seq == seq;
+    return valid_r[idx] && owner_r[idx] == thread && seq_r[idx] == seq;
   endfunction
 
   // head reads
@@ -196,13 +224,13 @@ module gw_rob
       idx = oldest_idx[t];
       o_head_valid[t] = live[t] != '0;
       o_head_seq[t] = head_seq_r[t];
-      o_head_ftag[t] = data_r[idx].ftag;
-      o_head_missed[t] = o_head_valid[t] && missed_r[idx] && data_r[idx].dst.is_load &&
+      o_head_ftag[t] = fields_r[idx].ftag;
+      o_head_missed[t] = o_head_valid[t] && missed_r[idx] && fields_r[idx].dst.is_load &&
           !complete_r[idx];
       o_trap_req[t].valid = trap[t];
       o_trap_req[t].seq = head_seq_r[t];
-      o_trap_req[t].ftag = data_r[idx].ftag;
-      o_trap_req[t].cause = data_r[idx].cause;
+      o_trap_req[t].ftag = fields_r[idx].ftag;
+      o_trap_req[t].cause = fields_r[idx].cause;
     end
   end
 
@@ -222,10 +250,10 @@ module gw_rob
       rob_idx_t other_idx;
       first_idx = entry_idx(head_r[take_thread[0]][b], bank_t'(b));
       other_idx = entry_idx(head_r[other_thread][b], bank_t'(b));
-      bank_read[b][0].ftag = data_r[first_idx].ftag;
-      bank_read[b][0].dst = data_r[first_idx].dst;
-      bank_read[b][1].ftag = data_r[other_idx].ftag;
-      bank_read[b][1].dst = data_r[other_idx].dst;
+      bank_read[b][0].ftag = fields_r[first_idx].ftag;
+      bank_read[b][0].dst = fields_r[first_idx].dst;
+      bank_read[b][1].ftag = fields_r[other_idx].ftag;
+      bank_read[b][1].dst = fields_r[other_idx].dst;
     end
   end
 
@@ -304,7 +332,7 @@ module gw_rob
       restore = i_flush[t].valid && !i_flush[t].full;
       for (int b = 0; b < ROB_BANKS; b++) begin
         if (append[t][b] && !live_after[t][b]) head_nxt[t][b] = append_row[t][b];
-        else if (take_here[t][b]) head_nxt[t][b] = data_r[head_idx[t][b]].link;
+        else if (take_here[t][b]) head_nxt[t][b] = fields_r[head_idx[t][b]].link;
         else head_nxt[t][b] = head_r[t][b];
 
         if (append[t][b]) tail_nxt[t][b] = append_row[t][b];
@@ -375,9 +403,9 @@ module gw_rob
     end
     for (int e = 0; e < ROB_ENTRIES; e++) begin
       thread_t owner;
-      owner = data_r[e].owner;
+      owner = owner_r[e];
       if (valid_r[e] && i_flush[owner].valid && (i_flush[owner].full || seq_younger(
-              data_r[e].seq, i_flush[owner].seq
+              seq_r[e], i_flush[owner].seq
           ))) begin
         released[e] = 1'b1;
       end
@@ -443,20 +471,20 @@ module gw_rob
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < RENAME_WIDTH; i++) begin
       if (ds_hit[i]) begin
-        data_r[i_ds[i].rob].dst.old_preg <= i_ds[i].old_preg;
-        if (i_ds[i].exc) data_r[i_ds[i].rob].cause <= i_ds[i].cause;
+        fields_r[i_ds[i].rob].dst.old_preg <= i_ds[i].old_preg;
+        if (i_ds[i].exc) fields_r[i_ds[i].rob].cause <= i_ds[i].cause;
       end
     end
 
     for (int r = NUM_REPORTS - 1; r >= 0; r--) begin
-      if (report_hit[r] && report[r].exc) data_r[report[r].rob].cause <= report[r].cause;
+      if (report_hit[r] && report[r].exc) fields_r[report[r].rob].cause <= report[r].cause;
     end
 
     // link from a chain tail
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int b = 0; b < ROB_BANKS; b++) begin
         if (append[t][b] && live_after[t][b]) begin
-          data_r[entry_idx(tail_r[t][b], bank_t'(b))].link <= append_row[t][b];
+          fields_r[entry_idx(tail_r[t][b], bank_t'(b))].link <= append_row[t][b];
         end
       end
     end
@@ -465,16 +493,16 @@ module gw_rob
     // destination fields are known in R1, so DS only adds the old register
     for (int i = 0; i < RENAME_WIDTH; i++) begin
       if (i_r1[i].valid) begin
-        data_r[i_r1[i].rob].owner <= i_r1[i].thread;
-        data_r[i_r1[i].rob].seq <= i_r1[i].seq;
-        data_r[i_r1[i].rob].ftag <= i_r1[i].uop.ftag;
-        data_r[i_r1[i].rob].dst.dst_valid <= i_r1[i].int_dst || i_r1[i].fp_dst;
-        data_r[i_r1[i].rob].dst.dst_fp <= i_r1[i].fp_dst;
-        data_r[i_r1[i].rob].dst.dst_areg  <=
+        owner_r[i_r1[i].rob] <= i_r1[i].thread;
+        seq_r[i_r1[i].rob] <= i_r1[i].seq;
+        fields_r[i_r1[i].rob].ftag <= i_r1[i].uop.ftag;
+        fields_r[i_r1[i].rob].dst.dst_valid <= i_r1[i].int_dst || i_r1[i].fp_dst;
+        fields_r[i_r1[i].rob].dst.dst_fp <= i_r1[i].fp_dst;
+        fields_r[i_r1[i].rob].dst.dst_areg  <=
             (i_r1[i].int_dst || i_r1[i].fp_dst) ? i_r1[i].uop.dst.areg : '0;
-        data_r[i_r1[i].rob].dst.dst_preg <= (i_r1[i].int_dst || i_r1[i].fp_dst) ? i_r1[i].preg : '0;
-        data_r[i_r1[i].rob].dst.is_load <= i_r1[i].is_load;
-        data_r[i_r1[i].rob].dst.is_store <= i_r1[i].is_store;
+        fields_r[i_r1[i].rob].dst.dst_preg <= (i_r1[i].int_dst || i_r1[i].fp_dst) ? i_r1[i].preg : '0;
+        fields_r[i_r1[i].rob].dst.is_load <= i_r1[i].is_load;
+        fields_r[i_r1[i].rob].dst.is_store <= i_r1[i].is_store;
       end
     end
   end
@@ -615,11 +643,14 @@ module gw_rob
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_trap_req[t].valid |-> !i_flush_pend[t]);
     for (genvar b = 0; b < ROB_BANKS; b++) begin : g_bank
+      a_chain_rows :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(head_r[t][b]) < ROB_ROWS && int'(tail_r[t][b]) < ROB_ROWS);
       a_head_holds_oldest :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         chain_live[t][b] |->
-          valid_r[head_idx[t][b]] && data_r[head_idx[t][b]].owner == thread_t'(t) &&
-          data_r[head_idx[t][b]].seq == head_seq_r[t] + head_gap[t][b]);
+          valid_r[head_idx[t][b]] && owner_r[head_idx[t][b]] == thread_t'(t) &&
+          seq_r[head_idx[t][b]] == head_seq_r[t] + head_gap[t][b]);
     end
   end
 
@@ -627,12 +658,19 @@ module gw_rob
     a_commit_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_valid[j] |->
-        valid_r[take_idx[j]] && data_r[take_idx[j]].owner == take_thread[j] &&
-        data_r[take_idx[j]].seq == commit_nxt[j].seq && complete_r[take_idx[j]] &&
+        valid_r[take_idx[j]] && owner_r[take_idx[j]] == take_thread[j] &&
+        seq_r[take_idx[j]] == commit_nxt[j].seq && complete_r[take_idx[j]] &&
         !exc_r[take_idx[j]]);
   end
 
   for (genvar b = 0; b < ROB_BANKS; b++) begin : g_bank_checks
+    a_pre_rows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(pre_row_r[b][0]) < ROB_ROWS && int'(pre_row_r[b][1]) < ROB_ROWS);
+    for (genvar k = 0; k < NUM_CHECKPOINTS; k++) begin : g_ckpt
+      a_ckpt_rows :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ckpt_tail_r[k][b]) < ROB_ROWS);
+    end
     a_pre_distinct :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pre_valid_r[b][1] |-> pre_valid_r[b][0] && pre_row_r[b][0] != pre_row_r[b][1]);

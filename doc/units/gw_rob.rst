@@ -26,10 +26,17 @@ State
    * - ``valid_r``, ``complete_r``, ``exc_r``, ``missed_r``
      - entry
      - valid, complete, exception and missed bits, one vector each (reset to 0)
-   * - ``data_r``
+   * - ``fields_r``
      - entry
-     - owner thread, sequence number, fetch tag, cause, link row, destination
-       fields, old register, load and store flags (not reset)
+     - fetch tag, cause, link row, destination fields, old register, load and
+       store flags (not reset)
+   * - ``owner_r``, ``seq_r``
+     - entry
+     - owner thread and sequence number (not reset)
+
+``data_r`` is not a register. It puts the owner, the sequence number and
+``fields_r`` of every entry together for the bound checkers and the formal
+harness, and synthesis removes it.
    * - ``head_seq_r``
      - thread
      - sequence number of the oldest micro-op not yet decided (reset to 0)
@@ -230,6 +237,9 @@ Assertions
      - After a full flush ``seq_next`` equals ``head_seq``.
    * - ``a_pre_distinct``, ``a_pre_free``
      - Pre-selected rows are distinct and free.
+   * - ``a_chain_rows``, ``a_ckpt_rows``, ``a_pre_rows``
+     - Head, tail, checkpoint tail and pre-selected rows are below
+       ``ROB_ROWS``.
    * - ``a_no_commit_in_flush``, ``a_trap_not_committed``, ``a_take_within_live``, ``a_take_prefix``, ``a_two_threads``
      - In ``gw_rob_commit``: no commit of a thread with ``flush_pend`` or a
        trap, no more than its live micro-ops, slots as a prefix, and two
@@ -271,4 +281,23 @@ written by any DS slot. Every report is matched against the entry's owner and
 sequence number, so a report for a killed or reused entry is dropped. The
 head reads for traps and missed loads read one entry per thread over all 192
 entries, because a thread's oldest micro-op can sit in any bank.
+
+``fields_r`` is built with exactly ``ROB_ENTRIES`` words, 192 in the full
+build and 16 in the small build, as the ``$mem_v2`` cell that Yosys makes
+after ``memory -nomap`` shows. Owner and sequence number are held outside it
+because the flush release reads them for every entry, and Yosys merges reads
+of every word into one wide port and rounds the array up to a power of two,
+which built 256 words before. Every index into the entries stays below
+``ROB_ENTRIES``. Rows come only from the pre-selection, which offers rows
+below ``ROB_ROWS``, so head, tail and checkpoint tail rows and the claimed
+entries stay in range (``a_chain_rows``, ``a_ckpt_rows``, ``a_pre_rows``,
+``a_claim_free``). A DS slot names the entry it holds (``a_ds_holds``), and a
+report takes effect only on an index below ``ROB_ENTRIES``.
+
+The move of owner and sequence number out of the array could not be proved
+with eqy. ``syn/eqy_rev.sh gw_rob 7f12961 small`` gave no result within 600 s,
+because the entry words have no reset and no counterpart of the same name and
+width on the other side, so the induction cannot relate them. The change is
+covered instead by the top-level tests and the bound checkers, which read
+every entry through ``data_r``.
 
