@@ -1632,6 +1632,13 @@ words that no index reaches are built with their write enables and read
 multiplexers (4,096 flops). The other units are smaller than in `After the
 area and timing changes`_, and the engine has 19,510 more cells in all.
 
+The 64 extra words came from the flush release, which reads the owner and
+sequence number of every entry. Yosys merges those reads into one wide read
+port and rounds the array up to a power of two. Owner and sequence number
+are now held in vectors of their own (``owner_r``, ``seq_r``), and the other
+fields (``fields_r``) are built with exactly ``ROB_ENTRIES`` words
+(:doc:`units/gw_rob`). The figures above are those of the 256-word array.
+
 Layout of the small build
 -------------------------
 
@@ -1798,6 +1805,11 @@ simulation rather than a state the logic can reach. It still enters the free
 pool counts (``lq_free_r``, ``sq_free_r``, ``sched_free_r``), the occupancy
 and the checkpoint pre-selection of gw_acct at the first clock edge after
 reset, and from there the empty flag of the thread that a park waits for.
+
+The four head entries of each rename queue in gw_tsel are now reset, so the
+grant sees known data from the first cycle. With that change on the RTL of
+commit 7f12961, ``make gate-reset`` passes every phase (195 checks, no
+error). Synthesis of the netlist took 1,863 s on the shared machine.
 
 Gate-level top-level test
 -------------------------
