@@ -250,7 +250,7 @@ module gw_rob_chain
           owned = 0;
           for (int r = 0; r < ROB_ROWS; r++) begin
             if (u_rob.valid_r[{row_t'(r), bank_t'(b)}] &&
-                u_rob.data_r[{row_t'(r), bank_t'(b)}].owner == thread_t'(t)) begin
+                u_rob.entry_view[{row_t'(r), bank_t'(b)}].owner == thread_t'(t)) begin
               owned++;
             end
           end
@@ -259,10 +259,10 @@ module gw_rob_chain
           for (int i = 0; i < ROB_ROWS; i++) begin
             if (i < length) begin
               assert (u_rob.valid_r[{row, bank_t'(b)}]);
-              assert (u_rob.data_r[{row, bank_t'(b)}].owner == thread_t'(t));
-              assert (u_rob.data_r[{row, bank_t'(b)}].seq == first + seq_t'(ROB_BANKS * i));
+              assert (u_rob.entry_view[{row, bank_t'(b)}].owner == thread_t'(t));
+              assert (u_rob.entry_view[{row, bank_t'(b)}].seq == first + seq_t'(ROB_BANKS * i));
               if (i == length - 1) assert (row == u_rob.tail_r[t][b]);
-              row = u_rob.data_r[{row, bank_t'(b)}].link;
+              row = u_rob.entry_view[{row, bank_t'(b)}].link;
             end
           end
         end

@@ -104,7 +104,7 @@ module gw_rob
 
   // whole entries, read only by the bound checkers and the formal harness
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_data_t                                                data_r        [ROB_ENTRIES];
+  entry_data_t                                                entry_view    [ROB_ENTRIES];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // chains
@@ -161,12 +161,12 @@ module gw_rob
 
   always_comb begin
     for (int e = 0; e < ROB_ENTRIES; e++) begin
-      data_r[e].owner = owner_r[e];
-      data_r[e].seq   = seq_r[e];
-      data_r[e].ftag  = fields_r[e].ftag;
-      data_r[e].cause = fields_r[e].cause;
-      data_r[e].link  = fields_r[e].link;
-      data_r[e].dst   = fields_r[e].dst;
+      entry_view[e].owner = owner_r[e];
+      entry_view[e].seq   = seq_r[e];
+      entry_view[e].ftag  = fields_r[e].ftag;
+      entry_view[e].cause = fields_r[e].cause;
+      entry_view[e].link  = fields_r[e].link;
+      entry_view[e].dst   = fields_r[e].dst;
     end
   end
 

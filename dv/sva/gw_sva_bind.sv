@@ -21,7 +21,7 @@ bind gw_rob gw_rob_sva #(
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
     .i_valid   (valid_r),
-    .i_data    (data_r),
+    .i_data    (entry_view),
     .i_head_seq(head_seq_r),
     .i_seq_next(i_seq_next),
     .i_head    (head_r),
