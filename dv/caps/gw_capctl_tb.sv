@@ -223,6 +223,19 @@ module gw_capctl_tb;
           "%s: o_level[%0d] expected %0d seen %0d", what, t, expected, level[t]));
   endtask
 
+  // levels of the first four threads, checked on the unit and on the model
+  task automatic expect_levels(int level0, int level1, int level2, int level3, string what);
+    int expected[4];
+    expected = '{level0, level1, level2, level3};
+    idle(1);
+    for (int t = 0; t < NUM_THREADS && t < 4; t++) begin
+      check(int'(level[t]) == expected[t], $sformatf(
+            "%s: o_level[%0d] expected %0d seen %0d", what, t, expected[t], level[t]));
+      check(model.out_level[t] == expected[t], $sformatf(
+            "%s: model level %0d expected %0d seen %0d", what, t, expected[t], model.out_level[t]));
+    end
+  endtask
+
   function automatic csr_cfg_t default_cfg();
     csr_cfg_t c;
     c = '0;
@@ -580,71 +593,237 @@ module gw_capctl_tb;
     c.step = 8;
     c.init_level = 40;
     c.grace = 2;
+    c.epoch = 64;
     fresh(c, MODE_THREAD);
     expect_all(40, "first epoch runs the accepted levels");
     if (NUM_THREADS == 4) begin
       run_epoch(50);
-      expect_one(0, 48, "thread 0 on trial");
-      check(level[1] == 40 && level[2] == 40 && level[3] == 40, "others at accepted level");
+      expect_levels(48, 40, 40, 40, "first epoch stores 50, thread 0 on trial");
       run_epoch(60);
-      expect_one(1, 48, "thread 0 accepted, thread 1 on trial");
-      check(level[0] == 48, "thread 0 keeps the trial level");
+      expect_levels(48, 48, 40, 40, "thread 0 accepted, thread 1 on trial");
       run_epoch(60);
-      expect_one(1, 40, "equal count reverts thread 1");
-      check(level[2] == 48, "thread 2 on trial");
-      run_epoch(55);
-      expect_one(2, 40, "worse count reverts thread 2");
-      check(level[3] == 48, "thread 3 on trial");
+      expect_levels(48, 40, 48, 40, "equal count turns thread 1, thread 2 on trial");
+      check(model.reversed[1] && model.grace[1] == 0 && !model.up[1],
+            "thread 1 reversed without grace");
       run_epoch(70);
-      expect_one(3, 48, "thread 3 accepted");
-      check(level[0] == 56, "thread 0 on its second trial");
+      expect_levels(48, 40, 48, 48, "thread 2 accepted, thread 3 on trial");
+      run_epoch(70);
+      expect_levels(56, 48, 56, 48, "thread 3 turned, joint trial");
+      run_epoch(70);
+      expect_levels(56, 40, 48, 40, "joint turned, thread 0 on trial");
+      run_epoch(69);
+      expect_levels(48, 32, 48, 40, "worse count turns thread 0, thread 1 tries downward");
 
-      // 1 and 2 are passed over in grace, each turn counts
+      // second failure in a row
       run_epoch(70);
-      expect_one(3, 56, "thread 3 on trial after 1 and 2 are passed over");
-      check(level[0] == 48 && level[1] == 40 && level[2] == 40, "passed-over threads hold");
-      run_epoch(70);
-      expect_one(3, 48, "every thread in grace, no trial");
-      check(level[0] == 48 && level[1] == 40 && level[2] == 40, "accepted configuration");
-      run_epoch(20);
-      expect_one(1, 32, "thread 1 tries downward after its revert");
-      check(level[0] == 48 && level[2] == 40 && level[3] == 48, "thread 0 passed over once more");
-      run_epoch(21);
-      expect_one(2, 32, "thread 1 accepted, thread 2 tries downward");
-      check(level[1] == 32, "thread 1 at 32");
+      expect_levels(48, 40, 56, 40, "thread 1 fails both ways, thread 2 on trial");
+      check(model.grace[1] == 2 && !model.reversed[1] && model.up[1], "thread 1 in grace GRACE");
+      run_epoch(75);
+      expect_levels(48, 40, 56, 32, "thread 2 accepted, thread 3 tries downward");
+      run_epoch(80);
+      expect_levels(40, 32, 48, 24, "reversed thread 3 accepted, joint tries downward");
+      check(!model.reversed[3] && model.accepted[3] == 32, "acceptance clears the reversed flag");
+      run_epoch(80);
+      expect_levels(40, 40, 56, 32, "joint fails both ways, thread 0 tries downward");
+      check(model.joint_grace == 2 && !model.joint_reversed, "joint candidate in grace");
+      run_epoch(80);
+      expect_levels(48, 40, 64, 32, "thread 0 in grace, thread 1 passed over, thread 2 on trial");
+      check(model.grace[0] == 2 && model.grace[1] == 1, "grace of thread 1 decremented");
+      run_epoch(80);
+      expect_levels(48, 40, 56, 24, "thread 2 turned, thread 3 on trial");
+      run_epoch(80);
+      expect_levels(48, 40, 48, 32, "joint, 0 and 1 passed over, thread 2 tries downward");
+      check(model.reversed[3] && model.grace[3] == 0, "thread 3 turned without grace");
+      check(model.joint_grace == 1 && model.grace[0] == 1 && model.grace[1] == 0,
+            "passed-over candidates decremented");
+      run_epoch(80);
+      expect_levels(48, 40, 56, 40, "thread 3 tried again after its acceptance");
 
-      // parked threads are skipped and keep their grace
-      park = 4'b1001;
-      run_epoch(21);
-      expect_one(1, 24, "threads 3 and 0 parked, thread 1 on trial");
-      check(level[2] == 40, "thread 2 reverted");
-      run_epoch(30);
-      expect_one(1, 16, "thread 2 passed over in grace, thread 1 again");
+      // parked threads and the joint candidate with every thread parked keep their grace
       park = '1;
-      run_epoch(31);
-      idle(1);
-      check(level[0] == 48 && level[1] == 16 && level[2] == 40 && level[3] == 48,
-            "all parked, no trial");
-
-      // an epoch without a trial refreshes the stored count
-      run_epoch(5);
+      run_epoch(80);
+      expect_levels(48, 40, 56, 32, "every thread parked, no trial");
+      check(model.joint_grace == 1 && model.grace[0] == 1 && model.grace[2] == 2 &&
+            model.grace[3] == 2, "grace kept while every thread is parked");
+      run_epoch(20);
+      expect_levels(48, 40, 56, 32, "no trial, count 20 stored");
+      park = 4'b0001;
+      run_epoch(21);
+      expect_levels(48, 48, 56, 32, "joint passed over in grace, thread 0 parked, thread 1 on trial");
+      check(model.joint_grace == 0 && model.grace[0] == 1, "joint grace decremented, parked thread kept");
+      run_epoch(22);
+      expect_levels(48, 56, 64, 40, "21 above the stored 20 accepted, joint trial without thread 0");
+      run_epoch(23);
+      expect_levels(48, 64, 64, 40, "joint accepted and turned at HIGH, thread 1 on trial");
+      check(!model.joint_up && model.up[2], "joint direction down, thread 2 keeps its own");
       park = '0;
-      run_epoch(4);
-      expect_one(0, 40, "thread 0 tries downward");
-      run_epoch(5);
-      expect_one(0, 40, "count 5 above the refreshed 4 is accepted");
-      check(level[1] == 8, "thread 1 tries down to LOW");
-      run_epoch(5);
-      expect_one(1, 16, "thread 1 reverted");
+      run_epoch(23);
+      expect_levels(40, 48, 56, 32, "2 and 3 passed over, joint tries downward");
     end else begin
-      for (int e = 0; e < 24; e++) begin
-        park = (e >= 12 && e < 16) ? '1 : NUM_THREADS'(e >> 2);
+      for (int e = 0; e < 40; e++) begin
+        park = (e >= 20 && e < 24) ? '1 : NUM_THREADS'(e >> 2);
         run_epoch(20 + (e * 7) % 13);
       end
       park = '0;
     end
-    check(model.accepts > 0 && model.reverts > 0 && model.empty_epochs > 1,
-          "accepts, reverts and empty epochs seen");
+    check(model.accepts > 0 && model.reverts > 0 && model.empty_epochs > 1 && model.graces > 0,
+          "accepts, reverts, graces and empty epochs seen");
+    end_test();
+  endtask
+
+  task automatic test_joint_trials();
+    csr_cfg_t c;
+    begin_test("joint trials");
+    c = default_cfg();
+    c.low = 8;
+    c.high = 64;
+    c.step = 8;
+    c.init_level = 48;
+    c.grace = 2;
+    c.epoch = 64;
+    fresh(c, MODE_THREAD);
+    if (NUM_THREADS == 4) begin
+      run_epoch(100);
+      for (int t = 0; t < NUM_THREADS; t++) run_epoch(100);
+      expect_levels(56, 56, 56, 56, "every thread turned once, joint trial");
+      check(model.trial && model.trial_candidate == NUM_THREADS, "joint candidate on trial");
+      run_epoch(110);
+      expect_levels(48, 56, 56, 56, "joint accepted, thread 0 tries downward");
+      check(model.joint_up && !model.joint_reversed, "joint direction held");
+      for (int t = 0; t < NUM_THREADS; t++) run_epoch(110);
+      expect_levels(64, 64, 64, 64, "every thread in grace, joint trial reaches HIGH");
+
+      // turn at HIGH, with every thread passed over in grace
+      run_epoch(120);
+      expect_levels(56, 56, 56, 56, "joint accepted at HIGH, joint again downward");
+      check(!model.joint_up, "joint direction turned at HIGH");
+      for (int t = 0; t < NUM_THREADS; t++)
+      check(model.up[t] && model.grace[t] == 1 && model.accepted[t] == 64, $sformatf(
+            "thread %0d keeps its direction and was passed over", t));
+      run_epoch(130);
+      expect_levels(48, 48, 48, 48, "joint accepted, joint again");
+
+      // rejected twice, then passed over in grace
+      run_epoch(130);
+      expect_levels(64, 56, 56, 56, "joint turned without grace, thread 0 on trial");
+      check(model.joint_reversed && model.joint_grace == 0 && model.joint_up, "joint reversed");
+      for (int t = 0; t < NUM_THREADS; t++) run_epoch(130);
+      expect_levels(64, 64, 64, 64, "joint tries upward");
+      run_epoch(130);
+      expect_levels(48, 56, 56, 56, "joint fails both ways, thread 0 on trial");
+      check(model.joint_grace == 2 && !model.joint_reversed && !model.joint_up,
+            "joint grace GRACE");
+      for (int t = 0; t < NUM_THREADS; t++) run_epoch(130);
+      expect_levels(56, 56, 56, 56, "every candidate in grace, no trial");
+      check(!model.trial && model.joint_grace == 1, "joint passed over and decremented");
+      run_epoch(50);
+      expect_levels(56, 56, 56, 56, "every candidate passed over again");
+      check(!model.trial && model.joint_grace == 0, "joint grace at zero");
+      run_epoch(40);
+      expect_levels(48, 48, 48, 48, "joint first after its grace, downward");
+      run_epoch(50);
+      expect_levels(56, 48, 48, 48, "thread 0 goes its own way after joint acceptances");
+
+      // turn at LOW, with thread 3 parked
+      c.low = 32;
+      c.init_level = 40;
+      fresh(c, MODE_THREAD);
+      run_epoch(100);
+      for (int t = 0; t < NUM_THREADS; t++) run_epoch(100);
+      run_epoch(100);
+      expect_levels(32, 40, 40, 40, "joint turned, thread 0 tries down to LOW");
+      run_epoch(100);
+      run_epoch(100);
+      park = 4'b1000;
+      run_epoch(100);
+      expect_levels(32, 32, 32, 40, "joint trial down to LOW, parked thread 3 keeps its level");
+      check(!model.on_trial[3] && model.on_trial[2], "thread 3 not on trial");
+      run_epoch(120);
+      expect_levels(40, 40, 40, 40, "joint accepted at LOW, joint again upward without thread 3");
+      check(model.joint_up && !model.joint_reversed && model.accepted[3] == 40,
+            "joint direction turned at LOW");
+      park = '0;
+      run_epoch(120);
+      expect_levels(32, 32, 32, 32, "joint turned, 0 to 2 passed over, thread 3 tries downward");
+      run_epoch(130);
+      expect_levels(32, 32, 32, 32, "thread 3 accepted, joint trial with every level at LOW");
+      run_epoch(140);
+      expect_levels(40, 32, 32, 32, "joint accepted, thread 0 on trial");
+      check(model.joint_up, "joint turned at LOW without a level change");
+    end else begin
+      for (int e = 0; e < 40; e++) begin
+        park = (e % 9 == 8) ? '1 : NUM_THREADS'(e % 3 == 2);
+        run_epoch((e % 3 == 0) ? 30 + e : 20);
+      end
+      park = '0;
+    end
+    check(model.joint_accepts > 0 && model.joint_turns > 0 && model.joint_grace_skips > 0,
+          "joint accepts, turns and grace seen");
+    end_test();
+  endtask
+
+  task automatic test_thread_restart();
+    csr_cfg_t c;
+    begin_test("per-thread mode change");
+    c = default_cfg();
+    c.low = 8;
+    c.high = 64;
+    c.step = 8;
+    c.init_level = 40;
+    c.grace = 2;
+    c.epoch = 64;
+    fresh(c, MODE_THREAD);
+    if (NUM_THREADS == 4) begin
+      run_epoch(50);
+      run_epoch(50);
+      run_epoch(60);
+      run_epoch(60);
+      run_epoch(60);
+      expect_levels(48, 56, 48, 48, "joint trial");
+      run_epoch(60);
+      run_epoch(60);
+      expect_levels(40, 56, 40, 40, "thread 0 in grace, thread 1 on trial");
+      check(model.grace[0] == 2 && model.reversed[2] && model.reversed[3] && model.joint_reversed &&
+            !model.joint_up && model.last_tried == 1, "flags set before the mode change");
+
+      // through global mode and back
+      idle(3);
+      cfg.mode = CAP_MODE_GLOBAL;
+      run_epoch(70);
+      expect_all(40, "global mode starts at LEVEL_INIT");
+      cfg.mode = CAP_MODE_THREAD;
+      run_epoch(10);
+      expect_all(40, "per-thread mode starts at LEVEL_INIT");
+      for (int t = 0; t < NUM_THREADS; t++)
+      check(model.up[t] && !model.reversed[t] && model.grace[t] == 0, $sformatf(
+            "thread %0d flags cleared", t));
+      check(model.joint_up && !model.joint_reversed && model.joint_grace == 0 &&
+            model.last_tried == 1, "joint flags cleared, pointer kept");
+      run_epoch(50);
+      expect_levels(40, 40, 48, 40, "thread 2 first after the restart, upward");
+      run_epoch(50);
+      expect_levels(40, 40, 40, 48, "thread 2 turned without grace");
+      run_epoch(50);
+      expect_levels(48, 48, 48, 48, "joint upward");
+      run_epoch(50);
+      expect_levels(48, 40, 40, 40, "joint turned without grace, thread 0 out of grace");
+      run_epoch(50);
+      run_epoch(50);
+      expect_levels(40, 40, 32, 40, "thread 2 tries downward");
+      run_epoch(50);
+      run_epoch(50);
+      expect_levels(32, 32, 32, 32, "joint moves threads in grace");
+      run_epoch(50);
+      expect_levels(32, 40, 40, 40, "joint in grace, thread 0 tries downward");
+      check(model.joint_grace == 2, "joint grace GRACE");
+    end else begin
+      for (int e = 0; e < 12; e++) run_epoch(20 + 5 * (e % 2));
+      cfg.mode = CAP_MODE_GLOBAL;
+      run_epoch(30);
+      cfg.mode = CAP_MODE_THREAD;
+      run_epoch(30);
+      for (int e = 0; e < 12; e++) run_epoch(20 + 5 * (e % 3));
+    end
     end_test();
   endtask
 
@@ -833,15 +1012,18 @@ module gw_capctl_tb;
         m.last_tried);
     for (int t = 0; t < NUM_THREADS; t++)
     $display(
-        "[capctl]   thread %0d accepted %0d up %0d grace %0d%s",
+        "[capctl]   thread %0d accepted %0d up %0d grace %0d reversed %0d%s",
         t,
         m.accepted[t],
         m.up[t],
         m.grace[t],
-        (m.trial && m.trial_thread == t) ? $sformatf(
-            " trial %0d up %0d", m.trial_level, m.trial_up
+        m.reversed[t],
+        (m.trial && m.on_trial[t]) ? $sformatf(
+            " trial %0d up %0d", m.trial_level[t], m.trial_up[t]
         ) : ""
     );
+    $display("[capctl]   joint up %0d grace %0d reversed %0d%s", m.joint_up, m.joint_grace,
+             m.joint_reversed, (m.trial && m.trial_candidate == NUM_THREADS) ? " on trial" : "");
   endfunction
 
   function automatic void describe();
@@ -865,6 +1047,12 @@ module gw_capctl_tb;
     model.reverts = 0;
     model.empty_epochs = 0;
     model.restarts = 0;
+    model.joint_trials = 0;
+    model.joint_accepts = 0;
+    model.joint_turns = 0;
+    model.turns = 0;
+    model.graces = 0;
+    model.joint_grace_skips = 0;
     divergences = 0;
     keep_previous = 1'b1;
     for (int run = 0; run < runs; run++) begin
@@ -912,8 +1100,14 @@ module gw_capctl_tb;
         "[capctl] random: %0d divergences (%0d with a level outside the bounds), %0d epochs, %0d accepts, %0d reverts, %0d empty epochs, %0d restarts",
         divergences, outside_divergences, model.epochs, model.accepts, model.reverts,
         model.empty_epochs, model.restarts);
+    $display(
+        "[capctl] random: %0d turns, %0d graces, %0d joint trials, %0d joint accepts, %0d joint turns at a bound, %0d joint grace skips",
+        model.turns, model.graces, model.joint_trials, model.joint_accepts, model.joint_turns,
+        model.joint_grace_skips);
     check(
-        model.accepts > 50 && model.reverts > 50 && model.empty_epochs > 10 && model.restarts > 10,
+        model.accepts > 50 && model.reverts > 50 && model.empty_epochs > 10 && model.restarts > 10 &&
+        model.turns > 50 && model.graces > 50 && model.joint_accepts > 10 &&
+        model.joint_turns > 0 && model.joint_grace_skips > 0,
         "random run reached every outcome");
     end_test();
   endtask
@@ -982,6 +1176,8 @@ module gw_capctl_tb;
       test_grace();
       test_dr15();
       test_thread_trials();
+      test_joint_trials();
+      test_thread_restart();
       test_invalid();
       test_mode_change();
     end

@@ -67,14 +67,19 @@ package gw_caps_ref_pkg;
     bit global_up;
     int global_grace;
 
-    // per-thread mode
+    // per-thread mode, candidate NUM_THREADS is the joint candidate
     int accepted[NUM_THREADS];
     bit up[NUM_THREADS];
     int grace[NUM_THREADS];
+    bit reversed[NUM_THREADS];
+    bit joint_up;
+    int joint_grace;
+    bit joint_reversed;
     bit trial;
-    int trial_thread;
-    int trial_level;
-    bit trial_up;
+    int trial_candidate;
+    bit on_trial[NUM_THREADS];
+    int trial_level[NUM_THREADS];
+    bit trial_up[NUM_THREADS];
     int last_tried;
 
     // registered outputs
@@ -88,6 +93,12 @@ package gw_caps_ref_pkg;
     int epochs;
     int accepts;
     int reverts;
+    int joint_trials;
+    int joint_accepts;
+    int joint_turns;
+    int turns;
+    int graces;
+    int joint_grace_skips;
     int empty_epochs;
     int restarts;
 
@@ -102,17 +113,22 @@ package gw_caps_ref_pkg;
         accepted[t] = int'(cfg.init_level);
         up[t] = 1'b1;
         grace[t] = 0;
+        reversed[t] = 1'b0;
+        on_trial[t] = 1'b0;
+        trial_level[t] = 0;
+        trial_up[t] = 1'b1;
       end
+      joint_up = 1'b1;
+      joint_grace = 0;
+      joint_reversed = 1'b0;
       trial = 1'b0;
-      trial_thread = 0;
-      trial_level = 0;
-      trial_up = 1'b1;
+      trial_candidate = 0;
     endfunction
 
     // the round-robin position is kept over mode changes and starts at thread 0 after reset
     function void reset(csr_cfg_t cfg);
       start(ref_mode(cfg.mode), cfg);
-      last_tried = NUM_THREADS - 1;
+      last_tried = NUM_THREADS;
       counter = 0;
       count = 0;
       epoch_ended = 1'b0;
@@ -123,7 +139,7 @@ package gw_caps_ref_pkg;
       case (mode)
         MODE_FIXED: return int'(cfg.fixed_level[t]);
         MODE_GLOBAL: return global_level;
-        default: return (trial && trial_thread == t) ? trial_level : accepted[t];
+        default: return (trial && on_trial[t]) ? trial_level[t] : accepted[t];
       endcase
     endfunction
 
@@ -197,37 +213,96 @@ package gw_caps_ref_pkg;
 
     function void evaluate_thread(longint unsigned total, csr_cfg_t cfg,
                                   logic [NUM_THREADS-1:0] park);
-      if (trial) begin
-        if (improved(total, cfg)) begin
-          accepted[trial_thread] = trial_level;
-          up[trial_thread] = trial_up;
-          stored = total;
-          accepts++;
+      bit joint;
+      joint = trial_candidate == NUM_THREADS;
+
+      // outcome of the trial
+      if (trial && improved(total, cfg)) begin
+        stored = total;
+        accepts++;
+        if (joint) begin
+          bit turned;
+          turned = 1'b0;
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            if (!on_trial[t]) continue;
+            accepted[t] = trial_level[t];
+            if (trial_up[t] != joint_up) turned = 1'b1;
+          end
+          if (turned) begin
+            joint_up = !joint_up;
+            joint_turns++;
+          end
+          joint_accepts++;
+          joint_reversed = 1'b0;
         end else begin
-          up[trial_thread] = !up[trial_thread];
-          grace[trial_thread] = int'(cfg.grace);
-          reverts++;
+          accepted[trial_candidate] = trial_level[trial_candidate];
+          up[trial_candidate] = trial_up[trial_candidate];
+          reversed[trial_candidate] = 1'b0;
+        end
+      end else if (trial) begin
+        reverts++;
+        if (joint) begin
+          joint_up = !joint_up;
+          if (joint_reversed) begin
+            joint_grace = int'(cfg.grace);
+            graces++;
+          end else begin
+            turns++;
+          end
+          joint_reversed = !joint_reversed;
+        end else begin
+          up[trial_candidate] = !up[trial_candidate];
+          if (reversed[trial_candidate]) begin
+            grace[trial_candidate] = int'(cfg.grace);
+            graces++;
+          end else begin
+            turns++;
+          end
+          reversed[trial_candidate] = !reversed[trial_candidate];
         end
       end else begin
         stored = total;
         empty_epochs++;
       end
       trial = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) on_trial[t] = 1'b0;
 
-      // next trial, round-robin after the last thread tried
-      for (int k = 1; k <= NUM_THREADS; k++) begin
-        int t;
-        t = (last_tried + k) % NUM_THREADS;
-        if (park[t]) continue;
-        if (grace[t] > 0) begin
-          grace[t]--;
-          continue;
+      // next trial, round-robin after the last candidate tried
+      for (int k = 1; k <= NUM_THREADS + 1; k++) begin
+        int c;
+        c = (last_tried + k) % (NUM_THREADS + 1);
+        if (c < NUM_THREADS) begin
+          if (park[c]) continue;
+          if (grace[c] > 0) begin
+            grace[c]--;
+            continue;
+          end
+        end else begin
+          if (&park) continue;
+          if (joint_grace > 0) begin
+            joint_grace--;
+            joint_grace_skips++;
+            continue;
+          end
         end
         trial = 1'b1;
-        trial_thread = t;
-        last_tried = t;
-        step(accepted[t], up[t], cfg, trial_level, trial_up);
+        trial_candidate = c;
+        last_tried = c;
         break;
+      end
+
+      // trial levels
+      if (trial && trial_candidate < NUM_THREADS) begin
+        on_trial[trial_candidate] = 1'b1;
+        step(accepted[trial_candidate], up[trial_candidate], cfg, trial_level[trial_candidate],
+             trial_up[trial_candidate]);
+      end else if (trial) begin
+        joint_trials++;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (park[t]) continue;
+          on_trial[t] = 1'b1;
+          step(accepted[t], joint_up, cfg, trial_level[t], trial_up[t]);
+        end
       end
     endfunction
 

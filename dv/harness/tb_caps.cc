@@ -87,13 +87,19 @@ void Climber::start(int mode, const CapRegs &regs) {
     accepted_[t] = regs.init;
     up_[t] = true;
     grace_[t] = 0;
+    reversed_[t] = false;
+    on_trial_[t] = false;
   }
+  joint_up_ = true;
+  joint_grace_ = 0;
+  joint_reversed_ = false;
   trial_ = false;
 }
 
+// the round-robin position is kept over mode changes and starts at thread 0 after reset
 void Climber::reset(const CapRegs &regs) {
   start(regs.mode, regs);
-  last_tried_ = NUM_THREADS - 1;
+  last_tried_ = NUM_THREADS;
 }
 
 // a step that ends on or past a bound lands on it and turns
@@ -148,39 +154,77 @@ void Climber::epoch_end(uint64_t total, const CapRegs &regs, const bool parked[N
   }
   if (mode_ != CAP_THREAD) return;
 
-  if (trial_) {
-    if (improved) {
-      accepted_[trial_thread_] = trial_level_;
-      up_[trial_thread_] = trial_up_;
-      stored_ = total;
+  // outcome of the trial
+  bool joint = trial_candidate_ == NUM_THREADS;
+  if (trial_ && improved) {
+    stored_ = total;
+    accepts++;
+    if (joint) {
+      bool turned = false;
+      for (int t = 0; t < NUM_THREADS; t++) {
+        if (!on_trial_[t]) continue;
+        accepted_[t] = trial_level_[t];
+        turned = turned || trial_up_[t] != joint_up_;
+      }
+      if (turned) joint_up_ = !joint_up_;
+      joint_reversed_ = false;
     } else {
-      up_[trial_thread_] = !up_[trial_thread_];
-      grace_[trial_thread_] = regs.grace;
+      accepted_[trial_candidate_] = trial_level_[trial_candidate_];
+      up_[trial_candidate_] = trial_up_[trial_candidate_];
+      reversed_[trial_candidate_] = false;
     }
+  } else if (trial_) {
+    bool &up = joint ? joint_up_ : up_[trial_candidate_];
+    bool &reversed = joint ? joint_reversed_ : reversed_[trial_candidate_];
+    int &grace = joint ? joint_grace_ : grace_[trial_candidate_];
+    up = !up;
+    if (reversed) grace = regs.grace;
+    reversed = !reversed;
   } else {
     stored_ = total;
   }
   trial_ = false;
+  for (int t = 0; t < NUM_THREADS; t++) on_trial_[t] = false;
 
-  for (int k = 1; k <= NUM_THREADS; k++) {
-    int t = (last_tried_ + k) % NUM_THREADS;
-    if (parked[t]) continue;
-    if (grace_[t] > 0) {
-      grace_[t]--;
+  // next trial, round-robin after the last candidate tried
+  bool all_parked = true;
+  for (int t = 0; t < NUM_THREADS; t++) all_parked = all_parked && parked[t];
+  for (int k = 1; k <= NUM_THREADS + 1; k++) {
+    int c = (last_tried_ + k) % (NUM_THREADS + 1);
+    bool skip = c < NUM_THREADS ? parked[c] : all_parked;
+    int &grace = c < NUM_THREADS ? grace_[c] : joint_grace_;
+    if (skip) continue;
+    if (grace > 0) {
+      grace--;
       continue;
     }
     trial_ = true;
-    trial_thread_ = t;
-    last_tried_ = t;
-    step(accepted_[t], up_[t], regs, trial_level_, trial_up_);
+    trial_candidate_ = c;
+    last_tried_ = c;
     break;
+  }
+  if (!trial_) return;
+
+  // trial levels
+  trials++;
+  if (trial_candidate_ < NUM_THREADS) {
+    int t = trial_candidate_;
+    on_trial_[t] = true;
+    step(accepted_[t], up_[t], regs, trial_level_[t], trial_up_[t]);
+    return;
+  }
+  joint_trials++;
+  for (int t = 0; t < NUM_THREADS; t++) {
+    if (parked[t]) continue;
+    on_trial_[t] = true;
+    step(accepted_[t], joint_up_, regs, trial_level_[t], trial_up_[t]);
   }
 }
 
 int Climber::level(int thread, const CapRegs &regs) const {
   if (mode_ == CAP_FIXED) return regs.fixed[thread];
   if (mode_ == CAP_GLOBAL) return global_level_;
-  return trial_ && trial_thread_ == thread ? trial_level_ : accepted_[thread];
+  return trial_ && on_trial_[thread] ? trial_level_[thread] : accepted_[thread];
 }
 
 std::string Climber::describe() const {
@@ -189,8 +233,16 @@ std::string Climber::describe() const {
     out << "global " << global_level_ << (global_up_ ? " up" : " down") << " grace " << global_grace_;
   } else if (mode_ == CAP_THREAD) {
     out << "per-thread";
-    for (int t = 0; t < NUM_THREADS; t++) out << " " << accepted_[t] << (up_[t] ? "+" : "-") << grace_[t];
-    if (trial_) out << " trial t" << trial_thread_ << " " << trial_level_;
+    for (int t = 0; t < NUM_THREADS; t++) {
+      out << " " << accepted_[t] << (up_[t] ? "+" : "-") << grace_[t] << (reversed_[t] ? "r" : "");
+    }
+    out << " joint " << (joint_up_ ? "+" : "-") << joint_grace_ << (joint_reversed_ ? "r" : "");
+    if (trial_ && trial_candidate_ < NUM_THREADS) {
+      out << " trial t" << trial_candidate_ << " " << trial_level_[trial_candidate_];
+    } else if (trial_) {
+      out << " joint trial";
+      for (int t = 0; t < NUM_THREADS; t++) out << " " << (on_trial_[t] ? trial_level_[t] : accepted_[t]);
+    }
   } else {
     out << "fixed";
   }
@@ -589,7 +641,10 @@ void CapsMonitor::report() {
   if (plan_.trace) {
     std::printf("global climber: %d steps, %d turns at a bound, %d drops into grace, %d of them below THRESHOLD\n",
                 climber_.steps, climber_.turns, climber_.drops, climber_.below_threshold);
+    std::printf("per-thread climber: %d trials, %d of them joint, %d accepted\n", climber_.trials,
+                climber_.joint_trials, climber_.accepts);
     if (levels_checked_ == 0) env_.fail("caps: no level was read");
+    if (climber_.joint_trials == 0) env_.fail("caps: the per-thread trace ran no joint trial");
     if (climber_.turns < 2 || climber_.drops < 1) {
       env_.fail("caps: the global trace did not turn at both bounds and drop into grace");
     }
@@ -695,7 +750,7 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
                     {0, GW_LEVEL_INIT, 28},    {0, GW_EPOCH, epoch},   {0, GW_THRESHOLD, 30},
                     {0, GW_GRACE, 2},          {700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_GLOBAL},
                     {14 * epoch + 700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_THREAD},
-                    {18 * epoch + 700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_GLOBAL}};
+                    {22 * epoch + 700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_GLOBAL}};
     plan->trace = true;
     plan->check_bounds = true;
     cfg.stop_at = 40 * epoch;

@@ -53,6 +53,11 @@ class Climber {
   int drops = 0;
   int below_threshold = 0;
 
+  // what the per-thread trials have gone through
+  int trials = 0;
+  int joint_trials = 0;
+  int accepts = 0;
+
  private:
   void start(int mode, const CapRegs &regs);
   void step(int level, bool up, const CapRegs &regs, int &new_level, bool &new_up) const;
@@ -63,14 +68,21 @@ class Climber {
   int global_level_ = 40;
   bool global_up_ = true;
   int global_grace_ = 0;
+
+  // per-thread mode, candidate NUM_THREADS is the joint candidate
   int accepted_[NUM_THREADS] = {};
   bool up_[NUM_THREADS] = {};
   int grace_[NUM_THREADS] = {};
+  bool reversed_[NUM_THREADS] = {};
+  bool joint_up_ = true;
+  int joint_grace_ = 0;
+  bool joint_reversed_ = false;
   bool trial_ = false;
-  int trial_thread_ = 0;
-  int trial_level_ = 0;
-  bool trial_up_ = true;
-  int last_tried_ = NUM_THREADS - 1;
+  int trial_candidate_ = 0;
+  bool on_trial_[NUM_THREADS] = {};
+  int trial_level_[NUM_THREADS] = {};
+  bool trial_up_[NUM_THREADS] = {};
+  int last_tried_ = NUM_THREADS;
 };
 
 struct TimedWrite {
