@@ -41,8 +41,12 @@ with random threads, because only the number of valid slots counts. Epochs of
 reset is asserted the testbench presents the register block's reset values
 of MODE and LEVEL_INIT, as ``gw_top`` does.
 
-Directed tests set the commits of each epoch exactly and also check the
-expected levels by hand, independently of the model.
+Directed tests set the commits of each epoch exactly. Their expected levels
+were worked out by hand from :doc:`units/gw_capctl` and are checked against
+both the unit's ``o_level`` and the model's level, so a directed test also
+checks the model. Checks of the model state (reversed flags, grace counts,
+the joint direction and the round-robin position) confirm that each case was
+reached.
 
 .. list-table:: Cap controller tests
    :header-rows: 1
@@ -72,10 +76,28 @@ expected levels by hand, independently of the model.
      - a level that reached HIGH, went into grace and improved afterwards
        steps down, in global and per-thread mode over 40 and 60 epochs
    * - per-thread trials
-     - the first epoch without a trial, accepts, reverts on equal and lower
-       counts, grace turns counted per passed-over thread, parked threads
-       skipped without losing grace, epochs with every thread parked or in
-       grace, the stored count refreshed by such an epoch
+     - the first epoch without a trial, thread trials accepted, a thread
+       rejected once on an equal or lower count (turned, no grace, tried the
+       other way at its next turn) and then again (grace GRACE), the reversed
+       flag cleared by an acceptance so that the next rejection only turns,
+       grace decremented per passed-over candidate, parked threads skipped
+       with their grace kept, the joint candidate kept in grace while every
+       thread is parked and decremented when passed over otherwise, epochs
+       without a trial refreshing the stored count
+   * - joint trials
+     - a joint trial after every thread has turned, accepted with every
+       thread moved and with the threads keeping their own directions,
+       rejected once (turned, no grace) and twice (grace GRACE), passed over
+       in grace and decremented until it is tried again, the joint direction
+       turned by an accepted trial at HIGH and at LOW (also when every level
+       is already at LOW), a joint trial with thread 3 parked leaving it at
+       its accepted level, a joint trial chosen in two epochs in a row while
+       every thread is in grace
+   * - per-thread mode change
+     - reversed flags, grace counts and directions of the threads and of the
+       joint candidate set before a change to global mode and back, all
+       cleared afterwards, the round-robin position kept (thread 2 is tried
+       first after thread 1), a joint trial moving threads that are in grace
    * - invalid settings
      - LOW above HIGH, STEP 0 in both modes, LEVEL_INIT 0, 2, 200 and 511,
        MODE 3 and a change from 3 to 2, EPOCH 0 with a mode write
@@ -86,9 +108,18 @@ expected levels by hand, independently of the model.
    * - random inside bounds
      - four runs of 50,000 cycles per seed with random commit rates per
        epoch, parks, resets and register writes, with LOW and HIGH fixed per
-       run so that no level leaves the bounds
+       run so that no level leaves the bounds. The test fails unless the run
+       reached accepts, turns, graces, joint acceptances, a joint turn at a
+       bound and a joint candidate passed over in grace
    * - random
      - the same with LOW, HIGH and LEVEL_INIT also written at random
+
+The small build has two threads, so its per-thread mode has three
+candidates (threads 0 and 1, then the joint candidate). The three per-thread
+tests give levels by hand for four threads only. In the small build they run
+epochs with set counts and parks instead, compared with the model in every
+cycle, and check that accepts, graces, joint acceptances and joint turns
+occurred.
 
 After a mismatch in a random test the testbench prints the model state of
 the two cycles before it, then resets both sides and carries on, so every
@@ -202,10 +233,11 @@ Tests
      - mix ``fp_alu_split``, LOW 16, HIGH 64, STEP 12, LEVEL_INIT 28, EPOCH
        1,500, THRESHOLD 30, GRACE 2. MODE is written to global in the
        middle of epoch 0, to per-thread in the middle of epoch 14 and back
-       to global in the middle of epoch 18. 40 epochs.
+       to global in the middle of epoch 22, so that per-thread mode runs a
+       trial of every candidate. 40 epochs.
      - every ``LEVEL`` read agrees with the model, the global level turned
-       at both bounds and dropped into grace at least once, and every cap
-       check holds
+       at both bounds and dropped into grace at least once, per-thread mode
+       ran a joint trial, and every cap check holds
    * - ``caps-hold``
      - fixed mode at level 64 (EPOCH 512, so that the MODE write takes
        effect at cycle 511), reset miss settings. Thread 0 runs one load
@@ -400,10 +432,35 @@ below. Each one is a question for the specification.
      - the reverse of the direction the trial was made in
    * - round-robin position
      - thread 0 is tried first after reset, and the position is kept over
-       mode changes
-   * - the thread just reverted
-     - it is the last thread the search visits, and it is passed over and
-       its grace decremented when every other thread is passed over
+       mode changes. It moves only when a trial is chosen, so after an
+       epoch without a trial the search starts after the last candidate
+       that ran one
+   * - the candidate just rejected
+     - it is the last candidate the search visits, and it is passed over
+       and its grace decremented when every other candidate is passed over
+   * - candidates that the search does not reach
+     - only the candidates visited before the chosen one are passed over,
+       so the grace of a candidate after it is not decremented
+   * - threads moved by a joint trial
+     - every thread that is not parked in the cycle in which the trial is
+       chosen, including threads in grace and threads whose level the step
+       leaves unchanged at a bound. A thread parked or unparked during the
+       trial keeps its part in it until the epoch end
+   * - turn of the joint direction
+     - on acceptance, the joint direction turns when the step of any moved
+       thread came back with the other direction, which happens only at a
+       bound. Every thread at HIGH on an upward joint trial therefore turns
+       it, although no level changes
+   * - flags touched by a trial
+     - an outcome changes only the reversed flag, grace count and direction
+       of the candidate tried. A joint acceptance leaves the flags, grace
+       counts and directions of the threads alone
+   * - a second rejection with GRACE 0
+     - the reversed flag is cleared and no grace starts, so the next trial
+       of the candidate goes in its first direction again
+   * - the small build
+     - with two threads there are three candidates, threads 0 and 1 and
+       then the joint candidate
    * - a mode that is written and written back within an epoch, or MODE 2
        and 3
      - the mode in force is compared with the register at the epoch end, so
@@ -454,17 +511,23 @@ runs the header check and the register block testbench on seeds 1 to 3.
      - 3
      - 0
      - pass
-   * - cap controller, full build, seeds 1 to 3, all 12 tests
-     - 15,930,548 per seed
+   * - cap controller, full build, seeds 1 to 3, all 14 tests
+     - 16,120,829 per seed
      - 0
      - pass
-   * - cap controller, small build, seed 7, all 12 tests
-     - 9,397,859
+   * - cap controller, small build, seed 7, all 14 tests
+     - 9,543,676
      - 0
      - pass
 
 The top-level runs below are from ``make test-top-caps`` (seed 1),
-``make measure-caps`` and ``make measure-isolation``.
+``make measure-caps`` and ``make measure-isolation``. The ``measure-caps``
+and ``measure-isolation`` rows, the two tables that follow them and their
+discussion were measured on commit fc55a98, before per-thread mode had the
+joint candidate and the reversed flags, and have not been run since. They
+describe the earlier per-thread rules (every rejected trial starting a grace
+period, four candidates), so the per-thread columns and the per-thread
+isolation ratios are not figures of the present design.
 
 .. list-table::
    :header-rows: 1
@@ -935,14 +998,42 @@ them. The spread of the ``l2`` ratios in per-thread mode (0.906 to 1.034)
 has the same cause, and those neighbors together commit 0.986 to 0.996 of
 their baseline.
 
-The header, register block and cap controller rows were run with ``make
-test-csr`` and ``make test-capctl`` on commit 665b9e4. Each random test of a seed runs four times 50,000 cycles and
-reaches 16,708 to 21,092 epochs, with 483 to 721 accepted trials, 2,868 to
-4,700 reverts and 98 to 134 mode restarts, without a divergence from the
-model and without an assertion failure. The reset test reads ``LEVEL_INIT``
-on every ``o_level`` in the first cycle after reset, and the invalid settings
-test brings levels set outside LOW and HIGH back onto a bound at their first
-step, as :doc:`units/gw_capctl` specifies.
+The header and register block rows were run with ``make test-csr`` on
+commit 665b9e4. The cap controller rows were run with ``make test-capctl``
+on commit 9c3aac1 with ``rtl/gw_capctl.sv`` of commit c976330. Each random
+test of a seed runs four times 50,000 cycles and reaches 12,643 to 20,261
+epochs in the full build, without a divergence from the model and without
+an assertion failure. The outcomes counted per random test in the full build
+are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Per random test, seeds 1 to 3
+   * - accepted trials
+     - 424 to 634
+   * - rejected trials
+     - 4,648 to 8,819
+   * - rejections that only turned the candidate
+     - 2,417 to 4,535
+   * - rejections that started a grace period
+     - 2,231 to 4,284
+   * - joint trials
+     - 1,732 to 3,041
+   * - joint trials accepted
+     - 154 to 224
+   * - joint directions turned at a bound
+     - 40 to 115
+   * - joint candidate passed over in grace
+     - 1,399 to 2,672
+   * - mode restarts
+     - 108 to 135
+
+The reset test reads ``LEVEL_INIT`` on every ``o_level`` in the first cycle
+after reset, and the invalid settings test brings levels set outside LOW and
+HIGH back onto a bound at their first step, as :doc:`units/gw_capctl`
+specifies.
 
 Known issues
 ------------
@@ -953,4 +1044,5 @@ counter of every thread for N cycles and reads them, which was run for
 20 million cycles. The register block is tested in the full build only,
 because the specification gives the register map for four threads. The cap
 controller runs every test in both builds, because the level is 9 bits wide
-in both.
+in both, but in the small build the three per-thread tests check the unit
+against the model only, without levels worked out by hand.
