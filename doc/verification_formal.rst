@@ -51,7 +51,7 @@ Properties
      - Every poison bit of a delay-line stage, a delayed broadcast and a
        selected load names a live shadow slot.
      - ``formal/gw_poison_live.sv``
-     - ``a_poison_live`` of ``gw_sched``, ``gw_sched_delay`` and
+     - ``a_poison_live`` of ``gw_sched_ready``, ``gw_sched_delay`` and
        ``gw_busy``, ``a_poison_names_live_slot`` of ``gw_top_sva``
    * - Head progress
      - An entry that requests on its port in every cycle is granted within

@@ -107,7 +107,7 @@ Checks
    * - Progress
      - Every dispatched micro-op completes or is killed within 4,000 cycles.
    * - Poison
-     - The RTL assertions ``a_poison_live`` of ``gw_sched``,
+     - The RTL assertions ``a_poison_live`` of ``gw_sched_ready``,
        ``gw_sched_delay`` and ``gw_busy`` check in every cycle that every
        poison bit of a valid entry, a valid delay-line stage, a register that
        is not free and a dispatch lookup names a slot held by a live load.

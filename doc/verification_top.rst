@@ -1577,7 +1577,7 @@ the harness. The directed tests were not tried this way.
        lower bound of the occupancy check, not by the isolation bound.
    * - Every poison bit names a shadow slot held by a live load, at every
        clock edge (the same-cycle rule of :doc:`replay_protocol`)
-     - RTL assertions ``a_poison_live`` of ``gw_busy``, ``gw_sched`` and
+     - RTL assertions ``a_poison_live`` of ``gw_busy``, ``gw_sched_ready`` and
        ``gw_sched_delay`` and ``a_lookup_poison_live`` of ``gw_busy``, in
        every Verilator run (``--assert``). At the ports, the poison and slot
        announcement checks of every issue.
