@@ -553,6 +553,11 @@ isolation ratios are not figures of the present design.
      - 12,896 cycles in which thread 0 allocated past its own caps while
        threads 1 to 3 were held, 268 cap checks, 236 ``LEVEL`` reads
      - pass
+   * - isolation at reset settings
+     - the four variants on seed 1, where no epoch ends. Lowest neighbor
+       ratios 0.996 (``alu``), 0.995 (``l2``), 1.000 (``fp``) and 0.999
+       (``two``) against the target of 0.85, 105 misses of thread 0
+     - met
    * - ``measure-caps``
      - 16 fixed levels, global and per-thread mode for each mix and seed.
        All 540 runs of seeds 1 to 3, in the table below. Every
