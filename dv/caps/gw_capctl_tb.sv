@@ -643,16 +643,21 @@ module gw_capctl_tb;
       park = '1;
       run_epoch(80);
       expect_levels(48, 40, 56, 32, "every thread parked, no trial");
-      check(model.joint_grace == 1 && model.grace[0] == 1 && model.grace[2] == 2 &&
-            model.grace[3] == 2, "grace kept while every thread is parked");
+      check(
+          model.joint_grace == 1 && model.grace[0] == 1 && model.grace[2] == 2 &&
+            model.grace[3] == 2,
+          "grace kept while every thread is parked");
       run_epoch(20);
       expect_levels(48, 40, 56, 32, "no trial, count 20 stored");
       park = 4'b0001;
       run_epoch(21);
-      expect_levels(48, 48, 56, 32, "joint passed over in grace, thread 0 parked, thread 1 on trial");
-      check(model.joint_grace == 0 && model.grace[0] == 1, "joint grace decremented, parked thread kept");
+      expect_levels(48, 48, 56, 32,
+                    "joint passed over in grace, thread 0 parked, thread 1 on trial");
+      check(model.joint_grace == 0 && model.grace[0] == 1,
+            "joint grace decremented, parked thread kept");
       run_epoch(22);
-      expect_levels(48, 56, 64, 40, "21 above the stored 20 accepted, joint trial without thread 0");
+      expect_levels(48, 56, 64, 40,
+                    "21 above the stored 20 accepted, joint trial without thread 0");
       run_epoch(23);
       expect_levels(48, 64, 64, 40, "joint accepted and turned at HIGH, thread 1 on trial");
       check(!model.joint_up && model.up[2], "joint direction down, thread 2 keeps its own");
@@ -783,8 +788,10 @@ module gw_capctl_tb;
       run_epoch(60);
       run_epoch(60);
       expect_levels(40, 56, 40, 40, "thread 0 in grace, thread 1 on trial");
-      check(model.grace[0] == 2 && model.reversed[2] && model.reversed[3] && model.joint_reversed &&
-            !model.joint_up && model.last_tried == 1, "flags set before the mode change");
+      check(
+          model.grace[0] == 2 && model.reversed[2] && model.reversed[3] && model.joint_reversed &&
+            !model.joint_up && model.last_tried == 1,
+          "flags set before the mode change");
 
       // through global mode and back
       idle(3);
@@ -797,8 +804,10 @@ module gw_capctl_tb;
       for (int t = 0; t < NUM_THREADS; t++)
       check(model.up[t] && !model.reversed[t] && model.grace[t] == 0, $sformatf(
             "thread %0d flags cleared", t));
-      check(model.joint_up && !model.joint_reversed && model.joint_grace == 0 &&
-            model.last_tried == 1, "joint flags cleared, pointer kept");
+      check(
+          model.joint_up && !model.joint_reversed && model.joint_grace == 0 &&
+            model.last_tried == 1,
+          "joint flags cleared, pointer kept");
       run_epoch(50);
       expect_levels(40, 40, 48, 40, "thread 2 first after the restart, upward");
       run_epoch(50);
