@@ -21,14 +21,12 @@ module gw_ckpt_hold
     input logic      [NUM_THREADS-1:0][2:0] i_commit
 );
 
-  logic started = 1'b0;
   logic rst_n;
 
-  always_ff @(posedge i_clk) begin
-    started <= 1'b1;
-  end
-
-  assign rst_n = started;
+  gw_formal_reset u_reset (
+      .i_clk  (i_clk),
+      .o_rst_n(rst_n)
+  );
 
   // in-flight branches as the harness sees them, indexed by the checkpoint they were given
   logic       [   NUM_CHECKPOINTS-1:0] live_r;

@@ -10,14 +10,12 @@ module gw_pick_progress
 
   localparam int WAIT_W = $clog2(SCHED_ENTRIES + 1);
 
-  logic started = 1'b0;
   logic rst_n;
 
-  always_ff @(posedge i_clk) begin
-    started <= 1'b1;
-  end
-
-  assign rst_n = started;
+  gw_formal_reset u_reset (
+      .i_clk  (i_clk),
+      .o_rst_n(rst_n)
+  );
 
   logic [SCHED_ENTRIES-1:0]                    valid_r;
   logic [SCHED_ENTRIES-1:0]                    granted_r;

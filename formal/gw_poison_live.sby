@@ -15,7 +15,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL gw_pkg.sv gw_replay.sv gw_sched_delay.sv gw_poison_live.sv --top gw_poison_live
+read_slang -D SYNTHESIS -D FORMAL gw_pkg.sv gw_replay.sv gw_sched_delay.sv gw_formal_reset.sv gw_poison_live.sv --top gw_poison_live
 prep -top gw_poison_live
 
 [files]
@@ -23,4 +23,5 @@ prep -top gw_poison_live
 ../rtl/gw_pkg.sv
 ../rtl/gw_replay.sv
 ../rtl/gw_sched_delay.sv
+gw_formal_reset.sv
 gw_poison_live.sv

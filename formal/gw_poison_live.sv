@@ -30,14 +30,12 @@ module gw_poison_live
 
   localparam int SHADOW_IDX_W = $clog2(NUM_SLOTS);
 
-  logic started = 1'b0;
   logic rst_n;
 
-  always_ff @(posedge i_clk) begin
-    started <= 1'b1;
-  end
-
-  assign rst_n = started;
+  gw_formal_reset u_reset (
+      .i_clk  (i_clk),
+      .o_rst_n(rst_n)
+  );
 
   logic       [NUM_LOAD_PORTS-1:0]              sel_valid;
   issue_t     [NUM_LOAD_PORTS-1:0]              sel;

@@ -15,7 +15,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL gw_pkg.sv gw_rob_commit.sv gw_rob.sv gw_rob_chain.sv --top gw_rob_chain
+read_slang -D SYNTHESIS -D FORMAL gw_pkg.sv gw_rob_commit.sv gw_rob.sv gw_formal_reset.sv gw_rob_chain.sv --top gw_rob_chain
 prep -top gw_rob_chain
 memory_map
 opt -fast
@@ -25,4 +25,5 @@ opt -fast
 ../rtl/gw_pkg.sv
 ../rtl/gw_rob_commit.sv
 ../rtl/gw_rob.sv
+gw_formal_reset.sv
 gw_rob_chain.sv

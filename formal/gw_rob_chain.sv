@@ -24,14 +24,12 @@ module gw_rob_chain
   typedef logic [ROB_ROW_W-1:0] row_t;
   typedef logic [ROB_BANK_W-1:0] bank_t;
 
-  logic started = 1'b0;
   logic rst_n;
 
-  always_ff @(posedge i_clk) begin
-    started <= 1'b1;
-  end
-
-  assign rst_n = started;
+  gw_formal_reset u_reset (
+      .i_clk  (i_clk),
+      .o_rst_n(rst_n)
+  );
 
   r1_slot_t   [   RENAME_WIDTH-1:0]                                        r1;
   r1_slot_t   [   RENAME_WIDTH-1:0]                                        r2_r;
