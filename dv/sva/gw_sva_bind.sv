@@ -49,3 +49,20 @@ bind gw_top gw_top_sva u_top_sva (
     .i_head_missed (head_missed),
     .i_cancel      (cancel_mask)
 );
+
+bind gw_top gw_rename_sva u_rename_sva (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_cmt          (u_rat.cmt_r),
+    .i_spec         (u_rat.spec_r),
+    .i_int_inflight (u_freelist.u_int.inflight_r),
+    .i_fp_inflight  (u_freelist.u_fp.inflight_r),
+    .i_int_mask     (u_freelist.u_int.mask_r),
+    .i_fp_mask      (u_freelist.u_fp.mask_r),
+    .i_int_pre_valid(int_pre_valid),
+    .i_int_pre      (int_pre),
+    .i_fp_pre_valid (fp_pre_valid),
+    .i_fp_pre       (fp_pre),
+    .i_ckpt_valid   (ckpt_valid),
+    .i_ckpt_owner   (ckpt_owner)
+);
