@@ -19,9 +19,9 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -U SYNTHESIS -D FORMAL -D GW_OWNER_INVARIANTS gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_owner.sv --top gw_owner
-bmc: read_slang -U SYNTHESIS -D FORMAL gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_owner.sv --top gw_owner
-cover: read_slang -U SYNTHESIS -D FORMAL gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_owner.sv --top gw_owner
+prove: read_slang -U SYNTHESIS -D FORMAL -D GW_OWNER_INVARIANTS gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_formal_reset.sv gw_owner.sv --top gw_owner
+bmc: read_slang -U SYNTHESIS -D FORMAL gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_formal_reset.sv gw_owner.sv --top gw_owner
+cover: read_slang -U SYNTHESIS -D FORMAL gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_formal_reset.sv gw_owner.sv --top gw_owner
 prep -top gw_owner
 
 [files]
@@ -31,4 +31,5 @@ prep -top gw_owner
 ../rtl/gw_freelist.sv
 ../rtl/gw_rat_ckpt.sv
 ../rtl/gw_rat.sv
+gw_formal_reset.sv
 gw_owner.sv

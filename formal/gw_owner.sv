@@ -2,7 +2,7 @@ module gw_owner
   import gw_pkg::*;
 #(
     parameter  int LIMIT    = ROB_ENTRIES + COMMIT_WIDTH,
-    localparam int WINDOW   = 2 ** $clog2(LIMIT),
+    localparam int WINDOW   = LIMIT,
     localparam int WINDOW_W = $clog2(WINDOW)
 ) (
     input logic i_clk,
@@ -44,46 +44,42 @@ module gw_owner
     ckpt_idx_t ckpt;
   } entry_t;
 
-  // reset held in the first cycle
-  logic started = 1'b0;
   logic rst_n;
 
-  always_ff @(posedge i_clk) begin
-    started <= 1'b1;
-  end
+  gw_formal_reset u_reset (
+      .i_clk  (i_clk),
+      .o_rst_n(rst_n)
+  );
 
-  assign rst_n = started;
-
-  r1_slot_t    [      RENAME_WIDTH-1:0]                 r1;
-  ds_slot_t    [      RENAME_WIDTH-1:0]                 ds;
-  commit_t     [      COMMIT_WIDTH-1:0]                 commit;
-  flush_ctl_t  [       NUM_THREADS-1:0]                 flush;
-  restore_t    [RESTORES_PER_CYCLE-1:0]                 restore;
-  logic        [       NUM_THREADS-1:0][  SLOT_CNT_W:0] ds_kill;
-  logic        [         INT_PREGS-1:0]                 int_mapped;
-  logic        [          FP_PREGS-1:0]                 fp_mapped;
-  logic        [         INT_PREGS-1:0]                 int_free;
-  logic        [          FP_PREGS-1:0]                 fp_free;
-  logic        [      RENAME_WIDTH-1:0]                 int_pre_valid;
-  preg_t       [      RENAME_WIDTH-1:0]                 int_pre;
-  logic        [      RENAME_WIDTH-1:0]                 fp_pre_valid;
-  preg_t       [      RENAME_WIDTH-1:0]                 fp_pre;
+  r1_slot_t   [      RENAME_WIDTH-1:0]                 r1;
+  ds_slot_t   [      RENAME_WIDTH-1:0]                 ds;
+  commit_t    [      COMMIT_WIDTH-1:0]                 commit;
+  flush_ctl_t [       NUM_THREADS-1:0]                 flush;
+  restore_t   [RESTORES_PER_CYCLE-1:0]                 restore;
+  logic       [       NUM_THREADS-1:0][  SLOT_CNT_W:0] ds_kill;
+  logic       [         INT_PREGS-1:0]                 int_mapped;
+  logic       [          FP_PREGS-1:0]                 fp_mapped;
+  logic       [         INT_PREGS-1:0]                 int_free;
+  logic       [          FP_PREGS-1:0]                 fp_free;
+  logic       [      RENAME_WIDTH-1:0]                 int_pre_valid;
+  preg_t      [      RENAME_WIDTH-1:0]                 int_pre;
+  logic       [      RENAME_WIDTH-1:0]                 fp_pre_valid;
+  preg_t      [      RENAME_WIDTH-1:0]                 fp_pre;
 
   // per-thread window of dispatched micro-ops in place of the reorder buffer
-  entry_t      [       NUM_THREADS-1:0][    WINDOW-1:0] window_r;
-  window_idx_t [       NUM_THREADS-1:0]                 head_r;
-  logic        [       NUM_THREADS-1:0][ OCC_SUM_W-1:0] occupancy;
-  logic        [       NUM_THREADS-1:0][   COUNT_W-1:0] count_r;
-  logic        [       NUM_THREADS-1:0][SLOT_CNT_W-1:0] in_r2_r;
-  logic        [       NUM_THREADS-1:0][SLOT_CNT_W-1:0] in_ds_r;
-  logic        [   NUM_CHECKPOINTS-1:0]                 ckpt_valid_r;
-  thread_t     [   NUM_CHECKPOINTS-1:0]                 ckpt_owner_r;
+  entry_t     [       NUM_THREADS-1:0][    WINDOW-1:0] window_r;
+  logic       [       NUM_THREADS-1:0][ OCC_SUM_W-1:0] occupancy;
+  logic       [       NUM_THREADS-1:0][   COUNT_W-1:0] count_r;
+  logic       [       NUM_THREADS-1:0][SLOT_CNT_W-1:0] in_r2_r;
+  logic       [       NUM_THREADS-1:0][SLOT_CNT_W-1:0] in_ds_r;
+  logic       [   NUM_CHECKPOINTS-1:0]                 ckpt_valid_r;
+  thread_t    [   NUM_CHECKPOINTS-1:0]                 ckpt_owner_r;
 
-  logic        [       NUM_THREADS-1:0]                 mispredict;
-  ckpt_idx_t   [       NUM_THREADS-1:0]                 mispredict_ckpt;
-  logic        [       NUM_THREADS-1:0]                 resolve;
-  logic        [       NUM_THREADS-1:0][   COUNT_W-1:0] pops;
-  logic        [       NUM_THREADS-1:0][SLOT_CNT_W-1:0] r1_count;
+  logic       [       NUM_THREADS-1:0]                 mispredict;
+  ckpt_idx_t  [       NUM_THREADS-1:0]                 mispredict_ckpt;
+  logic       [       NUM_THREADS-1:0]                 resolve;
+  logic       [       NUM_THREADS-1:0][   COUNT_W-1:0] pops;
+  logic       [       NUM_THREADS-1:0][SLOT_CNT_W-1:0] r1_count;
 
   gw_rat u_rat (
       .i_clk       (i_clk),
@@ -116,6 +112,16 @@ module gw_owner
       .o_fp_free      (fp_free)
   );
 
+  // the window is a shift register with its oldest micro-op at 0
+  function automatic entry_t window_entry(entry_t [WINDOW-1:0] entries, window_idx_t pos);
+    entry_t entry;
+    entry = '0;
+    for (int i = 0; i < WINDOW; i++) begin
+      if (pos == window_idx_t'(i)) entry = entries[i];
+    end
+    return entry;
+  endfunction
+
   // recovery events, legal by construction
   always_comb begin
     flush      = '0;
@@ -123,15 +129,15 @@ module gw_owner
     mispredict = '0;
     resolve    = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      window_idx_t mispredict_idx;
-      window_idx_t resolve_idx;
-      mispredict_idx = head_r[t] + i_mispredict_pos[t];
-      resolve_idx = head_r[t] + i_resolve_pos[t];
-      mispredict_ckpt[t] = window_r[t][mispredict_idx].ckpt;
+      entry_t mispredicted;
+      entry_t resolved;
+      mispredicted = window_entry(window_r[t], i_mispredict_pos[t]);
+      resolved = window_entry(window_r[t], i_resolve_pos[t]);
+      mispredict_ckpt[t] = mispredicted.ckpt;
       mispredict[t] = rst_n && !i_full[t] && i_mispredict[t] &&
-          count_t'(i_mispredict_pos[t]) < count_r[t] && window_r[t][mispredict_idx].branch;
+          count_t'(i_mispredict_pos[t]) < count_r[t] && mispredicted.branch;
       resolve[t] = rst_n && !i_full[t] && i_resolve[t] &&
-          count_t'(i_resolve_pos[t]) < count_r[t] && window_r[t][resolve_idx].branch;
+          count_t'(i_resolve_pos[t]) < count_r[t] && resolved.branch;
       flush[t].valid = rst_n && (i_full[t] || mispredict[t]);
       flush[t].full = i_full[t];
       flush[t].ckpt = mispredict_ckpt[t];
@@ -154,7 +160,7 @@ module gw_owner
       blocked = !rst_n;
       for (int i = 0; i < COMMIT_WIDTH; i++) begin
         window_idx_t idx;
-        idx = head_r[t] + window_idx_t'(i);
+        idx = window_idx_t'(i);
         if (!blocked && count_t'(i) < count_r[t] && SLOT_CNT_W'(i) < i_commit_count[n] &&
             !window_r[t][idx].branch && slot < SLOT_CNT_W'(COMMIT_WIDTH)) begin
           commit[slot[SLOT_IDX_W-1:0]].valid     = 1'b1;
@@ -245,19 +251,33 @@ module gw_owner
   // window and checkpoint table
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      head_r       <= '0;
       count_r      <= '0;
       in_r2_r      <= '0;
       in_ds_r      <= '0;
       ckpt_valid_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        window_idx_t head;
-        count_t      count;
-        logic        keep;
+        entry_t [WINDOW-1:0] entries;
+        entry_t [WINDOW-1:0] shifted;
+        count_t              count;
+        logic                keep;
+
+        // resolved and mispredicted branches give up their checkpoints
+        entries = window_r[t];
+        for (int i = 0; i < WINDOW; i++) begin
+          if ((mispredict[t] && i_mispredict_pos[t] == window_idx_t'(i)) ||
+              (resolve[t] && i_resolve_pos[t] == window_idx_t'(i))) begin
+            entries[i].branch = 1'b0;
+          end
+        end
 
         // commit from the head
-        head  = head_r[t] + window_idx_t'(pops[t]);
+        for (int i = 0; i < WINDOW; i++) begin
+          shifted[i] = '0;
+          for (int n = 0; n <= COMMIT_WIDTH; n++) begin
+            if (i + n < WINDOW && pops[t] == count_t'(n)) shifted[i] = entries[i+n];
+          end
+        end
         count = count_r[t] - pops[t];
 
         // a mispredict keeps the branch and everything older
@@ -265,48 +285,45 @@ module gw_owner
           count = '0;
         end else if (mispredict[t]) begin
           count = count_t'(i_mispredict_pos[t]) + 1'b1 - pops[t];
-          window_r[t][head_r[t]+i_mispredict_pos[t]].branch <= 1'b0;
-        end
-        if (resolve[t]) begin
-          window_r[t][head_r[t]+i_resolve_pos[t]].branch <= 1'b0;
         end
 
         // dispatch appends
         for (int s = 0; s < RENAME_WIDTH; s++) begin
           if (ds[s].valid && ds[s].thread == thread_t'(t)) begin
-            window_idx_t tail;
-            tail = head + window_idx_t'(count);
-            window_r[t][tail].dst_valid <= ds[s].dst_valid;
-            window_r[t][tail].fp        <= ds[s].dst_tag.fp;
-            window_r[t][tail].areg      <= ds[s].dst_areg;
-            window_r[t][tail].preg      <= ds[s].dst_tag.preg;
-            window_r[t][tail].old_preg  <= ds[s].old_preg;
-            window_r[t][tail].branch    <= ds[s].takes_ckpt;
-            window_r[t][tail].ckpt      <= ds[s].ckpt;
+            for (int i = 0; i < WINDOW; i++) begin
+              if (count == count_t'(i)) begin
+                shifted[i].dst_valid = ds[s].dst_valid;
+                shifted[i].fp        = ds[s].dst_tag.fp;
+                shifted[i].areg      = ds[s].dst_areg;
+                shifted[i].preg      = ds[s].dst_tag.preg;
+                shifted[i].old_preg  = ds[s].old_preg;
+                shifted[i].branch    = ds[s].takes_ckpt;
+                shifted[i].ckpt      = ds[s].ckpt;
+              end
+            end
             count = count + 1'b1;
           end
         end
 
-        head_r[t]  <= head;
-        count_r[t] <= count;
-        in_r2_r[t] <= flush[t].valid ? '0 : r1_count[t];
-        in_ds_r[t] <= flush[t].valid ? '0 : in_r2_r[t];
+        window_r[t] <= shifted;
+        count_r[t]  <= count;
+        in_r2_r[t]  <= flush[t].valid ? '0 : r1_count[t];
+        in_ds_r[t]  <= flush[t].valid ? '0 : in_r2_r[t];
 
         // checkpoints freed by recovery and resolution
         for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
           if (ckpt_valid_r[k] && ckpt_owner_r[k] == thread_t'(t)) begin
             if (flush[t].valid && flush[t].full) begin
               ckpt_valid_r[k] <= 1'b0;
-            end else if (resolve[t] &&
-                         window_r[t][head_r[t]+i_resolve_pos[t]].ckpt == ckpt_idx_t'(k)) begin
+            end else if (resolve[t] && window_entry(
+                    window_r[t], i_resolve_pos[t]
+                ).ckpt == ckpt_idx_t'(k)) begin
               ckpt_valid_r[k] <= 1'b0;
             end else if (mispredict[t]) begin
               keep = 1'b0;
               for (int i = 0; i < WINDOW; i++) begin
-                window_idx_t idx;
-                idx = head_r[t] + window_idx_t'(i);
-                if (window_idx_t'(i) < i_mispredict_pos[t] && window_r[t][idx].branch &&
-                    window_r[t][idx].ckpt == ckpt_idx_t'(k)) begin
+                if (window_idx_t'(i) < i_mispredict_pos[t] && window_r[t][i].branch &&
+                    window_r[t][i].ckpt == ckpt_idx_t'(k)) begin
                   keep = 1'b1;
                 end
               end
@@ -396,7 +413,7 @@ module gw_owner
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int i = 0; i < WINDOW; i++) begin
         window_idx_t idx;
-        idx                 = head_r[t] + window_idx_t'(i);
+        idx                 = window_idx_t'(i);
         item[t][i].valid    = count_t'(i) < count_r[t];
         item[t][i].int_dst  = window_r[t][idx].dst_valid && !window_r[t][idx].fp;
         item[t][i].fp_dst   = window_r[t][idx].dst_valid && window_r[t][idx].fp;
@@ -549,94 +566,66 @@ module gw_owner
     end
   end
 
-  // pre-selection and ownership, checked in the same cycle
-  logic [1:0] pre_bad;
-  logic [1:0] owner_bad;
+  // engine-level consequences, also checked in simulation by gw_rename_sva
+  logic spec_range_bad;
+  logic spec_owned_bad;
+  logic mask_inflight_bad;
 
   always_comb begin
-    pre_bad = '0;
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (u_freelist.u_int.pre_valid_r[k]) begin
-        pre_bad[0] = pre_bad[0] || int'(u_freelist.u_int.pre_r[k]) >= INT_PREGS ||
-            !u_freelist.u_int.free_r[u_freelist.u_int.pre_r[k]] ||
-            (k > 0 && !u_freelist.u_int.pre_valid_r[k-1]);
-        for (int m = 0; m < k; m++) begin
-          pre_bad[0] = pre_bad[0] || u_freelist.u_int.pre_r[m] == u_freelist.u_int.pre_r[k];
+    spec_range_bad = 1'b0;
+    spec_owned_bad = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      spec_range_bad = spec_range_bad || spec_maps[t].int_map[0] != preg_t'(ZERO_PREG);
+      for (int a = 0; a < ARCH_REGS; a++) begin
+        spec_range_bad = spec_range_bad || int'(spec_maps[t].fp_map[a]) >= FP_PREGS;
+        if (spec_maps[t].fp_map[a] != cmt_maps[t].fp_map[a]) begin
+          spec_owned_bad = spec_owned_bad || !u_freelist.u_fp.inflight_r[t][spec_maps[t].fp_map[a]];
         end
-      end
-      if (u_freelist.u_fp.pre_valid_r[k]) begin
-        pre_bad[1] = pre_bad[1] || int'(u_freelist.u_fp.pre_r[k]) >= FP_PREGS ||
-            !u_freelist.u_fp.free_r[u_freelist.u_fp.pre_r[k]] ||
-            (k > 0 && !u_freelist.u_fp.pre_valid_r[k-1]);
-        for (int m = 0; m < k; m++) begin
-          pre_bad[1] = pre_bad[1] || u_freelist.u_fp.pre_r[m] == u_freelist.u_fp.pre_r[k];
+        if (a != 0) begin
+          spec_range_bad = spec_range_bad || int'(spec_maps[t].int_map[a]) >= INT_PREGS ||
+              spec_maps[t].int_map[a] == preg_t'(ZERO_PREG);
+          if (spec_maps[t].int_map[a] != cmt_maps[t].int_map[a]) begin
+            spec_owned_bad = spec_owned_bad ||
+                !u_freelist.u_int.inflight_r[t][spec_maps[t].int_map[a]];
+          end
         end
       end
     end
-    pre_bad[0] = pre_bad[0] || $countones(u_freelist.u_int.pre_valid_r) !=
-        (($countones(int_free) < RENAME_WIDTH) ? $countones(int_free) : RENAME_WIDTH);
-    pre_bad[1] = pre_bad[1] || $countones(u_freelist.u_fp.pre_valid_r) !=
-        (($countones(fp_free) < RENAME_WIDTH) ? $countones(fp_free) : RENAME_WIDTH);
 
-    owner_bad = '0;
-    begin
-      logic [INT_PREGS-1:0] int_seen;
-      logic [ FP_PREGS-1:0] fp_seen;
-      int_seen = int_free;
-      fp_seen = fp_free;
-      owner_bad[0] = (int_free & int_mapped) != '0;
-      owner_bad[1] = (fp_free & fp_mapped) != '0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        owner_bad[0] = owner_bad[0] || ((int_seen | int_mapped) & u_freelist.u_int.inflight_r[t]) != '0;
-        owner_bad[1] = owner_bad[1] || ((fp_seen | fp_mapped) & u_freelist.u_fp.inflight_r[t]) != '0;
-        int_seen = int_seen | u_freelist.u_int.inflight_r[t];
-        fp_seen = fp_seen | u_freelist.u_fp.inflight_r[t];
+    mask_inflight_bad = 1'b0;
+    for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
+      if (ckpt_valid_r[k]) begin
+        mask_inflight_bad = mask_inflight_bad ||
+            (u_freelist.u_int.mask_r[k] & ~u_freelist.u_int.inflight_r[ckpt_owner_r[k]]) != '0 ||
+            (u_freelist.u_fp.mask_r[k] & ~u_freelist.u_fp.inflight_r[ckpt_owner_r[k]]) != '0;
       end
-      owner_bad[0] = owner_bad[0] || (int_seen | int_mapped) != '1;
-      owner_bad[1] = owner_bad[1] || (fp_seen | fp_mapped) != '1;
     end
   end
 
-  // R2 shares and committed maps as gw_rat asserts them a cycle later
-  logic shares_bad;
-  logic cmt_dup;
+  // pre-selection in range
+  // The other pre-selection and ownership checks are those of gw_freelist_file, read in the same
+  // cycle, because its clocked assertions see the state a cycle late.
+  logic [1:0] pre_range_bad;
 
   always_comb begin
-    logic [INT_PREGS-1:0] int_seen;
-    logic [ FP_PREGS-1:0] fp_seen;
-
-    shares_bad = 1'b0;
-    for (int s = 1; s < RENAME_WIDTH; s++) begin
-      if (u_rat.r2_valid_r[s]) begin
-        shares_bad = shares_bad || !u_rat.r2_valid_r[s-1] || (u_rat.r2_slot_r[s].second ?
-            (u_rat.r2_slot_r[s-1].second ? u_rat.r2_slot_r[s].thread != u_rat.r2_slot_r[s-1].thread :
-                                           u_rat.r2_slot_r[s].thread == u_rat.r2_slot_r[s-1].thread) :
-            (u_rat.r2_slot_r[s-1].second || u_rat.r2_slot_r[s].thread != u_rat.r2_slot_r[s-1].thread));
-      end
-    end
-
-    cmt_dup = 1'b0;
-    int_seen = '0;
-    fp_seen = '0;
-    int_seen[ZERO_PREG] = 1'b1;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int a = 0; a < ARCH_REGS; a++) begin
-        if (a != 0) begin
-          cmt_dup = cmt_dup || int_seen[cmt_maps[t].int_map[a]];
-          int_seen[cmt_maps[t].int_map[a]] = 1'b1;
-        end
-        cmt_dup = cmt_dup || fp_seen[cmt_maps[t].fp_map[a]] || int'(cmt_maps[t].fp_map[a]) >= FP_PREGS;
-        fp_seen[cmt_maps[t].fp_map[a]] = 1'b1;
-      end
+    pre_range_bad = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      pre_range_bad[0] = pre_range_bad[0] ||
+          (u_freelist.u_int.pre_valid_r[k] && int'(u_freelist.u_int.pre_r[k]) >= INT_PREGS);
+      pre_range_bad[1] = pre_range_bad[1] ||
+          (u_freelist.u_fp.pre_valid_r[k] && int'(u_freelist.u_fp.pre_r[k]) >= FP_PREGS);
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      assert (!shares_bad);
-      assert (!cmt_dup);
-      assert (owner_bad == '0);
-      assert (pre_bad == '0);
+      assert (u_rat.r2_shares_ok);
+      assert (!u_rat.cmt_dup);
+      assert (!u_freelist.u_int.owner_bad);
+      assert (!u_freelist.u_fp.owner_bad);
+      assert (pre_range_bad == '0);
+      assert (!u_freelist.u_int.pre_bad && !u_freelist.u_int.supply_short);
+      assert (!u_freelist.u_fp.pre_bad && !u_freelist.u_fp.supply_short);
       assert (count_bad == '0);
       assert (item_bad == '0);
       assert (old_bad == '0);
@@ -648,6 +637,9 @@ module gw_owner
       assert (int_mask_bad == '0);
       assert (fp_mask_bad == '0);
       assert (!cmt_range_bad);
+      assert (!spec_range_bad);
+      assert (!spec_owned_bad);
+      assert (!mask_inflight_bad);
     end
   end
 
