@@ -79,7 +79,7 @@ test-top-measure-known: top-build
 # proofs on the small build, each task under its own time limit, two solvers at once.
 # A failed, undecided or timed-out task fails the target.
 FORMAL_JOBS ?= 2
-FORMAL_TASKS := gw_owner-bmc gw_owner-cover gw_pick_progress-prove gw_ckpt_hold-bmc gw_rob_chain-bmc \
+FORMAL_TASKS := gw_owner-bmc gw_owner-cover gw_pick_progress-prove gw_ckpt_hold-prove gw_rob_chain-bmc \
   gw_poison_live-bmc
 FORMAL_COVER := gw_pick_progress-cover gw_ckpt_hold-cover gw_rob_chain-cover gw_poison_live-cover
 
@@ -90,7 +90,7 @@ formal:
 formal-cover:
 	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_COVER))
 
-# unbounded proofs that do not close within the time of CI, listed in doc/known_issues.rst
+# the unbounded ownership proof does not close within the time of CI, listed in doc/known_issues.rst
 formal-owner-prove: formal-gw_owner-prove
 
 formal-ckpt-prove: formal-gw_ckpt_hold-prove
