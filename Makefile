@@ -9,7 +9,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
-.PHONY: all ci lint elab test model formal formal-cover formal-owner-prove formal-ckpt-prove coverage mutants \
+.PHONY: all ci lint elab test model formal formal-cover formal-owner-prove formal-ckpt-prove formal-owner-steps coverage mutants \
   mutants-ci mutant-eqy synth pnr clean
 
 all: lint elab test
@@ -94,6 +94,17 @@ formal-cover:
 formal-owner-prove: formal-gw_owner-prove
 
 formal-ckpt-prove: formal-gw_ckpt_hold-prove
+
+# the induction step of each ownership assertion on its own, to find the invariants that do not close
+STEP_TIMEOUT ?= 600
+OWNER_SOURCES := ../rtl/cfg/small/gw_cfg.svh ../rtl/gw_pkg.sv ../rtl/gw_freelist_file.sv ../rtl/gw_freelist.sv \
+  ../rtl/gw_rat_ckpt.sv ../rtl/gw_rat.sv gw_formal_reset.sv gw_owner.sv
+
+formal-owner-steps:
+	@mkdir -p $(BUILD)/formal
+	cd formal && nice -n 10 ./gw_step_check.sh $(BUILD)/formal/gw_owner-steps $(STEP_TIMEOUT) $(FORMAL_JOBS) gw_owner \
+	  "read_slang -U SYNTHESIS -D FORMAL -D GW_OWNER_INVARIANTS $(notdir $(OWNER_SOURCES:%.svh=)) --top gw_owner" \
+	  $(OWNER_SOURCES)
 
 formal-%:
 	@mkdir -p $(BUILD)/formal
