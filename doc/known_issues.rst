@@ -180,14 +180,20 @@ Tests and checks
      - Tested only at the top level (``make test``). ``gw_rob`` has no unit
        testbench.
    * - Unbounded register ownership (``make formal-owner-prove``)
-     - Not closed. PDR reached frame 6 in about 5 minutes. k-induction at
-       k=1 with the strengthening invariants of ``formal/gw_owner.sv`` passes
-       the base case, but the induction step was undecided after 50 minutes
-       on the shared machine and was stopped. CI runs the bounded proof to 6
-       steps and its cover (``make formal``).
-   * - Unbounded checkpoint holding (``make formal-ckpt-prove``)
-     - Not closed. PDR reached frame 12 in 9 minutes and k=2 induction was
-       undecided after 5 minutes. CI runs 7 steps, and 9 steps pass in 279 s.
+     - Not closed. The induction step at k = 1 with the strengthening
+       invariants of ``formal/gw_owner.sv`` was undecided after 50 minutes
+       with yices and after 20 minutes with bitwuzla, and was stopped. Run
+       one assertion at a time (``make formal-owner-steps``), none of the steps
+       run so far has given a counterexample, so no unreachable start state
+       is known that the invariants let through. The steps of the old registers and of the
+       snapshots were undecided after 300 s and five others were unsat, on
+       the harness before its two engine-level rows, where a bounded check
+       from reset with the invariants passed three cycles and was stopped.
+       On the present harness the run was stopped after two unsat steps,
+       because all 47 would take over two hours on the shared machine, and
+       the base case was not run. The target runs bitwuzla under a
+       one-hour limit. CI runs the bounded proof to 6 steps and its cover
+       (``make formal``).
    * - Reorder buffer chains and live poison (``make formal``)
      - Bounded. The chains are proved to 5 steps on gw_rob alone, and the
        sixth step did not finish in 5 minutes. Live poison is proved to 6
@@ -201,6 +207,10 @@ Tests and checks
    * - Reorder buffer chain assertions (``dv/sva/gw_rob_sva.sv``)
      - Weakness. The assertions have not been seen to fire on a planted
        fault.
+   * - Rename map and mask assertions (``dv/sva/gw_rename_sva.sv``)
+     - Weakness. The assertions pass in ``make test-top-small`` but have not
+       been seen to fire on a planted fault, and the full build has not been
+       run with them.
    * - Commit-log parser
      - Trap records come out with privilege 0. The top-level harness takes the
        privilege of the last retired instruction instead.

@@ -70,7 +70,7 @@ Register ownership
 ``formal/gw_owner.sv`` runs ``gw_rat`` and ``gw_freelist`` connected as in
 ``gw_top``. It stands in for ``gw_acct``, ``gw_rob`` and ``gw_flush`` with its
 own checkpoint table and a window per thread of the dispatched micro-ops in
-program order. Free inputs choose the shares of each rename group, the
+program order, a shift register with the oldest micro-op in entry 0. Free inputs choose the shares of each rename group, the
 destinations and checkpoints each slot asks for, the commit count of each
 thread and the recovery events. The window holds up to ``ROB_ENTRIES +
 COMMIT_WIDTH`` micro-ops per thread, because an entry leaves the reorder
@@ -158,12 +158,26 @@ carry the maps as they stand after each one, starting from the committed maps.
        destinations of its owner's micro-ops younger than the branch.
    * - Committed maps
      - The committed maps are in range, distinct, and map x0 to register 0.
+   * - Speculative maps owned
+     - The speculative maps are in range, map x0 to register 0, and every
+       mapping that differs from the committed one is in the thread's
+       in-flight mask.
+   * - Masks in flight
+     - The mask of every valid checkpoint, in each file, is inside its
+       owner's in-flight mask.
    * - Pre-selection
      - Valid offers form a prefix of distinct free registers in range, as
        many as are free up to four.
    * - Ownership and shares
      - The ownership property and the share order of R2, checked in the same
        cycle, because the clocked RTL assertions see the state a cycle late.
+
+The last four rows and the distinct committed maps are stated on engine
+signals only. The harness reads the checks that ``gw_rat`` and
+``gw_freelist_file`` already compute for their own assertions
+(``r2_shares_ok``, ``cmt_dup``, ``owner_bad``, ``pre_bad`` and
+``supply_short``) and adds only the range checks, which those units leave out.
+The rest of these rows are checked in simulation by ``gw_rename_sva``.
 
 Checkpoint holding
 ~~~~~~~~~~~~~~~~~~
@@ -175,7 +189,9 @@ renamed in order with any gaps, up to four per cycle from either thread, on
 the offered entries only. A correct resolution names a recorded branch. A
 mispredict names a recorded branch of its thread, and the window restarts
 after it. A full flush empties the thread's window. Commit never passes a
-recorded branch. The property compares the table with the records.
+recorded branch. The property compares the table with the records. Its
+assertions are inductive as they stand (k = 1), with no strengthening
+invariant, once bitwuzla solves the induction step.
 
 Reorder buffer chains
 ~~~~~~~~~~~~~~~~~~~~~
@@ -235,6 +251,11 @@ them with the RTL, so every top-level test runs them with assertions on.
      - a window of dispatched micro-ops per thread, fed from the DS slots,
        the commit port and the flush, and the assumptions of the ownership
        harness checked against it, with the checkpoint holding property
+   * - ``gw_rename_sva``
+     - ``gw_top``
+     - the committed and speculative maps in range, every speculative mapping
+       committed or in flight on its thread, offers in range, and the mask of
+       every valid checkpoint inside its owner's in-flight mask
    * - ``gw_rob_sva``
      - ``gw_rob``
      - the chain property of the reorder buffer, read from its entry array,
@@ -264,9 +285,9 @@ Results
 ``make formal`` runs the tasks below, two at a time (``FORMAL_JOBS``), each
 under the time limit of its ``.sby`` file. A failed, undecided or timed-out
 task fails the target. ``make formal-cover`` reaches the cover points of the
-unit harnesses outside CI. The unbounded proofs of ownership and checkpoint
-holding do not close within the time of CI and have their own targets
-(``make formal-owner-prove``, ``make formal-ckpt-prove``), listed in
+unit harnesses outside CI. Checkpoint holding is proved unbounded in CI. The
+unbounded ownership proof does not close and has its own targets (``make
+formal-owner-prove``, ``make formal-owner-steps``), listed in
 :doc:`known_issues`.
 
 .. list-table:: ``make formal``
@@ -282,38 +303,40 @@ holding do not close within the time of CI and have their own targets
      - ``abc bmc3``
      - 6 steps
      - pass
-     - 156 s (102 s)
+     - 95 s (61 s)
    * - ``gw_owner`` cover
      - ``smtbmc yices``
      - 8 steps
      - all 6 cover points reached
-     - 91 s (63 s)
+     - 40 s (26 s)
    * - ``gw_pick_progress`` prove
      - ``smtbmc yices``, k-induction
      - k = 1
      - proved, unbounded
-     - 26 s (15 s)
-   * - ``gw_ckpt_hold`` bmc
-     - ``abc bmc3``
-     - 7 steps
-     - pass
-     - 28 s (20 s)
+     - 19 s (12 s)
+   * - ``gw_ckpt_hold`` prove
+     - ``smtbmc bitwuzla``, k-induction
+     - k = 1
+     - proved, unbounded
+     - 162 s (64 s)
    * - ``gw_rob_chain`` bmc
      - ``abc bmc3``
      - 5 steps
      - pass
-     - 55 s (39 s)
+     - 94 s (35 s)
    * - ``gw_poison_live`` bmc
      - ``abc bmc3``
      - 6 steps
      - pass
-     - 17 s (8 s)
+     - 18 s (7 s)
 
-The whole target took 206 s of wall time with two jobs on the shared
-machine, on commit 5c45f37. The runs below set the depths and limits. They
-ran on earlier states of the same harnesses, and their times are wall times on
-eight cores shared with a soak and other builds, at a load of about 22, so the
-solvers had a small share of a core.
+The whole target took 435 s of wall time with one job (``make formal
+FORMAL_JOBS=1``) on commit e1b024d, at a machine load of about 20. With the
+two jobs of CI it takes less, but that was not measured on this commit. The
+runs below set the depths and limits. They ran on earlier states of the same
+harnesses, and their times are wall times on eight cores shared with a soak
+and other builds, at a load of about 22, so the solvers had a small share of a
+core.
 
 .. list-table:: Deeper and unbounded runs
    :header-rows: 1
@@ -328,15 +351,27 @@ solvers had a small share of a core.
    * - Ownership, window of 16, strengthened
      - ``smtbmc yices``, k = 1
      - base case passed, induction step undecided after 12 minutes, stopped
-   * - Ownership, window of 32 (``make formal-owner-prove``)
+   * - Ownership, window of 32
      - ``smtbmc yices``, k = 1
      - base case passed, induction step undecided after 50 minutes, stopped
+   * - Ownership, window of 32
+     - ``smtbmc bitwuzla``, k = 1
+     - induction step undecided after 20 minutes, stopped
+   * - Ownership, shift window of 20, without the two engine-level rows
+     - ``smtbmc bitwuzla``, k = 1
+     - induction step undecided after 13 minutes, stopped
    * - Checkpoint holding
      - ``abc pdr``
      - not converged, frame 12 after 9 minutes, stopped
-   * - Checkpoint holding (``make formal-ckpt-prove``)
+   * - Checkpoint holding
      - ``smtbmc yices``, k = 2
      - base case passed, induction step undecided after 5 minutes, stopped
+   * - Checkpoint holding
+     - ``smtbmc yices``, k = 1
+     - induction step undecided after 5 minutes, stopped
+   * - Checkpoint holding
+     - ``smtbmc bitwuzla``, k = 1
+     - induction step passed in 137 s, the proof of ``make formal``
    * - Checkpoint holding
      - ``abc bmc3``
      - 9 steps pass in 279 s, stopped in the tenth
@@ -348,9 +383,40 @@ solvers had a small share of a core.
      - 6 steps pass in 12 s, the seventh not finished in 2.5 minutes
 
 Earlier induction runs of the ownership harness gave counterexamples from
-unreachable states, which set the last two rows of the invariant table: a
-pre-selected register number out of range, and R2 shares and committed maps
-that the clocked RTL assertions only constrain a cycle later.
+unreachable states, which set two rows of the invariant table: a pre-selected
+register number out of range, and R2 shares and committed maps that the
+clocked RTL assertions only constrain a cycle later.
+
+``make formal-owner-steps`` runs the induction step of the ownership harness
+one assertion at a time (``formal/gw_step_check.sh``). Each step assumes every
+assertion in the cycle before and asks bitwuzla whether the one assertion can
+fail in the cycle after, under ``STEP_TIMEOUT`` seconds (600 by default), two
+at a time. Unsat for every assertion is the whole k = 1 induction step, and a
+sat step names an assertion that the others do not carry from one cycle to
+the next. The target fails unless every step is unsat. On the checkpoint
+holding harness the same script gives 34 of 34 steps unsat in 75 s, and with
+the row that keeps every recorded branch inside its thread's window removed
+it finds 8 sat steps, so the check can fail.
+
+The runs of the ownership steps so far, with the solvers at a machine load of
+about 22:
+
+.. list-table:: Ownership induction steps
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Outcome
+   * - Shift window of 20, without the two engine-level rows, 300 s limit,
+       one step at a time
+     - Window occupancy and dispatch count (four steps) and
+       ``a_inflight_disjoint`` of the FP file unsat in 102 s to 133 s each.
+       Old registers and snapshots undecided at the limit. The other steps
+       were not run.
+   * - Shift window of 20 (``make formal-owner-steps``, commit 2bbde4f)
+     - The first two steps (dispatch count and R2 share order) unsat in about
+       370 s each with two at a time, then stopped, because the 47 steps
+       would take over two hours at that rate.
 
 The ownership bounded proof was failing before this harness was changed. A
 slot of ``r1_slot_t`` names the pre-selection entry it took (``offer``) since

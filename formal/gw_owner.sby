@@ -8,13 +8,14 @@ bmc: timeout 480
 cover: timeout 480
 prove: mode prove
 prove: depth 1
+prove: timeout 3600
 bmc: mode bmc
 bmc: depth 6
 cover: mode cover
 cover: depth 8
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 bmc: abc bmc3
 cover: smtbmc yices
 
