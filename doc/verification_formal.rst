@@ -276,7 +276,7 @@ that has issued waits on its execution unit, and a missed load at the head on
 its fill, so neither is counted until a cancel returns it to waiting.
 
 ``make test-top-small`` passed all 12 runs with these checks on commit
-516596b. The full build has not been run with them (``make test-top-smoke``,
+05d364f. The full build has not been run with them (``make test-top-smoke``,
 ``make test-top-random``).
 
 Results
