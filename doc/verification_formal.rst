@@ -333,10 +333,9 @@ formal-owner-prove``, ``make formal-owner-steps``), listed in
 The whole target took 435 s of wall time with one job (``make formal
 FORMAL_JOBS=1``) on commit e1b024d, at a machine load of about 20. With the
 two jobs of CI it takes less, but that was not measured on this commit. The
-runs below set the depths and limits. They ran on earlier states of the same
-harnesses, and their times are wall times on eight cores shared with a soak
-and other builds, at a load of about 22, so the solvers had a small share of a
-core.
+runs below set the depths and limits. Most ran on earlier states of the same
+harnesses, and their times are wall times on eight cores shared with other
+builds, at a load of about 22, so the solvers had a small share of a core.
 
 .. list-table:: Deeper and unbounded runs
    :header-rows: 1
