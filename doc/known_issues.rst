@@ -208,9 +208,12 @@ Tests and checks
      - Weakness. The assertions have not been seen to fire on a planted
        fault.
    * - Rename map and mask assertions (``dv/sva/gw_rename_sva.sv``)
-     - Weakness. The assertions pass in ``make test-top-small`` but have not
-       been seen to fire on a planted fault, and the full build has not been
-       run with them.
+     - Weakness. ``a_mask_inflight`` and ``a_spec_owned`` fired first in 6
+       and 5 of the 12 runs of ``make test-top-small`` on copies of the tree
+       with one planted fault each (masks that keep committed and cleared
+       registers, and a full flush that restores the committed maps of the
+       cycle before). The three range checks have not been seen to fire, and
+       the full build has not been run with these assertions.
    * - Commit-log parser
      - Trap records come out with privilege 0. The top-level harness takes the
        privilege of the last retired instruction instead.
