@@ -416,6 +416,11 @@ about 22:
      - The first two steps (dispatch count and R2 share order) unsat in about
        370 s each with two at a time, then stopped, because the 47 steps
        would take over two hours at that rate.
+   * - Shift window of 20, the old register and snapshot steps alone, the
+       queries of ``make formal-owner-steps`` at commit 2bbde4f with longer
+       limits, two at a time
+     - Both undecided, old registers after 45 minutes and snapshots after 40
+       minutes.
 
 The ownership bounded proof was failing before this harness was changed. A
 slot of ``r1_slot_t`` names the pre-selection entry it took (``offer``) since
