@@ -183,17 +183,20 @@ Tests and checks
      - Not closed. The induction step at k = 1 with the strengthening
        invariants of ``formal/gw_owner.sv`` was undecided after 50 minutes
        with yices and after 20 minutes with bitwuzla, and was stopped. Run
-       one assertion at a time (``make formal-owner-steps``), none of the steps
-       run so far has given a counterexample, so no unreachable start state
-       is known that the invariants let through. The steps of the old registers and of the
-       snapshots were undecided after 300 s and five others were unsat, on
-       the harness before its two engine-level rows, where a bounded check
-       from reset with the invariants passed three cycles and was stopped.
-       On the present harness the run was stopped after two unsat steps,
-       because all 47 would take over two hours on the shared machine, and
-       the base case was not run. The target runs bitwuzla under a
-       one-hour limit. CI runs the bounded proof to 6 steps and its cover
-       (``make formal``).
+       one assertion at a time (``make formal-owner-steps``), none of the
+       steps run so far has given a counterexample, so no unreachable start
+       state is known that the invariants let through. On the harness before
+       its two engine-level rows, the steps of the old registers and of the
+       snapshots were undecided after 300 s, five others were unsat, and a
+       bounded check from reset with the invariants passed three cycles and
+       was stopped. On the present harness the run was stopped after two
+       unsat steps, because all 47 would take over two hours on the shared
+       machine, and the base case was not run. Alone, the old register step
+       was undecided after 45 minutes and the snapshot step after 40
+       minutes, so these two rows, which carry the maps along the window,
+       are where the proof stands. The target runs bitwuzla under a one-hour
+       limit. CI runs the bounded proof to 6 steps and its cover (``make
+       formal``).
    * - Reorder buffer chains and live poison (``make formal``)
      - Bounded. The chains are proved to 5 steps on gw_rob alone, and the
        sixth step did not finish in 5 minutes. Live poison is proved to 6
