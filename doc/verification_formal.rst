@@ -172,12 +172,13 @@ carry the maps as they stand after each one, starting from the committed maps.
      - The ownership property and the share order of R2, checked in the same
        cycle, because the clocked RTL assertions see the state a cycle late.
 
-The last four rows and the distinct committed maps are stated on engine
-signals only. The harness reads the checks that ``gw_rat`` and
-``gw_freelist_file`` already compute for their own assertions
-(``r2_shares_ok``, ``cmt_dup``, ``owner_bad``, ``pre_bad`` and
-``supply_short``) and adds only the range checks, which those units leave out.
-The rest of these rows are checked in simulation by ``gw_rename_sva``.
+The committed maps and the last four rows are stated on engine signals only,
+and every top-level simulation checks them too. The harness reads the checks
+that ``gw_rat`` and ``gw_freelist_file`` already compute for their own
+assertions (``r2_shares_ok``, ``cmt_dup``, ``owner_bad``, ``pre_bad`` and
+``supply_short``) and adds the range checks, which those units leave out. The
+range checks and the two rows of speculative maps and masks are the
+assertions of ``gw_rename_sva``.
 
 Checkpoint holding
 ~~~~~~~~~~~~~~~~~~
