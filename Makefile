@@ -9,7 +9,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
-.PHONY: all ci lint elab test model formal formal-cover formal-owner-prove formal-ckpt-prove coverage mutants \
+.PHONY: all ci lint elab test model formal formal-cover formal-owner-prove formal-ckpt-prove formal-owner-steps coverage mutants \
   mutants-ci mutant-eqy synth pnr clean
 
 all: lint elab test
@@ -79,7 +79,7 @@ test-top-measure-known: top-build
 # proofs on the small build, each task under its own time limit, two solvers at once.
 # A failed, undecided or timed-out task fails the target.
 FORMAL_JOBS ?= 2
-FORMAL_TASKS := gw_owner-bmc gw_owner-cover gw_pick_progress-prove gw_ckpt_hold-bmc gw_rob_chain-bmc \
+FORMAL_TASKS := gw_owner-bmc gw_owner-cover gw_pick_progress-prove gw_ckpt_hold-prove gw_rob_chain-bmc \
   gw_poison_live-bmc
 FORMAL_COVER := gw_pick_progress-cover gw_ckpt_hold-cover gw_rob_chain-cover gw_poison_live-cover
 
@@ -90,10 +90,21 @@ formal:
 formal-cover:
 	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_COVER))
 
-# unbounded proofs that do not close within the time of CI, listed in doc/known_issues.rst
+# the unbounded ownership proof does not close within the time of CI, listed in doc/known_issues.rst
 formal-owner-prove: formal-gw_owner-prove
 
 formal-ckpt-prove: formal-gw_ckpt_hold-prove
+
+# the induction step of each ownership assertion on its own, to find the invariants that do not close
+STEP_TIMEOUT ?= 600
+OWNER_SOURCES := ../rtl/cfg/small/gw_cfg.svh ../rtl/gw_pkg.sv ../rtl/gw_freelist_file.sv ../rtl/gw_freelist.sv \
+  ../rtl/gw_rat_ckpt.sv ../rtl/gw_rat.sv gw_formal_reset.sv gw_owner.sv
+
+formal-owner-steps:
+	@mkdir -p $(BUILD)/formal
+	cd formal && nice -n 10 ./gw_step_check.sh $(BUILD)/formal/gw_owner-steps $(STEP_TIMEOUT) $(FORMAL_JOBS) gw_owner \
+	  "read_slang -U SYNTHESIS -D FORMAL -D GW_OWNER_INVARIANTS $(notdir $(OWNER_SOURCES:%.svh=)) --top gw_owner" \
+	  $(OWNER_SOURCES)
 
 formal-%:
 	@mkdir -p $(BUILD)/formal
