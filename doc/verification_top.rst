@@ -555,6 +555,9 @@ Tests
        ``isolation-alu``, ``isolation-l2``, ``isolation-fp``,
        ``isolation-two``
      - cap controller runs, described in :doc:`verification_caps`
+   * - ``caps-thread-bounds``
+     - per-thread mode with short epochs, described with the directed tests
+       below
 
 A test name with ``@rand`` runs with ``+verilator+rand+reset+2`` and a seed,
 so every flop starts at a random value before reset. A random run given a
@@ -595,11 +598,13 @@ run are printed on the ``summary`` line and totalled by the runner.
        ``build/top/rate-logs``
      - 2 to 6 min per run on the shared machine
    * - ``test-top-directed``
-     - the eleven directed tests on seed 1, with the known failing list
-     - 10 s
+     - the eleven directed tests and the runs of ``corner-cap-lower`` and
+       ``dr05-trap-park`` on threads 1 to 3, on seed 1, with the known
+       failing list
+     - 15 s
    * - ``test-top-caps`` (``dv/caps/measure.mk``)
-     - ``caps-trace``, ``caps-hold`` and ``caps-uncapped`` on seed 1, and
-       the four isolation runs on seed 1
+     - ``caps-trace``, ``caps-hold``, ``caps-uncapped`` and
+       ``caps-thread-bounds`` on seed 1, and the four isolation runs on seed 1
      - 8 min on a loaded machine (11 runs of 30,000 to 60,000 cycles)
 
 Run times are for the simulation alone. The Verilator build of the binary
@@ -1052,7 +1057,9 @@ no directed test is about. It also runs these checks in every cycle:
        what it holds, and once it holds less than those caps with micro-ops
        queued it must rename within 20 cycles (``STARVE_LIMIT`` plus the
        pipeline). The test needs a write landing with the thread in R1 and a
-       write below its holdings.
+       write below its holdings. ``corner-cap-lower-t1`` to ``-t3`` run the
+       same case on thread 1, 2 or 3, with the next two threads (modulo four)
+       running streams and the third one idle.
    * - ``corner-replay-flush``
      - requirement corner case 4
      - Thread A runs two loads that miss with held fills and three
@@ -1103,6 +1110,9 @@ no directed test is about. It also runs these checks in every cycle:
        commit after the unpark is the handler. Thread 3 holds nothing and is
        parked twice, and thread 0 is parked between rounds while it holds
        nothing. Each such flush must carry ``redirect`` clear.
+       ``dr05-trap-park-t1`` to ``-t3`` run the rounds on thread 1, 2 or 3,
+       with the next two threads (modulo four) running streams and the third
+       one idle and parked twice.
    * - ``dr13-park-commit``
      - DR-13
      - Thread 0 runs a held missed load and 12 ALU micro-ops that complete
@@ -1139,6 +1149,17 @@ no directed test is about. It also runs these checks in every cycle:
        micro-ops are branches too. Decode ends a group after a restart at the
        next group boundary. Every slot must see at least 20 mispredicts. The
        number of R1 groups that take four checkpoints is printed.
+   * - ``caps-thread-bounds``
+     - per-thread levels onto both bounds at an epoch end
+     - Four threads run streams in per-thread mode. LEVEL_LOW and LEVEL_HIGH
+       are written to 32 and 48, one STEP of 8 either side of LEVEL_INIT
+       (40), with GRACE 0, EPOCH 256 and a THRESHOLD of 2^20, which no
+       epoch's count (at most 1,024) can exceed. Every trial is therefore
+       refused and turns its candidate, so each thread is tried at HIGH and
+       later at LOW, with or without a joint trial in the rotation. The
+       programs end after 16 epochs. The level check compares ``o_level``
+       with the cap model in every cycle, and the test needs every thread to
+       move onto HIGH and onto LOW. It runs in ``make test-top-caps``.
 
 .. list-table:: Corner cases and review rows (``make test-top-directed``, seed 1)
    :header-rows: 1
@@ -1601,7 +1622,8 @@ the harness. The directed tests were not tried this way.
      - a wrong ``OCC_CKPT`` value, or two checkpoints demanded at the
        resume: each fails
    * - Corner case 3, a cap lowered below a thread's holdings mid-group
-     - ``corner-cap-lower``
+     - ``corner-cap-lower`` on thread 0, and ``corner-cap-lower-t1`` to
+       ``-t3``
      - passes
      - not tried
    * - Corner case 4, a flush while load dependents sit in replay
@@ -1630,7 +1652,9 @@ the harness. The directed tests were not tried this way.
        fill cycle not counted as missed: ``stress`` 1 fails in cycle 3,014
    * - Cap levels after an epoch end
      - ``caps-trace``, ``LEVEL`` against the cap model in the middle of 40
-       epochs. No random run reaches an epoch end at the reset EPOCH.
+       epochs, and ``caps-thread-bounds``, with the level check in every
+       cycle of 16 per-thread epochs. No random run reaches an epoch end at
+       the reset EPOCH.
      - checked in ``make test-top-caps``
      - model STEP one larger: ``caps-trace`` 1 fails in epoch 2
    * - Miss hold, ``MISS_LEVEL`` after ``MISS_DELAY`` for ``MISS_HOLD``

@@ -278,6 +278,11 @@ int Directed::never_committed(const std::vector<UopPtr> &list) {
 
 bool Directed::unit_holds(uint64_t uop_id) const { return held_exec_.count(uop_id) != 0; }
 
+// the o_level field of thread t, nine bits per thread
+uint32_t Directed::level_out(int t) const {
+  return uint32_t(uint64_t(env_->top_->o_level) >> (9 * t)) & GW_LEVEL_MASK;
+}
+
 // view
 
 uint64_t Directed::now() const { return env_->cycle_; }
@@ -1062,26 +1067,27 @@ class CheckpointsFull : public Directed {
   bool one_thread_full_ = false;
 };
 
-// a cap lowered below the thread's holdings while its group is in R1
+// a cap lowered below the target thread's holdings while its group is in R1
 class CapLowered : public Directed {
  public:
   static constexpr int ROUNDS = 12, SIZE = 53;
   static constexpr uint32_t HIGH = 40, LOW = 16;
 
-  explicit CapLowered(const Config &cfg) : Directed(cfg) {
+  CapLowered(const Config &cfg, int target)
+      : Directed(cfg), target_(target), name_("t" + std::to_string(target)),
+        streams_{(target + 1) % NUM_THREADS, (target + 2) % NUM_THREADS} {
     const int NO_BRANCH[8] = {60, 0, 5, 0, 20, 5, 10, 0};
     for (int k = 0; k < ROUNDS; k++) {
-      append(0, load(5, 1), held_miss());
-      for (int i = 0; i < SIZE - 1; i++) append(0, alu(10 + i % 20, 1, 2));
+      append(target_, load(5, 1), held_miss());
+      for (int i = 0; i < SIZE - 1; i++) append(target_, alu(10 + i % 20, 1, 2));
     }
-    stream(1, 6000, NO_BRANCH);
-    stream(2, 6000, NO_BRANCH);
-    gate_[0] = 0;
+    for (int t : streams_) stream(t, 6000, NO_BRANCH);
+    gate_[target_] = 0;
   }
 
  protected:
   void step() override {
-    if (flushed(0)) fail("t0 is flushed, so something it held was reclaimed");
+    if (flushed(target_)) fail(name_ + " is flushed, so something it held was reclaimed");
     check_cap();
 
     switch (state_) {
@@ -1090,42 +1096,42 @@ class CapLowered : public Directed {
         state_ = 1;
         break;
       case 1:
-        if (apb_idle() && ++wait_ > 4 && thread(0).live.empty()) {
-          gate_[0] = SIZE * (round_ + 1);
+        if (apb_idle() && ++wait_ > 4 && thread(target_).live.empty()) {
+          gate_[target_] = SIZE * (round_ + 1);
           state_ = 2;
           wait_ = 0;
         }
         break;
       case 2:
-        if (held(0, RES_ROB, false) >= 30 && wait_++ >= round_ % 6) {
-          write_reg(GW_FIXED_LEVEL(0), LOW);
+        if (held(target_, RES_ROB, false) >= 30 && wait_++ >= round_ % 6) {
+          write_reg(GW_FIXED_LEVEL(target_), LOW);
           landing_ = now() + 1;
           state_ = 3;
         }
         break;
       case 3:
         if (now() == landing_) {
-          if (r1_slots(0)) in_r1_++;
-          int holding = held(0, RES_ROB, true) + r1_slots(0);
+          if (r1_slots(target_)) in_r1_++;
+          int holding = held(target_, RES_ROB, true) + r1_slots(target_);
           if (holding > int(cap_of(LOW, RES_ROB))) over_++;
-          level_[0] = LOW;
+          level_[target_] = LOW;
           drop_at_ = now();
           renamed_since_ = false;
           state_ = 4;
         }
         break;
       case 4:
-        if (now() == drop_at_ + 40) release_op(0, SIZE * round_, now() + 1);
-        if (now() > drop_at_ + 40 && thread(0).next_commit >= SIZE * (round_ + 1) && thread(0).live.empty()) {
-          if (!renamed_since_) fail("t0 never renamed under the lowered cap");
-          write_reg(GW_FIXED_LEVEL(0), HIGH);
-          level_[0] = HIGH;
+        if (now() == drop_at_ + 40) release_op(target_, SIZE * round_, now() + 1);
+        if (now() > drop_at_ + 40 && thread(target_).next_commit >= SIZE * (round_ + 1) &&
+            thread(target_).live.empty()) {
+          if (!renamed_since_) fail(name_ + " never renamed under the lowered cap");
+          write_reg(GW_FIXED_LEVEL(target_), HIGH);
+          level_[target_] = HIGH;
           round_++;
           state_ = round_ == ROUNDS ? 5 : 1;
           wait_ = 0;
           if (round_ == ROUNDS) {
-            limit_[1] = thread(1).cursor;
-            limit_[2] = thread(2).cursor;
+            for (int t : streams_) limit_[t] = thread(t).cursor;
           }
         }
         break;
@@ -1135,8 +1141,8 @@ class CapLowered : public Directed {
   }
 
   void last_checks() override {
-    std::printf("caps: %d rounds, the write landed with t0 in R1 %d times and below its holdings %d times, "
-                "%d renames under the lowered cap\n", round_, in_r1_, over_, resumes_);
+    std::printf("caps: %s, %d rounds, the write landed with the thread in R1 %d times and below its holdings %d "
+                "times, %d renames under the lowered cap\n", name_.c_str(), round_, in_r1_, over_, resumes_);
     need(round_ == ROUNDS, "every round");
     need(in_r1_ >= 1, "a cap write landing in a cycle with a group of the thread in R1");
     need(over_ >= 1, "a cap lowered below the thread's holdings");
@@ -1148,35 +1154,39 @@ class CapLowered : public Directed {
   void check_cap() {
     if (state_ != 4 || now() < drop_at_ + 3) return;
     static const int checked[] = {RES_INT, RES_ROB, RES_LQ};
-    if (r1_slots(0)) {
+    if (r1_slots(target_)) {
       renamed_since_ = true;
       resumes_++;
       for (int res : checked) {
         int share = 0;
-        for (auto &uop : r1_group(0)) {
+        for (auto &uop : r1_group(target_)) {
           const ProgOp &op = uop->op;
           share += res == RES_ROB || (res == RES_INT && has_dst(op.dst) && !op.dst.fp) ||
                    (res == RES_LQ && op.cls == LOAD);
         }
-        int lower = held(0, res, false);
-        if (lower + share > int(cap(0, res))) {
-          fail("t0 renames " + std::to_string(share) + " with at least " + std::to_string(lower) +
-               " held, above its lowered cap of " + std::to_string(cap(0, res)));
+        int lower = held(target_, res, false);
+        if (lower + share > int(cap(target_, res))) {
+          fail(name_ + " renames " + std::to_string(share) + " with at least " + std::to_string(lower) +
+               " held, above its lowered cap of " + std::to_string(cap(target_, res)));
         }
       }
       under_ = 0;
       return;
     }
-    bool fits = queued(0) > 0 && held(0, RES_ROB, true) + 1 <= int(cap(0, RES_ROB)) &&
-                held(0, RES_INT, true) + 1 <= int(cap(0, RES_INT)) &&
-                held(0, RES_SCHED, true) + 1 <= int(cap(0, RES_SCHED)) && held(0, RES_LQ, true) <= int(cap(0, RES_LQ));
+    bool fits = queued(target_) > 0 && held(target_, RES_ROB, true) + 1 <= int(cap(target_, RES_ROB)) &&
+                held(target_, RES_INT, true) + 1 <= int(cap(target_, RES_INT)) &&
+                held(target_, RES_SCHED, true) + 1 <= int(cap(target_, RES_SCHED)) &&
+                held(target_, RES_LQ, true) <= int(cap(target_, RES_LQ));
     under_ = fits ? under_ + 1 : 0;
     if (under_ > 20) {
-      fail("t0 is under its lowered cap with micro-ops queued and has not renamed for 20 cycles");
+      fail(name_ + " is under its lowered cap with micro-ops queued and has not renamed for 20 cycles");
       under_ = 0;
     }
   }
 
+  const int target_;
+  const std::string name_;
+  const int streams_[2];
   int round_ = 0;
   int state_ = 0;
   int wait_ = 0;
@@ -1561,61 +1571,64 @@ class LateRestore : public Directed {
   int taken_ = 0;
 };
 
-// park requests that meet a trap, commits or a queue without reorder buffer entries
+// park requests of the target thread that meet a trap, commits or a queue without reorder buffer entries
 class ParkCases : public Directed {
  public:
   enum Kind { TRAP_PARK, PARK_COMMIT, QUEUE_ONLY };
   static constexpr int ROUNDS = 12;
 
-  ParkCases(const Config &cfg, Kind kind) : Directed(cfg), kind_(kind) {
+  ParkCases(const Config &cfg, Kind kind, int target = 0)
+      : Directed(cfg), kind_(kind), target_(target), idle_((target + 3) % NUM_THREADS),
+        name_("t" + std::to_string(target)), idle_name_("t" + std::to_string(idle_)),
+        streams_{(target + 1) % NUM_THREADS, (target + 2) % NUM_THREADS} {
     check_park_rename_ = kind == QUEUE_ONLY;
     for (int k = 0; k < ROUNDS; k++) {
-      start_[k] = length(0);
+      start_[k] = length(target_);
       if (kind == PARK_COMMIT) {
-        append(0, load(5, 1), held_miss());
-        for (int i = 0; i < 12; i++) append(0, alu(10 + i, 1, 2));
+        append(target_, load(5, 1), held_miss());
+        for (int i = 0; i < 12; i++) append(target_, alu(10 + i, 1, 2));
       } else if (kind == TRAP_PARK || k % 3 != 2) {
-        append(0, with_exc(div(5, 1, 2)), held_unit());
-        for (int i = 0; i < 3; i++) append(0, alu(6 + i, 1, 2));
+        append(target_, with_exc(div(5, 1, 2)), held_unit());
+        for (int i = 0; i < 3; i++) append(target_, alu(6 + i, 1, 2));
       }
-      for (int i = 0; i < 4; i++) append(0, alu(12 + i, 1, 2));
+      for (int i = 0; i < 4; i++) append(target_, alu(12 + i, 1, 2));
     }
-    start_[ROUNDS] = length(0);
-    stream(1, 5000, MIX);
-    stream(2, 5000, MIX);
-    gate_[0] = 0;
-    gate_[3] = 0;
+    start_[ROUNDS] = length(target_);
+    for (int t : streams_) stream(t, 5000, MIX);
+    gate_[target_] = 0;
+    gate_[idle_] = 0;
   }
 
  protected:
   void step() override {
-    if (flushed(0)) on_flush();
-    if (flushed(3)) {
-      if (flush_port(3).kind != FLUSH_PARK || flush_port(3).redirect) {
-        fail("the park of idle t3 does not go out as a PARK flush with redirect clear");
+    if (flushed(target_)) on_flush();
+    if (flushed(idle_)) {
+      if (flush_port(idle_).kind != FLUSH_PARK || flush_port(idle_).redirect) {
+        fail("the park of idle " + idle_name_ + " does not go out as a PARK flush with redirect clear");
       }
       idle_parks_++;
     }
-    if (now() == 200 || now() == 1500) park_req_[3] = true;
-    if (park_req_[3] && parked(3)) park_req_[3] = false;
-    if (expect_handler_ >= 0 && commits_of(0)) {
-      const Uop *first = first_commit(0);
+    if (now() == 200 || now() == 1500) park_req_[idle_] = true;
+    if (park_req_[idle_] && parked(idle_)) park_req_[idle_] = false;
+    if (expect_handler_ >= 0 && commits_of(target_)) {
+      const Uop *first = first_commit(target_);
       if (!first || first->wrong || first->op.index != expect_handler_) {
-        fail("the first commit of t0 after the trap is " + (first ? describe(*first) : std::string("unknown")) +
-             ", not its handler at index " + std::to_string(expect_handler_));
+        fail("the first commit of " + name_ + " after the trap is " +
+             (first ? describe(*first) : std::string("unknown")) + ", not its handler at index " +
+             std::to_string(expect_handler_));
       }
       expect_handler_ = -1;
     }
 
-    bool idle = thread(0).live.empty() && !parked(0) && !park_req_[0];
+    bool idle = thread(target_).live.empty() && !parked(target_) && !park_req_[target_];
     switch (state_) {
       case 0:
         if (idle && ++wait_ > 4) {
           wait_ = 0;
-          gate_[0] = start_[round_ + 1];
+          gate_[target_] = start_[round_ + 1];
           if (kind_ == QUEUE_ONLY && round_ % 3 == 2) {
             // the group transfers in the cycle in which the park input rises
-            park_req_[0] = true;
+            park_req_[target_] = true;
             state_ = 3;
           } else {
             state_ = 1;
@@ -1623,11 +1636,11 @@ class ParkCases : public Directed {
         }
         break;
       case 1: {
-        const Uop *head = thread(0).live.empty() ? nullptr : thread(0).live.front().get();
+        const Uop *head = thread(target_).live.empty() ? nullptr : thread(target_).live.front().get();
         bool ready = head && !head->wrong && head->op.index == start_[round_] && unit_holds(head->id);
         if (kind_ == PARK_COMMIT) {
           int done = 0;
-          for (auto &uop : thread(0).live) done += uop->complete_cycle != NO_CYCLE;
+          for (auto &uop : thread(target_).live) done += uop->complete_cycle != NO_CYCLE;
           ready = ready && done >= 12;
         }
         if (ready) {
@@ -1640,29 +1653,28 @@ class ParkCases : public Directed {
       }
       case 2:
         if (now() == park_at_) {
-          park_req_[0] = true;
+          park_req_[target_] = true;
           state_ = 3;
         }
         break;
       case 3:
-        if (parked(0) && ++wait_ > 6) {
-          park_req_[0] = false;
+        if (parked(target_) && ++wait_ > 6) {
+          park_req_[target_] = false;
           wait_ = 0;
           state_ = restart_round_ ? 0 : 4;
           restart_round_ = false;
         }
         break;
       case 4:
-        if (thread(0).live.empty() && thread(0).next_commit >= start_[round_ + 1]) {
+        if (thread(target_).live.empty() && thread(target_).next_commit >= start_[round_ + 1]) {
           round_++;
           state_ = 0;
           if (round_ == ROUNDS) {
             state_ = 5;
-            limit_[1] = thread(1).cursor;
-            limit_[2] = thread(2).cursor;
+            for (int t : streams_) limit_[t] = thread(t).cursor;
           } else if (kind_ == TRAP_PARK && round_ % 4 == 0) {
-            // a park of t0 while it holds nothing and presents nothing
-            park_req_[0] = true;
+            // a park of the target while it holds nothing and presents nothing
+            park_req_[target_] = true;
             idle_park_ = true;
             restart_round_ = true;
             state_ = 3;
@@ -1673,12 +1685,12 @@ class ParkCases : public Directed {
         break;
     }
     prev_renamed_ = false;
-    for (auto &uop : thread(0).live) prev_renamed_ = prev_renamed_ || renamed(*uop);
+    for (auto &uop : thread(target_).live) prev_renamed_ = prev_renamed_ || renamed(*uop);
   }
 
   void last_checks() override {
-    std::printf("park cases: %d rounds, %d cases met, %d queue-only parks with a group transferred in the park cycle, "
-                "%d idle parks\n", round_, met_, transfer_parks_, idle_parks_);
+    std::printf("park cases: %s, %d rounds, %d cases met, %d queue-only parks with a group transferred in the park "
+                "cycle, %d idle parks\n", name_.c_str(), round_, met_, transfer_parks_, idle_parks_);
     need(round_ == ROUNDS, "every round");
     if (kind_ == TRAP_PARK) {
       need(met_ >= 1, "a trap and a park of one thread in one cycle");
@@ -1693,16 +1705,16 @@ class ParkCases : public Directed {
 
  private:
   void on_flush() {
-    const FlushPort &f = flush_port(0);
-    if (kind_ == TRAP_PARK && f.kind == FLUSH_TRAP && park_rise_[0] + 1 == now()) {
+    const FlushPort &f = flush_port(target_);
+    if (kind_ == TRAP_PARK && f.kind == FLUSH_TRAP && park_rise_[target_] + 1 == now()) {
       met_++;
       trap_cycle_ = now();
-      UopPtr trapped_uop = uop_by_ftag(0, trap_port(0).ftag);
+      UopPtr trapped_uop = uop_by_ftag(target_, trap_port(target_).ftag);
       if (trapped_uop) expect_handler_ = trapped_uop->op.index + 1;
     }
     if (f.kind != FLUSH_PARK) return;
     if (idle_park_) {
-      if (f.redirect) fail("the park of t0 while it holds nothing goes out with redirect set");
+      if (f.redirect) fail("the park of " + name_ + " while it holds nothing goes out with redirect set");
       idle_parks_++;
       idle_park_ = false;
     }
@@ -1712,10 +1724,10 @@ class ParkCases : public Directed {
       }
       trap_cycle_ = NO_CYCLE;
     }
-    UopPtr boundary = f.redirect ? uop_by_ftag(0, f.ftag) : nullptr;
-    if (kind_ == PARK_COMMIT && commits_of(0) > 0) {
+    UopPtr boundary = f.redirect ? uop_by_ftag(target_, f.ftag) : nullptr;
+    if (kind_ == PARK_COMMIT && commits_of(target_) > 0) {
       met_++;
-      if (!boundary || boundary->wrong || boundary->op.index != last_commit_index_[0] + 1) {
+      if (!boundary || boundary->wrong || boundary->op.index != last_commit_index_[target_] + 1) {
         fail("the park flush in a commit cycle does not name the oldest micro-op not committed");
       }
     }
@@ -1725,17 +1737,22 @@ class ParkCases : public Directed {
       if (boundary->wrong) fail("the park flush restarts at a wrong-path micro-op");
     }
     if (kind_ == QUEUE_ONLY && !f.redirect && !prev_renamed_ && queued_at_flush() > 0) {
-      fail("the park flush goes out with redirect clear while micro-ops of t0 sit in its rename queue");
+      fail("the park flush goes out with redirect clear while micro-ops of " + name_ + " sit in its rename queue");
     }
   }
 
   int queued_at_flush() const {
     int count = 0;
-    for (auto &uop : thread(0).live) count += uop->kill_cycle == now();
+    for (auto &uop : thread(target_).live) count += uop->kill_cycle == now();
     return count;
   }
 
   Kind kind_;
+  const int target_;
+  const int idle_;
+  const std::string name_;
+  const std::string idle_name_;
+  const int streams_[2];
   int64_t start_[ROUNDS + 1] = {};
   int round_ = 0;
   int state_ = 0;
@@ -1819,6 +1836,67 @@ class DivBound : public Directed {
   uint64_t p5_busy_ = 0;
 };
 
+// per-thread mode with LOW and HIGH one step either side of LEVEL_INIT and a THRESHOLD above any epoch's count,
+// so that every trial is refused and each thread is tried at HIGH and then at LOW
+class ThreadBounds : public Directed {
+ public:
+  static constexpr uint32_t EPOCH = 256, EPOCHS = 16, INIT = 40, STEP = 8;
+  static constexpr uint32_t LOW = INIT - STEP, HIGH = INIT + STEP;
+  static constexpr uint32_t THRESHOLD = 1u << 20;
+
+  explicit ThreadBounds(const Config &cfg) : Directed(cfg) {
+    for (int t = 0; t < NUM_THREADS; t++) {
+      stream(t, 8000, MIX);
+      last_[t] = INIT;
+    }
+  }
+
+ protected:
+  void step() override {
+    if (!written_) {
+      write_reg(GW_LEVEL_LOW, LOW);
+      write_reg(GW_LEVEL_HIGH, HIGH);
+      write_reg(GW_LEVEL_STEP, STEP);
+      write_reg(GW_LEVEL_INIT, INIT);
+      write_reg(GW_GRACE, 0);
+      write_reg(GW_THRESHOLD, THRESHOLD);
+      write_reg(GW_EPOCH, EPOCH);
+      written_ = true;
+    }
+
+    // o_level is compared with the cap model in every cycle, so a move seen here is the model's too
+    for (int t = 0; t < NUM_THREADS; t++) {
+      uint32_t level = level_out(t);
+      if (level == last_[t]) continue;
+      high_[t] += level == HIGH;
+      low_[t] += level == LOW;
+      last_[t] = level;
+    }
+
+    if (!stopped_ && since_reset() >= uint64_t(EPOCHS) * EPOCH) {
+      for (int t = 0; t < NUM_THREADS; t++) limit_[t] = thread(t).cursor;
+      stopped_ = true;
+    }
+  }
+
+  void last_checks() override {
+    std::printf("bounds:");
+    for (int t = 0; t < NUM_THREADS; t++) std::printf(" t%d %d at HIGH %d at LOW,", t, high_[t], low_[t]);
+    std::printf(" %u epochs of %u cycles\n", EPOCHS, EPOCH);
+    for (int t = 0; t < NUM_THREADS; t++) {
+      need(high_[t] >= 1, "t" + std::to_string(t) + " moved onto HIGH");
+      need(low_[t] >= 1, "t" + std::to_string(t) + " moved onto LOW");
+    }
+  }
+
+ private:
+  bool written_ = false;
+  bool stopped_ = false;
+  uint32_t last_[NUM_THREADS] = {};
+  int high_[NUM_THREADS] = {};
+  int low_[NUM_THREADS] = {};
+};
+
 // test settings
 
 namespace {
@@ -1849,11 +1927,35 @@ void directed_defaults(Config &cfg) {
 static const char *const directed_tests[] = {
     "corner-meet",    "corner-ckpt-full", "corner-cap-lower", "corner-replay-flush", "corner-park-release",
     "dr01-late-restore", "dr05-trap-park", "dr13-park-commit", "r2-2-park-queue",    "r2-4-div-bound",
-    "branch4-1t"};
+    "branch4-1t",     "caps-thread-bounds"};
+
+// tests that also run on another thread, named with -t1 to -t3
+static const char *const moved_tests[] = {"corner-cap-lower", "dr05-trap-park"};
+
+namespace {
+
+// the test without its -tN suffix, and the thread it names (0 without one)
+int target_thread(const std::string &test, std::string &base) {
+  base = test;
+  if (test.size() < 4) return 0;
+  size_t at = test.size() - 3;
+  if (test.compare(at, 2, "-t") != 0) return 0;
+  int thread = test[at + 2] - '0';
+  std::string stem = test.substr(0, at);
+  bool movable = false;
+  for (const char *name : moved_tests) movable = movable || stem == name;
+  if (!movable || thread < 1 || thread >= NUM_THREADS) return 0;
+  base = stem;
+  return thread;
+}
+
+}  // namespace
 
 bool configure_directed(Config &cfg) {
+  std::string base;
+  target_thread(cfg.test, base);
   bool known = false;
-  for (const char *name : directed_tests) known = known || cfg.test == name;
+  for (const char *name : directed_tests) known = known || base == name;
   if (!known) return false;
   directed_defaults(cfg);
   if (cfg.test == "branch4-1t") {
@@ -1867,18 +1969,20 @@ bool configure_directed(Config &cfg) {
 }
 
 std::unique_ptr<Directed> make_directed(const Config &cfg) {
-  const std::string &test = cfg.test;
+  std::string test;
+  int target = target_thread(cfg.test, test);
   if (test == "branch4-1t") return std::make_unique<BranchGroups>(cfg);
   if (test == "corner-meet") return std::make_unique<Meet>(cfg);
   if (test == "corner-ckpt-full") return std::make_unique<CheckpointsFull>(cfg);
-  if (test == "corner-cap-lower") return std::make_unique<CapLowered>(cfg);
+  if (test == "corner-cap-lower") return std::make_unique<CapLowered>(cfg, target);
   if (test == "corner-replay-flush") return std::make_unique<ReplayFlush>(cfg);
   if (test == "corner-park-release") return std::make_unique<ParkRelease>(cfg);
   if (test == "dr01-late-restore") return std::make_unique<LateRestore>(cfg);
-  if (test == "dr05-trap-park") return std::make_unique<ParkCases>(cfg, ParkCases::TRAP_PARK);
+  if (test == "dr05-trap-park") return std::make_unique<ParkCases>(cfg, ParkCases::TRAP_PARK, target);
   if (test == "dr13-park-commit") return std::make_unique<ParkCases>(cfg, ParkCases::PARK_COMMIT);
   if (test == "r2-2-park-queue") return std::make_unique<ParkCases>(cfg, ParkCases::QUEUE_ONLY);
   if (test == "r2-4-div-bound") return std::make_unique<DivBound>(cfg);
+  if (test == "caps-thread-bounds") return std::make_unique<ThreadBounds>(cfg);
   return nullptr;
 }
 

@@ -96,6 +96,7 @@ class Directed : public ProgramSource {
   static int never_committed(const std::vector<UopPtr> &list);
   bool unit_holds(uint64_t uop_id) const;
   const Uop *head_before(int t) const { return head_before_[t].get(); }
+  uint32_t level_out(int t) const;
 
   // rename group tracking
   bool renamed(const Uop &uop) const { return r1_.count(uop.id) != 0; }
