@@ -89,7 +89,10 @@ Targets and measurements
        listed in ``dv/coverage/known_missed.txt`` with the test that should
        hit each: the per-thread level at HIGH and at LOW at an epoch end, a
        cap lowered below the holdings of threads 1 to 3, and a trap and a
-       park in one cycle on thread 3. Verilator 5.052 counts no arm that ends
+       park in one cycle on thread 3. ``caps-thread-bounds`` (``make
+       test-top-caps``) and ``corner-cap-lower-t1`` to ``-t3`` and
+       ``dr05-trap-park-t1`` to ``-t3`` (``make test-top-directed``) aim at
+       them, but have not yet been run on the coverage build. Verilator 5.052 counts no arm that ends
        in a ``return``, so those arms are excluded and never measured, and
        an exclusion covers a whole source line, so a reached arm on an
        excluded line is dropped too.
