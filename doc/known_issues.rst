@@ -89,10 +89,14 @@ Targets and measurements
        listed in ``dv/coverage/known_missed.txt`` with the test that should
        hit each: the per-thread level at HIGH and at LOW at an epoch end, a
        cap lowered below the holdings of threads 1 to 3, and a trap and a
-       park in one cycle on thread 3. ``caps-thread-bounds`` (``make
-       test-top-caps``) and ``corner-cap-lower-t1`` to ``-t3`` and
-       ``dr05-trap-park-t1`` to ``-t3`` (``make test-top-directed``) aim at
-       them, but have not yet been run on the coverage build. Verilator 5.052 counts no arm that ends
+       park in one cycle on thread 3. ``dr05-trap-park-t3`` (``make
+       test-top-directed``, commit bdb6727) now hits the last one. The
+       other five stay listed. ``caps-thread-bounds`` moves every thread's
+       level in force onto both bounds but refuses every trial, while the
+       cover points read the accepted level. ``corner-cap-lower-t1`` to
+       ``-t3`` lower the cap below the holdings, but never with a group of
+       the thread in R1 in the cycle in which the registered cap drops.
+       ``make coverage-report`` over every run was not repeated. Verilator 5.052 counts no arm that ends
        in a ``return``, so those arms are excluded and never measured, and
        an exclusion covers a whole source line, so a reached arm on an
        excluded line is dropped too.
@@ -106,6 +110,11 @@ Tests and checks
 
    * - Item
      - Reason
+   * - ``corner-cap-lower-t2`` (``make test-top-directed``, seed 1)
+     - Fails its reach check. In none of the 12 rounds does the lowered
+       FIXED_LEVEL[2] land in a cycle with a group of thread 2 in R1, while
+       the runs on threads 1 and 3 meet it once. The cap check itself
+       passed in every round.
    * - Neighbor rule of ``corner-meet``
      - Weakness. The rule allows a neighbor fewer slots when at most two
        threads may share a group, but in all 132 cycles that the test checks

@@ -1160,6 +1160,8 @@ no directed test is about. It also runs these checks in every cycle:
        programs end after 16 epochs. The level check compares ``o_level``
        with the cap model in every cycle, and the test needs every thread to
        move onto HIGH and onto LOW. It runs in ``make test-top-caps``.
+       On seed 1 it passed with every thread moved onto each bound twice in
+       4,227 cycles.
 
 .. list-table:: Corner cases and review rows (``make test-top-directed``, seed 1)
    :header-rows: 1
@@ -1176,8 +1178,10 @@ no directed test is about. It also runs these checks in every cycle:
      - passes, rename resumed after a resolution (4 times), a restore (1)
        and a full flush (1)
    * - Requirement corner case 3, a cap lowered mid-group
-     - ``corner-cap-lower``
-     - passes
+     - ``corner-cap-lower``, ``corner-cap-lower-t1`` to ``-t3``
+     - passes on threads 0, 1 and 3. On thread 2 the cap check passes but
+       no write lands with a group in R1, so the run fails and is listed
+       as a known issue
    * - Requirement corner case 4, a flush while load dependents wait in
        replay
      - ``corner-replay-flush``
@@ -1190,8 +1194,9 @@ no directed test is about. It also runs these checks in every cycle:
      - ``dr01-late-restore``
      - passes
    * - DR-05
-     - ``dr05-trap-park``
-     - passes
+     - ``dr05-trap-park``, ``dr05-trap-park-t1`` to ``-t3``
+     - passes on every thread, with 3 trap and park meetings and 3 idle
+       parks on each of threads 1 to 3
    * - DR-13
      - ``dr13-park-commit``
      - passes
