@@ -601,7 +601,7 @@ run are printed on the ``summary`` line and totalled by the runner.
      - the eleven directed tests and the runs of ``corner-cap-lower`` and
        ``dr05-trap-park`` on threads 1 to 3, on seed 1, with the known
        failing list
-     - 15 s
+     - 45 s of wall time on the coverage build at two jobs
    * - ``test-top-caps`` (``dv/caps/measure.mk``)
      - ``caps-trace``, ``caps-hold``, ``caps-uncapped`` and
        ``caps-thread-bounds`` on seed 1, and the four isolation runs on seed 1
