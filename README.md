@@ -114,7 +114,7 @@ measured it, on the full build.
 | --- | --- | --- |
 | Murphi, message model | 554,885 states, no error | `make model` |
 | Murphi, cycle model | 322,980 states, no error | `make model` |
-| Formal proofs, small build | register ownership bounded to 6 steps with 6 of 6 cover points; picker progress proved unbounded by k-induction; checkpoint holding to 7 steps, reorder buffer chains to 5, live poison to 6, all pass; 206 s with two jobs (commit 5c45f37). Ownership and checkpoint holding unbounded: not closed (`make formal-owner-prove`, `make formal-ckpt-prove`) | `make formal` |
+| Formal proofs, small build | register ownership bounded to 6 steps with 6 of 6 cover points; picker progress and checkpoint holding proved unbounded by k-induction (k = 1); reorder buffer chains to 5 steps, live poison to 6; all pass, about 6 minutes with two jobs on a loaded machine (commit e1685d1). Ownership unbounded: not closed (`make formal-owner-prove`, `make formal-owner-steps`) | `make formal` |
 | Top-level random runs, every-cycle invariant checks on | 22 runs, 1,055,584 cycles over 22 seeds, all pass | `make test-top-random` |
 | Directed top-level tests | 11 of 11 pass | `make test-top-directed` |
 | Cap controller at the top: global trace over 40 epochs, miss hold after MISS_DELAY, uncapped thread, isolation on seed 1 | pass | `make test-top-caps` |
