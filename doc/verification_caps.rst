@@ -522,13 +522,16 @@ runs the header check and the register block testbench on seeds 1 to 3.
 
 The top-level runs below are from ``make test-top-caps`` (seed 1, on
 commit 9c3aac1 with ``rtl/gw_capctl.sv`` of commit c976330), ``make
-measure-caps`` and ``make measure-isolation``. The ``measure-caps``
-and ``measure-isolation`` rows, the two tables that follow them and their
-discussion were measured on commit fc55a98, before per-thread mode had the
-joint candidate and the reversed flags, and have not been run since. They
-describe the earlier per-thread rules (every rejected trial starting a grace
-period, four candidates), so the per-thread columns and the per-thread
-isolation ratios are not figures of the present design.
+measure-caps`` and ``make measure-isolation``. The adaptive runs of
+``measure-caps`` and every run of ``measure-isolation`` ran on commit
+7b66bc8, from a build of commit 1624bea, whose ``rtl/``, ``dv/harness`` and
+``dv/caps/measure_caps.py`` are those of 7b66bc8. The 480 fixed-level runs
+of ``measure-caps`` ran on commit 7f12961, which has the RTL of the earlier
+per-thread rules, and were kept with ``CAPS_SWEEP_FLAGS=--reuse`` because
+fixed mode did not change. Six of them (``div_queue`` seed 1 at level 8,
+``l2_pair`` seed 3 at 88, ``fp_alu_split`` seed 2 at 48, ``chain_mixed``
+seed 1 at 40, ``fdiv_queue`` seed 3 at 8 and ``l2_alone`` seed 2 at 96)
+were run again on 7b66bc8 and gave the same commits on every thread.
 
 .. list-table::
    :header-rows: 1
@@ -559,18 +562,17 @@ isolation ratios are not figures of the present design.
        (``two``) against the target of 0.85, 105 misses of thread 0
      - met
    * - ``measure-caps``
-     - 16 fixed levels, global and per-thread mode for each mix and seed.
-       All 540 runs of seeds 1 to 3, in the table below. Every
-       ``LEVEL`` read of the adaptive runs (404 per run) agreed with the
-       model.
-     - missed, see below
+     - 16 fixed levels, global and per-thread mode for each mix and seed,
+       540 runs on seeds 1 to 3, in the table below. Every ``LEVEL`` read
+       of the adaptive runs (404 per run) agreed with the model.
+     - missed, 5 of 10 mixes on seed 3
    * - ``measure-isolation``
      - four variants on seeds 1 to 3, in per-thread and in global mode,
        105 misses of thread 0 in every window, lowest ratios in the table
-       below
+       below. Every ``LEVEL`` read agreed with the model.
      - missed (``fp`` in per-thread mode)
 
-.. list-table:: Sweep results (``make measure-caps``, commit fc55a98, commits over epochs 1 to 100)
+.. list-table:: Sweep results (``make measure-caps``, global and per-thread mode on commit 7b66bc8, fixed levels on commit 7f12961, commits over epochs 1 to 100)
    :header-rows: 1
 
    * - Mix
@@ -582,6 +584,7 @@ isolation ratios are not figures of the present design.
      - Global / best
      - Per-thread / best
      - Within 3%
+
    * - ``l2_chains``
      - 1
      - 32
@@ -589,7 +592,7 @@ isolation ratios are not figures of the present design.
      - 61,408
      - 8,851
      - 0.071
-     - 1.312
+     - 1.368
      - yes
    * - ``chain_serial``
      - 1
@@ -598,7 +601,16 @@ isolation ratios are not figures of the present design.
      - 156,804
      - 10,318
      - 0.145
-     - 1.064
+     - 1.053
+     - yes
+   * - ``div_hogs``
+     - 1
+     - 32
+     - 126,712
+     - 82,101
+     - 36,245
+     - 0.297
+     - 1.024
      - yes
    * - ``div_queue``
      - 1
@@ -607,8 +619,17 @@ isolation ratios are not figures of the present design.
      - 15,165
      - 16,141
      - 0.870
-     - 0.781
+     - 0.850
      - no
+   * - ``div_pair``
+     - 1
+     - 8
+     - 31,435
+     - 25,290
+     - 26,630
+     - 0.823
+     - 0.992
+     - yes
    * - ``l2_alone``
      - 1
      - 96
@@ -616,16 +637,7 @@ isolation ratios are not figures of the present design.
      - 35,863
      - 42,051
      - 0.977
-     - 0.872
-     - no
-   * - ``fdiv_queue``
-     - 1
-     - 8
-     - 22,961
-     - 18,130
-     - 19,978
-     - 0.861
-     - 0.830
+     - 0.928
      - no
    * - ``l2_pair``
      - 1
@@ -634,34 +646,7 @@ isolation ratios are not figures of the present design.
      - 44,643
      - 52,135
      - 0.986
-     - 0.908
-     - no
-   * - ``div_hogs``
-     - 1
-     - 32
-     - 126,712
-     - 82,101
-     - 36,245
-     - 0.297
-     - 1.044
-     - yes
-   * - ``div_pair``
-     - 1
-     - 8
-     - 31,435
-     - 25,290
-     - 26,630
-     - 0.823
-     - 1.086
-     - yes
-   * - ``chain_mixed``
-     - 1
-     - 40
-     - 168,464
-     - 168,464
-     - 10,042
-     - 0.514
-     - 1.164
+     - 0.980
      - yes
    * - ``fp_alu_split``
      - 1
@@ -672,6 +657,24 @@ isolation ratios are not figures of the present design.
      - 0.931
      - 0.999
      - yes
+   * - ``chain_mixed``
+     - 1
+     - 40
+     - 168,464
+     - 168,464
+     - 10,042
+     - 0.514
+     - 1.142
+     - yes
+   * - ``fdiv_queue``
+     - 1
+     - 8
+     - 22,961
+     - 18,130
+     - 19,978
+     - 0.861
+     - 0.846
+     - no
    * - ``l2_chains``
      - 2
      - 32
@@ -679,7 +682,7 @@ isolation ratios are not figures of the present design.
      - 61,120
      - 8,753
      - 0.070
-     - 1.309
+     - 1.364
      - yes
    * - ``chain_serial``
      - 2
@@ -688,7 +691,16 @@ isolation ratios are not figures of the present design.
      - 155,956
      - 10,374
      - 0.157
-     - 1.042
+     - 1.054
+     - yes
+   * - ``div_hogs``
+     - 2
+     - 32
+     - 125,979
+     - 83,233
+     - 36,084
+     - 0.339
+     - 1.077
      - yes
    * - ``div_queue``
      - 2
@@ -697,7 +709,16 @@ isolation ratios are not figures of the present design.
      - 15,203
      - 16,102
      - 0.868
-     - 0.900
+     - 0.849
+     - no
+   * - ``div_pair``
+     - 2
+     - 8
+     - 30,127
+     - 24,600
+     - 26,097
+     - 0.846
+     - 0.890
      - no
    * - ``l2_alone``
      - 2
@@ -706,16 +727,7 @@ isolation ratios are not figures of the present design.
      - 35,970
      - 41,897
      - 0.994
-     - 0.947
-     - no
-   * - ``fdiv_queue``
-     - 2
-     - 8
-     - 22,930
-     - 19,063
-     - 20,829
-     - 0.892
-     - 0.830
+     - 0.968
      - no
    * - ``l2_pair``
      - 2
@@ -724,34 +736,7 @@ isolation ratios are not figures of the present design.
      - 45,010
      - 52,366
      - 0.984
-     - 0.906
-     - no
-   * - ``div_hogs``
-     - 2
-     - 32
-     - 125,979
-     - 83,233
-     - 36,084
-     - 0.339
-     - 1.058
-     - yes
-   * - ``div_pair``
-     - 2
-     - 8
-     - 30,127
-     - 24,600
-     - 26,097
-     - 0.846
-     - 0.751
-     - no
-   * - ``chain_mixed``
-     - 2
-     - 40
-     - 169,176
-     - 169,176
-     - 9,533
-     - 0.482
-     - 1.152
+     - 0.978
      - yes
    * - ``fp_alu_split``
      - 2
@@ -760,8 +745,26 @@ isolation ratios are not figures of the present design.
      - 204,577
      - 185,567
      - 0.923
-     - 1.000
+     - 0.998
      - yes
+   * - ``chain_mixed``
+     - 2
+     - 40
+     - 169,176
+     - 169,176
+     - 9,533
+     - 0.482
+     - 1.169
+     - yes
+   * - ``fdiv_queue``
+     - 2
+     - 8
+     - 22,930
+     - 19,063
+     - 20,829
+     - 0.892
+     - 0.886
+     - no
    * - ``l2_chains``
      - 3
      - 32
@@ -769,7 +772,7 @@ isolation ratios are not figures of the present design.
      - 61,359
      - 8,687
      - 0.070
-     - 1.344
+     - 1.370
      - yes
    * - ``chain_serial``
      - 3
@@ -778,7 +781,16 @@ isolation ratios are not figures of the present design.
      - 156,812
      - 10,348
      - 0.146
-     - 1.069
+     - 1.016
+     - yes
+   * - ``div_hogs``
+     - 3
+     - 32
+     - 125,847
+     - 82,059
+     - 36,963
+     - 0.320
+     - 1.087
      - yes
    * - ``div_queue``
      - 3
@@ -787,7 +799,16 @@ isolation ratios are not figures of the present design.
      - 15,373
      - 15,794
      - 0.860
-     - 0.835
+     - 0.858
+     - no
+   * - ``div_pair``
+     - 3
+     - 8
+     - 30,302
+     - 24,697
+     - 25,871
+     - 0.849
+     - 0.933
      - no
    * - ``l2_alone``
      - 3
@@ -796,16 +817,7 @@ isolation ratios are not figures of the present design.
      - 35,891
      - 42,197
      - 0.949
-     - 0.898
-     - no
-   * - ``fdiv_queue``
-     - 3
-     - 8
-     - 22,766
-     - 18,963
-     - 20,771
-     - 0.904
-     - 0.882
+     - 0.929
      - no
    * - ``l2_pair``
      - 3
@@ -814,35 +826,8 @@ isolation ratios are not figures of the present design.
      - 45,023
      - 52,974
      - 0.986
-     - 0.847
+     - 0.954
      - no
-   * - ``div_hogs``
-     - 3
-     - 32
-     - 125,847
-     - 82,059
-     - 36,963
-     - 0.320
-     - 1.132
-     - yes
-   * - ``div_pair``
-     - 3
-     - 8
-     - 30,302
-     - 24,697
-     - 25,871
-     - 0.849
-     - 0.846
-     - no
-   * - ``chain_mixed``
-     - 3
-     - 40
-     - 168,346
-     - 168,346
-     - 9,677
-     - 0.514
-     - 1.169
-     - yes
    * - ``fp_alu_split``
      - 3
      - 48
@@ -850,75 +835,146 @@ isolation ratios are not figures of the present design.
      - 204,559
      - 185,724
      - 0.942
-     - 1.000
+     - 0.999
      - yes
+   * - ``chain_mixed``
+     - 3
+     - 40
+     - 168,346
+     - 168,346
+     - 9,677
+     - 0.514
+     - 1.175
+     - yes
+   * - ``fdiv_queue``
+     - 3
+     - 8
+     - 22,766
+     - 18,963
+     - 20,771
+     - 0.904
+     - 0.878
+     - no
 
-Per-thread mode is within 3% on 6 of the 10 mixes on seed 1 and on 5 of 10
-on seeds 2 and 3, so the result is 5 of 10 on the worst seed against the
-target of 8 of 10. Seeds 2 and 3 miss on ``div_pair`` too (0.751 and 0.846),
-which seed 1 meets with 1.086. On
-``l2_chains``, ``chain_serial``, ``div_hogs``, ``div_pair`` and
-``chain_mixed`` it commits more than any fixed level, because it gives each
-thread a level of its own. In ``l2_chains`` the three chain threads settle
-between 8 and 32 and the integer thread between 56 and 80. It
-misses on ``div_queue``, ``fdiv_queue``, ``l2_alone`` and ``l2_pair``,
-where the best level lies four or more steps from LEVEL_INIT and the fixed
-totals change by 0% to 12% per step.
+Per-thread mode is within 3% on 7 of the 10 mixes on seed 1, on 6 on seed 2
+and on 5 on seed 3, so the result is 5 of 10 on the worst seed against the
+target of 8 of 10. It misses on ``div_queue`` (0.849 to 0.858 of the best
+fixed total), ``fdiv_queue`` (0.846 to 0.886) and ``l2_alone`` (0.928 to
+0.968) on every seed, on ``div_pair`` on seeds 2 and 3 (0.890 and 0.933)
+and on ``l2_pair`` on seed 3 (0.954). The same sweep with the earlier
+per-thread rules (``make measure-caps`` on commit 7f12961) gave 6, 5 and 5
+of 10 on seeds 1 to 3. The joint trial and the reversed flags bring
+``l2_pair`` within 3% on seeds 1 and 2, and on seed 3 the same five mixes
+miss as before.
+
+On ``l2_chains``, ``chain_serial``, ``div_hogs`` and ``chain_mixed``
+per-thread mode commits more than any fixed level on every seed (1.016 to
+1.370 of the best), because it gives each thread a level of its own. In
+``l2_chains`` the three chain threads end between 8 and 32 and the integer
+thread at 80 or 88.
 
 Six mixes have their best level more than 3% above the totals at both
 LEVEL_INIT and HIGH, three of them (``div_queue``, ``fdiv_queue`` and
-``div_pair``) at LOW. No mix has its best level reliably at HIGH. The
-totals of ``l2_alone`` from 96 to 128 lie within 1.3% of each other, and
+``div_pair``) at LOW. No mix has its best level reliably at HIGH. On seed 1
+the totals of ``l2_alone`` from 96 to 128 lie within 1.3% of each other, and
 those of ``l2_pair`` from 80 to 128 within 0.5%.
 
-Global mode is below 0.3 of the best on ``l2_chains``, ``chain_serial`` and
+Global mode is below 0.35 of the best on ``l2_chains``, ``chain_serial`` and
 ``div_hogs``. As :doc:`units/gw_capctl` specifies, its first epoch after
-every grace period takes a step in the last direction, so on ``l2_chains``
-it stepped from 40 to HIGH in 58 epochs and came back only to 72, never
-below level 48, where the integer thread is starved.
+every grace period takes a step in the last direction. Its totals are those
+of the run on commit 7f12961 in every mix and seed.
 
-The ``LEVEL`` reads and the epoch counts of the per-thread runs show why
-per-thread mode misses. The epoch counts and the reference climber's state
-are printed with ``--print-levels=1``, which also gave the counts of a
-fixed run at level 40 below.
+The per-thread runs print the count of every epoch and the climber's state
+(``--print-levels=1``), and their ``LEVEL`` reads give the levels in force.
+The table below counts the trials on seed 3, where all five mixes miss.
+The levels held are those outside trials, from epoch 0 to the levels left
+after epoch 100.
 
-.. list-table:: Per-thread trials on seed 1, epochs 1 to 100
+.. list-table:: Per-thread trials of the missed mixes on seed 3, epochs 1 to 100
    :header-rows: 1
 
    * - Mix
+     - Best level
      - Epochs without a trial
-     - Trials accepted up
-     - Trials accepted down
-     - Final levels
-     - Epoch count at fixed level 40, mean and standard deviation
+     - Thread trials accepted, up and down
+     - Joint trials accepted, up and down
+     - Levels held, threads 0 to 3
+     - Per-thread / best
    * - ``div_queue``
-     - 40
-     - 8 of 32
-     - 5 of 28
-     - 48, 32, 64, 40
-     - 152, 37
+     - 8
+     - 22
+     - 4 of 32, 4 of 31
+     - 3 of 9, 0 of 6
+     - 40 to 72, 40 to 72, 40 to 48, 40 to 64
+     - 0.858
+   * - ``fdiv_queue``
+     - 8
+     - 19
+     - 5 of 33, 3 of 31
+     - 1 of 9, 1 of 8
+     - 40 to 64, 40 to 56, 16 to 40, 40 to 64
+     - 0.878
+   * - ``div_pair``
+     - 8
+     - 20
+     - 4 of 31, 9 of 33
+     - 1 of 8, 2 of 8
+     - 8 to 40, 8 to 40, 40 to 72, 8 to 40
+     - 0.933
    * - ``l2_alone``
-     - 42
-     - 7 of 31
-     - 7 of 27
-     - 56, 56, 24, 24
-     - 359, 35
+     - 104
+     - 28
+     - 10 of 34, 0 of 24
+     - 1 of 8, 0 of 6
+     - 40 to 72, 40 to 72, 40 to 64, 40 to 64
+     - 0.929
+   * - ``l2_pair``
+     - 88
+     - 16
+     - 10 of 38, 4 of 30
+     - 3 of 10, 0 of 6
+     - 40 to 96, 40 to 88, 40 to 56, 40 to 64
+     - 0.954
 
-A trial is decided on the count of one epoch of 512 cycles. That count
-varies from epoch to epoch by 10% to 24% (one standard deviation), while a
-step of all four threads together changes it by 1% to 12% in these mixes, a
-step of one thread by less, and THRESHOLD is 5. The trials are therefore accepted in either direction at about the same rate,
-whichever way the best level lies. In ``l2_alone`` only thread 0 matters,
-and it was tried 15 times, accepted 4 times and ended at 56, seven steps
-below its best level of 96. The trials of the three nearly idle threads are
-accepted on lucky epochs as often as any other, and each accept stores a
-high count that the next trials must beat. Every revert also starts a grace
-period of five turns, so about 40% of the epochs run without a trial. The
-first trial of every thread goes up, because a mode starts with every
-direction up, so in ``div_queue``, whose best level is four steps below
-LEVEL_INIT for every thread, the first downward trial comes in epoch 10.
+In ``div_queue`` no thread ran at level 8 on any seed, not even in a trial.
+The lowest level in force was 24 (thread 0, seed 2), and the levels held
+never went below 40 on seeds 1 and 3 or below 32 on seed 2. They rose
+instead, and after epoch 100 they stood between 48 and 88. Over the three
+seeds 16 of 99 upward and 8 of 87 downward thread trials were accepted, and
+8 of 27 upward and none of 18 downward joint trials. The three divide
+threads commit about 3,000 micro-ops each at any level, so the total follows
+integer thread 3, which commits 9,490 to 9,670 at fixed level 8 and 6,412 to
+6,679 in per-thread mode.
 
-.. list-table:: Isolation with the controller acting, lowest ratio over seeds 1 to 3 (``make measure-isolation``, commit fc55a98, EPOCH 1,024)
+In ``fdiv_queue`` only thread 2 was held below 32 on seeds 1 and 3, down to
+16, and it ran at 8 only in trials (four epochs on each seed). On seed 2 no
+thread was held below 24. In ``div_pair`` on seed 3 the two divide threads
+and integer thread 3 were held at 16 or below from epochs 99, 56 and 85 and
+reached 8 only after epoch 100, while integer thread 2 rose to 72. On seed 2
+every level held stayed between 16 and 40, and the downward moves came from
+joint trials (5 of 12 accepted), because no downward thread trial was
+accepted (0 of 27).
+
+In ``l2_alone`` only thread 0 matters, because the three nearly idle threads
+commit the same at every level. Its best level is 96 or 104, but it was
+never held above 72 on any seed, and its mean level in force over epochs 1
+to 100 was between 54 and 67. In ``l2_pair`` on seed 3 threads 0 and 1 were
+first held at 64 in epochs 48 and 49 and at 88 in epoch 82, so their mean
+levels were 65 and 61 against the best of 88. On seeds 1 and 2 they reached
+64 by epoch 22, and per-thread mode is within 3% there (0.980 and 0.978).
+
+A trial is still decided on the count of one epoch of 512 cycles. In the
+epochs of the per-thread runs that ran no trial, that count varies by 19%
+to 30% of its mean (one standard deviation) in the three divide mixes and
+by 7% to 16% in ``l2_alone`` and ``l2_pair``. A step of all four threads
+changes the fixed total by 0.2% to 10.6% between levels 8 and 40 in the
+divide mixes and by 7.2% or less above level 40 in the two L2 mixes, a step
+of one thread by less, and THRESHOLD is 5. Trials are therefore accepted in
+either direction at rates that do not follow the best level. Because a first
+rejection now only turns the candidate, 8 to 30 of the 100 epochs of a
+per-thread run go without a trial.
+
+.. list-table:: Isolation with the controller acting, lowest ratio over seeds 1 to 3 (``make measure-isolation``, commit 7b66bc8, EPOCH 1,024)
    :header-rows: 1
 
    * - Variant
@@ -932,29 +988,29 @@ LEVEL_INIT for every thread, the first downward trial comes in epoch 10.
      - per-thread
      - 0.999
      - 0.998
-     - 0.996
-     - 2 to 48, 0 to 26
+     - 0.998
+     - 12 to 45, 0 to 51
      - met
    * - ``l2``
      - per-thread
-     - 0.996
-     - 0.962
-     - 0.906
-     - 4,371 to 20,413, 9,196 to 20,984
+     - 0.981
+     - 1.007
+     - 0.929
+     - 7,244 to 17,149, 6,965 to 16,855
      - met
    * - ``fp``
      - per-thread
-     - 0.893
-     - 0.838
-     - 0.989
-     - 11,810 to 27,051, 19,996 to 31,204
+     - 0.807
+     - 1.028
+     - 0.804
+     - 254 to 27,396, 9,727 to 29,892
      - missed
    * - ``two``
      - per-thread
-     - 0.994
-     - 1.002
+     - 0.989
+     - 1.005
      - parked
-     - 1,010 to 1,155, 47 to 1,086
+     - 1,322 to 1,588, 100 to 1,776
      - met
    * - ``alu``
      - global
@@ -988,23 +1044,24 @@ LEVEL_INIT for every thread, the first downward trial comes in epoch 10.
 Thread 0 committed 105 loads of its chain in every window. It stopped at a
 cap in 31,940 to 31,999 of the 32,000 window cycles and was surely under
 miss hold in all of them. No neighbor was ever surely under miss hold. The
-estimate could not tell for up to 485 cycles of an ``l2`` neighbor, whose
-40-cycle fills come close to MISS_DELAY, and for none of the other
-neighbors. In per-thread mode the neighbors' levels moved between 24
-and 72 inside the window, and in global mode the shared level between 48
-and 112. Every ``LEVEL`` read agreed with the model.
+estimate could not tell for up to 492 cycles of an ``l2`` neighbor in
+per-thread mode and 485 in global mode, whose 40-cycle fills come close to
+MISS_DELAY, and for none of the other neighbors. In the ``LEVEL`` reads of
+the runs with the chain, the neighbors' levels lay between 24 and 80 in
+per-thread mode, and the shared level between 40 and 112 in global mode.
 
-The ``fp`` variant misses in per-thread mode. Its neighbors stop at a cap in
-most cycles, so each one's commits follow its own level, and the climber
-took different paths in the run with the chain and in the baseline. On
-seed 1 threads 1 and 2 stayed at 40 with the chain, apart from trials of
-one epoch. In the baseline thread 2 rose to 48 to 64 from epoch 18 and
-thread 1 went down to 32 from epoch 9, so the ratios are 0.838 for thread 2
-and 1.150 for thread 1. The three neighbors together commit 0.999
-to 1.003 of their baseline on each seed, so thread 0 takes nothing from
-them. The spread of the ``l2`` ratios in per-thread mode (0.906 to 1.034)
-has the same cause, and those neighbors together commit 0.986 to 0.996 of
-their baseline.
+The ``fp`` variant misses in per-thread mode, at 0.804 (thread 3, seed 1)
+and 0.807 (thread 1, seed 2). On seed 1 its neighbors stopped at a cap in
+22,451 to 27,396 of the 32,000 window cycles, so each one's commits follow
+its own level, and the climber took different paths in the run with the
+chain and in the baseline, where thread 0 is parked and never tried. In
+most epochs thread 3 ran at 32 and thread 2 at 40 to 48 with the chain, and
+thread 3 at 40 to 48 and thread 2 at 24 to 32 in the baseline, so the
+ratios are 0.804 for thread 3 and 1.383 for thread 2. The three neighbors
+together commit 0.999 to 1.001 of their baseline on each seed, so thread 0
+takes nothing from them. The spread of the ``l2`` ratios in per-thread mode
+(0.929 to 1.025) has the same cause, and those neighbors together commit
+0.977 to 0.993 of their baseline.
 
 The header and register block rows were run with ``make test-csr`` on
 commit 665b9e4. The cap controller rows were run with ``make test-capctl``
