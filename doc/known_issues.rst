@@ -55,34 +55,47 @@ Targets and measurements
    * - Per-thread mode within 3% of the best fixed cap (``make
        measure-caps``)
      - Missed. With the reset LOW, HIGH, STEP, LEVEL_INIT and GRACE, EPOCH
-       512 and THRESHOLD 5 over 100 epochs (commit fc55a98), per-thread mode
-       is within 3% on 5 of 10 mixes on the worst seed (6 on seed 1, 5 on
-       seeds 2 and 3). On seed 1 it misses on ``div_queue`` (0.781 of the
-       best fixed total, at level 8), ``fdiv_queue`` (0.830, level 8),
-       ``l2_alone`` (0.872, level 96) and ``l2_pair`` (0.908, level 112),
-       and seeds 2 and 3 miss on ``div_pair`` too (0.751 and 0.846). The count of one 512-cycle epoch varies by 10% to 24%
-       (one standard deviation) while a step of all four threads changes it
-       by 0% to 12%, so trials are accepted at random. In ``div_queue`` 8 of
-       32 upward and 5 of 28 downward trials were accepted although the best
-       level lies four steps down. About 40% of the epochs run without a
-       trial, because each revert sits the thread out for five turns, and
-       the first trial of every thread goes up. Every ``LEVEL`` read agreed
-       with the reference climber. The per-thread controller was not changed.
+       512 and THRESHOLD 5 over 100 epochs (per-thread and global mode on
+       commit 7b66bc8, fixed levels on commit 7f12961), per-thread mode is
+       within 3% on 5 of 10 mixes on the worst seed (7 on seed 1, 6 on seed
+       2, 5 on seed 3). It misses on ``div_queue`` (0.849 to 0.858 of the
+       best fixed total, at level 8), ``fdiv_queue`` (0.846 to 0.886, level
+       8) and ``l2_alone`` (0.928 to 0.968, level 96 or 104) on every seed,
+       on ``div_pair`` on seeds 2 and 3 (0.890 and 0.933, level 8) and on
+       ``l2_pair`` on seed 3 (0.954, level 88). A trial is decided on the
+       count of one 512-cycle epoch. In these mixes that count varies by 7%
+       to 30% (one standard deviation over the epochs without a trial),
+       while a step of all four threads changes the fixed total near the
+       best level by 10.6% or less, so trials are accepted at rates that do
+       not follow the best level. In ``div_queue`` no thread ran at level 8
+       on any seed, the levels held ended between 48 and 88, and 8 of 27
+       upward and none of 18 downward joint trials were accepted. In
+       ``l2_alone`` thread 0 was never held above 72. The per-thread rules
+       were changed once for this target, with the joint trial and the
+       reversed flag (a first rejection only turns the candidate, a second
+       starts a grace period). The same sweep with the earlier rules (``make
+       measure-caps`` on commit 7f12961) also gave 5 of 10 on the worst
+       seed, and 6 on seed 1. No further change of the controller was made.
+       Every ``LEVEL`` read agreed with the reference climber.
    * - Isolation with per-thread mode acting, FP neighbors (``make
        measure-isolation``)
-     - Missed at 0.838 (thread 2, seed 1) with EPOCH 1,024, so that 32
-       epochs end in each window. The FP neighbors stop at a cap in 11,810
-       to 27,051 of the 32,000 window cycles, and the climber takes
-       different paths with the chain and in the baseline, so one neighbor
-       falls to 0.838 while another rises to 1.150. The three neighbors
-       together commit 0.999 to 1.003 of their baseline. The other variants
-       are met in per-thread mode (lowest 0.906), and every variant in
-       global mode (lowest 0.982).
+     - Missed at 0.804 (thread 3, seed 1) and 0.807 (thread 1, seed 2) on
+       commit 7b66bc8, with EPOCH 1,024 so that 32 epochs end in each
+       window. On seed 1 the FP neighbors stop at a cap in 22,451 to 27,396
+       of the 32,000 window cycles, and the climber takes different paths
+       with the chain and in the baseline, so one neighbor falls to 0.804
+       while another rises to 1.383. The three neighbors together commit
+       0.999 to 1.001 of their baseline. The joint trial and the reversed
+       flag did not remove the miss, which the earlier rules also had
+       (``make measure-isolation`` on commit fc55a98). The other variants
+       are met in per-thread mode (lowest 0.929, ``l2``), and every variant
+       in global mode (lowest 0.982).
    * - No cap mix with its best level reliably at HIGH (``make
        measure-caps``)
      - Weakness of the mix set. The best levels of ``l2_alone`` and
-       ``l2_pair`` on seed 1 are 96 and 112, with the totals from 96 (80)
-       up to 128 within 1.3% (0.5%) of each other.
+       ``l2_pair`` on seed 1 (fixed runs on commit 7f12961) are 96 and
+       112, with the totals from 96 (80) up to 128 within 1.3% (0.5%) of
+       each other.
    * - Coverage (90% of lines and branches, test-plan cover points)
      - Lines and branches are at 100% of ``rtl/`` (commit 3530338), but 6
        of the 135 cover points are hit by no run of ``make test`` and are
