@@ -963,7 +963,7 @@ first held at 64 in epochs 48 and 49 and at 88 in epoch 82, so their mean
 levels were 65 and 61 against the best of 88. On seeds 1 and 2 they reached
 64 by epoch 22, and per-thread mode is within 3% there (0.980 and 0.978).
 
-A trial is still decided on the count of one epoch of 512 cycles. In the
+A trial is decided on the count of one epoch of 512 cycles. In the
 epochs of the per-thread runs that ran no trial, that count varies by 19%
 to 30% of its mean (one standard deviation) in the three divide mixes and
 by 7% to 16% in ``l2_alone`` and ``l2_pair``. A step of all four threads
@@ -971,8 +971,8 @@ changes the fixed total by 0.2% to 10.6% between levels 8 and 40 in the
 divide mixes and by 7.2% or less above level 40 in the two L2 mixes, a step
 of one thread by less, and THRESHOLD is 5. Trials are therefore accepted in
 either direction at rates that do not follow the best level. Because a first
-rejection now only turns the candidate, 8 to 30 of the 100 epochs of a
-per-thread run go without a trial.
+rejection only turns the candidate, without a grace period, 8 to 30 of the
+100 epochs of a per-thread run go without a trial.
 
 .. list-table:: Isolation with the controller acting, lowest ratio over seeds 1 to 3 (``make measure-isolation``, commit 7b66bc8, EPOCH 1,024)
    :header-rows: 1
