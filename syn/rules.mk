@@ -29,7 +29,7 @@ SMALL_TOP = $(SMALL_DIR)/gw_top/results/asap7/gw_small/base
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: synth synth-netlist synth-sta small-sta pnr pnr-units pnr-check unit-sizes unit-table gate-netlist gate-reset gate-top
+.PHONY: synth synth-netlist synth-sta small-sta small-place small-place-sta port-budgets pnr pnr-units pnr-check unit-sizes unit-table gate-netlist gate-reset gate-top
 
 # netlist timing, $(1) run directory, $(2) netlist files, $(3) top, $(4) units to report
 define netlist_sta
@@ -93,6 +93,35 @@ synth-unit-paths-%:
 
 small-sta:
 	$(call netlist_sta,$(SMALL_DIR)/gw_top,$(SMALL_TOP)/1_2_yosys.v,gw_top,$(ENGINE_UNITS))
+
+# port budgets of every unit from the whole small engine, WIRE_PS between units
+WIRE_PS ?= 100
+BUDGET_DIR = $(SMALL_DIR)/gw_top/budgets
+port-budgets:
+	@mkdir -p $(BUDGET_DIR)
+	WC_LIB_FILES="$(call orfs_var,WC_LIB_FILES)" NETLIST=$(SMALL_TOP)/1_2_yosys.v TOP=gw_top \
+	  SDC=$(GW_ROOT)/syn/constraint.sdc WIRE_PS=$(WIRE_PS) UNITS="$(PNR_UNITS)" \
+	  REPORT=$(BUDGET_DIR)/budgets.txt SDC_OUT=$(BUDGET_DIR)/budgets.sdc \
+	  nice -n 10 $(STA) -no_splash -exit $(GW_ROOT)/syn/port_budgets.tcl > $(BUDGET_DIR)/sta.log 2>&1 \
+	  || (tail -20 $(BUDGET_DIR)/sta.log; exit 1)
+	@cat $(BUDGET_DIR)/budgets.txt
+
+# whole small engine through global placement and resizing, timed with
+# placement parasitics
+small-place:
+	@mkdir -p $(SMALL_DIR)/gw_top
+	$(TIME) -a -o $(SMALL_DIR)/gw_top/runtime.txt sh -c '$(ORFS) GW_BUILD=small WORK_HOME=$(SMALL_DIR)/gw_top place'
+	$(MAKE) --no-print-directory small-place-sta
+
+small-place-sta:
+	@mkdir -p $(SMALL_DIR)/gw_top/place/sta
+	$(CORNER_LIBS) ODB=$(SMALL_TOP)/3_place.odb SDC=$(GW_ROOT)/syn/constraint.sdc \
+	  SET_RC=$(FLOW_HOME)/platforms/asap7/setRC.tcl REPORT_DIR=$(SMALL_DIR)/gw_top/place/sta \
+	  $(TIME) -a -o $(SMALL_DIR)/gw_top/place/runtime.txt nice -n 10 $(OPENROAD) -no_init -no_splash \
+	  -threads $(SYN_CORES) -exit $(GW_ROOT)/syn/sta.tcl > $(SMALL_DIR)/gw_top/place/sta/sta.log 2>&1 \
+	  || (tail -20 $(SMALL_DIR)/gw_top/place/sta/sta.log; exit 1)
+	sh $(GW_ROOT)/syn/summary.sh $(SMALL_DIR)/gw_top/place/sta $(ENGINE_UNITS) \
+	  > $(SMALL_DIR)/gw_top/place/sta/summary.log; status=$$?; cat $(SMALL_DIR)/gw_top/place/sta/summary.log; exit $$status
 
 # small build, layout per unit
 pnr: pnr-units pnr-check gate-reset gate-top

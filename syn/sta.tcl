@@ -1,21 +1,34 @@
 set report_dir $::env(REPORT_DIR)
 set corners {WC BC}
 
+# placed database in OpenROAD, or netlists before placement in OpenSTA
+set placed [info exists ::env(ODB)]
+if {$placed} {
+  read_db $::env(ODB)
+}
 define_corners {*}$corners
 foreach corner $corners {
   foreach lib $::env(${corner}_LIB_FILES) {
     read_liberty -corner $corner $lib
   }
 }
-foreach netlist $::env(NETLIST) {
-  read_verilog $netlist
+if {!$placed} {
+  foreach netlist $::env(NETLIST) {
+    read_verilog $netlist
+  }
+  link_design $::env(TOP)
 }
-link_design $::env(TOP)
 read_sdc $::env(SDC)
 
 # The reset net is not buffered before placement and loads every flop. Its
-# port is disabled so that neither its paths nor its slew reach the data pins.
-set_disable_timing [get_ports i_rst_n]
+# port is disabled there, so that neither its paths nor its slew reach the
+# data pins. After placement it is buffered and timed like any input.
+if {$placed} {
+  source $::env(SET_RC)
+  estimate_parasitics -placement
+} else {
+  set_disable_timing [get_ports i_rst_n]
+}
 
 source [file join [file dirname [info script]] sta_procs.tcl]
 
@@ -28,7 +41,7 @@ proc picoseconds {seconds} {
 # the ports, have no unit.
 proc unit_of {name} {
   set name [string trimleft $name \\]
-  if {[regexp {^(u_[A-Za-z0-9_]+)[./]} $name -> unit]} {
+  if {[regexp {^(u_[A-Za-z0-9_]+)\\?[./]} $name -> unit]} {
     return $unit
   }
   return top
