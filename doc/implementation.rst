@@ -65,11 +65,11 @@ has its own minimum and maximum delay.
    * - Clock ``core_clock`` on ``i_clk``
      - 2604 ps
    * - Input delay, maximum
-     - 651 ps (a quarter of the cycle)
+     - 651 ps (a quarter of the cycle), unless a unit budget is given
    * - Input delay, minimum
      - 260 ps
    * - Output delay, maximum
-     - 651 ps
+     - 651 ps, unless a unit budget is given
    * - Output delay, minimum
      - 52 ps
    * - Input driver
@@ -89,6 +89,1112 @@ flop, so ``syn/sta.tcl`` disables timing through the ``i_rst_n`` port (with
 pins, and only data paths are timed. The layout flow buffers the reset net
 during placement, and from then on reset paths are timed like any other
 input.
+
+Port budgets
+~~~~~~~~~~~~
+
+A unit that is laid out as its own top sees its neighbors only through the
+delays of its ports. A quarter cycle on each side is too little for a path
+that runs straight through a unit late in the cycle, and too much for an input
+that a neighbor drives from a flop. The maximum delays of the unit ports are
+therefore taken from the whole small engine. The maximum input delay of a port
+is the latest arrival at its driver, and the maximum output delay is the part
+of the cycle that its receivers still need after the port (the cycle less
+the earliest required time at any receiver outside the unit). Both are taken
+at WC over every bit of the port and include 100 ps for the wire between the
+two units, which the synthesized netlist does not have. A path from one unit
+into the next is therefore checked in each unit with 100 ps less slack than it
+has in the engine, and a path through a unit with 200 ps less.
+
+``make port-budgets`` reads the synthesized netlist of the small build
+(``make gate-netlist``) with ``syn/port_budgets.tcl``, follows every port of
+every unit instance to the cells that drive and load it, and writes a table
+and the SDC lines of every unit. The lines are copied unchanged into
+``syn/constraint.sdc``, where they are selected by the name of the design
+(``current_design``), so the engine and the full-build runs of ``gw_top``
+keep the quarter-cycle budgets. The budgets below were derived from the
+engine of commit 7f12961. gw_freelist is dissolved in that netlist, so its
+ports are followed through the ports of its two register files.
+
+The minimum delays are not derived. The engine is timed with ideal clocks,
+and its earliest arrivals leave out the insertion delay of the neighbor, so
+every port keeps the clock-tree figures above (260 ps on inputs, 52 ps on
+outputs). The reset and the clock have no unit budget. Ports whose neighbor
+is a port of the engine are budgeted like the others, at the quarter cycle of
+the engine port plus the wire. Seven port groups have no timed neighbor in the
+engine and keep the default of 651 ps. The mapped vectors of gw_rat are tied
+to zero in synthesis, and the free vectors of gw_freelist and the live-slot
+vector of gw_replay reach no timed endpoint.
+
+.. list-table:: gw_flush (``make port-budgets``, engine of commit 7f12961)
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Min (ps)
+     - Max (ps)
+     - Reason
+   * - ``o_flush_valid``
+     - 2
+     - 52.1
+     - 751
+     - the engine ports need 651 ps
+   * - ``o_flush``
+     - 20
+     - 52.1
+     - 1616
+     - gw_acct, gw_freelist, gw_rat, gw_replay, gw_rob, gw_sched and gw_tsel need 1515 ps
+   * - ``o_trap_valid``
+     - 2
+     - 52.1
+     - 752
+     - the engine ports need 651 ps
+   * - ``o_trap``
+     - 44
+     - 52.1
+     - 752
+     - the engine ports need 651 ps
+   * - ``i_park``
+     - 2
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``o_parked``
+     - 2
+     - 52.1
+     - 752
+     - the engine ports need 651 ps
+   * - ``i_resolve_valid``
+     - 2
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_resolve``
+     - 156
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_ckpt_valid``
+     - 4
+     - 260.4
+     - 211
+     - from gw_acct at 111 ps
+   * - ``i_ckpt_owner``
+     - 4
+     - 260.4
+     - 224
+     - from gw_acct at 124 ps
+   * - ``i_seq_next``
+     - 12
+     - 260.4
+     - 218
+     - from gw_acct at 117 ps
+   * - ``i_trap_req``
+     - 58
+     - 260.4
+     - 803
+     - from gw_rob at 702 ps
+   * - ``i_ckpt_seq``
+     - 24
+     - 260.4
+     - 213
+     - from gw_acct at 112 ps
+   * - ``i_ckpt_ftag``
+     - 64
+     - 260.4
+     - 203
+     - from gw_acct at 102 ps
+   * - ``i_rob_head_valid``
+     - 2
+     - 260.4
+     - 572
+     - from gw_rob at 471 ps
+   * - ``i_rob_head_seq``
+     - 12
+     - 260.4
+     - 247
+     - from gw_rob at 147 ps
+   * - ``i_rob_head_ftag``
+     - 32
+     - 260.4
+     - 775
+     - from gw_rob at 674 ps
+   * - ``i_rq_head_valid``
+     - 2
+     - 260.4
+     - 332
+     - from gw_tsel at 232 ps
+   * - ``i_rq_head_ftag``
+     - 32
+     - 260.4
+     - 235
+     - from gw_tsel at 135 ps
+   * - ``i_thread_empty``
+     - 2
+     - 260.4
+     - 474
+     - from gw_acct at 373 ps
+   * - ``o_restore``
+     - 8
+     - 52.1
+     - 525
+     - gw_rat needs 425 ps
+   * - ``o_flush_pend``
+     - 2
+     - 52.1
+     - 1516
+     - gw_rob and gw_tsel need 1415 ps
+   * - ``o_park_active``
+     - 2
+     - 52.1
+     - 1572
+     - gw_acct, gw_capctl and gw_tsel need 1471 ps
+   * - ``o_flush_port``
+     - 178
+     - 52.1
+     - 752
+     - the engine ports need 651 ps
+
+.. list-table:: gw_replay (``make port-budgets``, engine of commit 7f12961)
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Min (ps)
+     - Max (ps)
+     - Reason
+   * - ``o_spec_cancel``
+     - 10
+     - 52.1
+     - 752
+     - the engine ports need 651 ps
+   * - ``o_spec_clear``
+     - 10
+     - 52.1
+     - 752
+     - the engine ports need 651 ps
+   * - ``i_lsu_valid``
+     - 2
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_lsu_status``
+     - 4
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_flush``
+     - 20
+     - 260.4
+     - 845
+     - from gw_flush at 744 ps
+   * - ``o_phase``
+     - 3
+     - 52.1
+     - 505
+     - gw_sched needs 404 ps
+   * - ``i_load_sel_valid``
+     - 2
+     - 260.4
+     - 1587
+     - from gw_sched at 1486 ps
+   * - ``i_load_sel_entry``
+     - 6
+     - 260.4
+     - 1045
+     - from gw_sched at 944 ps
+   * - ``i_load_sel``
+     - 172
+     - 260.4
+     - 1653
+     - from gw_sched at 1553 ps
+   * - ``o_clear_mask``
+     - 10
+     - 52.1
+     - 706
+     - gw_busy and gw_sched need 605 ps
+   * - ``o_cancel_mask``
+     - 10
+     - 52.1
+     - 960
+     - gw_busy and gw_sched need 860 ps
+   * - ``o_load_release_valid``
+     - 2
+     - 52.1
+     - 335
+     - gw_sched needs 235 ps
+   * - ``o_load_release_entry``
+     - 6
+     - 52.1
+     - 345
+     - gw_sched needs 244 ps
+   * - ``o_load_retry_valid``
+     - 2
+     - 52.1
+     - 319
+     - gw_sched needs 219 ps
+   * - ``o_load_retry_entry``
+     - 6
+     - 52.1
+     - 333
+     - gw_sched needs 232 ps
+   * - ``o_miss``
+     - 24
+     - 52.1
+     - 772
+     - gw_rob needs 671 ps
+   * - ``o_slot_live``
+     - 10
+     - 52.1
+     - 651.0
+     - no timed receiver in the engine, default
+
+.. list-table:: gw_csr (``make port-budgets``, engine of commit 7f12961)
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Min (ps)
+     - Max (ps)
+     - Reason
+   * - ``i_psel``
+     - 1
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_penable``
+     - 1
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_pwrite``
+     - 1
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_paddr``
+     - 12
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_pwdata``
+     - 32
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_pstrb``
+     - 4
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_pprot``
+     - 3
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``o_prdata``
+     - 32
+     - 52.1
+     - 752
+     - the engine ports need 651 ps
+   * - ``o_pready``
+     - 1
+     - 52.1
+     - 751
+     - the engine ports need 651 ps
+   * - ``o_pslverr``
+     - 1
+     - 52.1
+     - 751
+     - the engine ports need 651 ps
+   * - ``i_commit``
+     - 180
+     - 260.4
+     - 284
+     - from gw_rob at 183 ps
+   * - ``o_cfg``
+     - 235
+     - 52.1
+     - 1658
+     - gw_acct, gw_capctl and gw_tsel need 1557 ps
+   * - ``i_level``
+     - 18
+     - 260.4
+     - 201
+     - from gw_capctl at 100 ps
+   * - ``i_occ``
+     - 126
+     - 260.4
+     - 219
+     - from gw_acct at 118 ps
+   * - ``i_stall``
+     - 8
+     - 260.4
+     - 1334
+     - from gw_acct at 1234 ps
+
+.. list-table:: gw_capctl (``make port-budgets``, engine of commit 7f12961)
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Min (ps)
+     - Max (ps)
+     - Reason
+   * - ``i_cfg``
+     - 235
+     - 260.4
+     - 212
+     - from gw_csr at 111 ps
+   * - ``i_park_active``
+     - 2
+     - 260.4
+     - 214
+     - from gw_flush at 114 ps
+   * - ``i_commit``
+     - 180
+     - 260.4
+     - 284
+     - from gw_rob at 183 ps
+   * - ``o_level``
+     - 18
+     - 52.1
+     - 993
+     - gw_csr needs 892 ps
+   * - ``o_cap``
+     - 126
+     - 52.1
+     - 1806
+     - gw_acct needs 1706 ps
+   * - ``o_miss_cap``
+     - 63
+     - 52.1
+     - 1832
+     - gw_acct needs 1731 ps
+
+.. list-table:: gw_freelist (``make port-budgets``, engine of commit 7f12961)
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Min (ps)
+     - Max (ps)
+     - Reason
+   * - ``i_flush``
+     - 40
+     - 260.4
+     - 845
+     - from gw_flush at 744 ps
+   * - ``i_commit``
+     - 360
+     - 260.4
+     - 284
+     - from gw_rob at 183 ps
+   * - ``i_r1``
+     - 856
+     - 260.4
+     - 1336
+     - from gw_acct at 1236 ps
+   * - ``i_ckpt_valid``
+     - 8
+     - 260.4
+     - 211
+     - from gw_acct at 111 ps
+   * - ``i_ckpt_owner``
+     - 8
+     - 260.4
+     - 224
+     - from gw_acct at 124 ps
+   * - ``o_int_pre_valid``
+     - 4
+     - 52.1
+     - 1729
+     - gw_acct needs 1628 ps
+   * - ``o_int_pre``
+     - 20
+     - 52.1
+     - 765
+     - gw_acct needs 665 ps
+   * - ``i_int_mapped``
+     - 24
+     - 260.4
+     - 651.0
+     - tied to zero by gw_rat in synthesis, default
+   * - ``o_int_free``
+     - 24
+     - 52.1
+     - 651.0
+     - no timed receiver in the engine, default
+   * - ``o_fp_pre_valid``
+     - 4
+     - 52.1
+     - 1720
+     - gw_acct needs 1619 ps
+   * - ``o_fp_pre``
+     - 20
+     - 52.1
+     - 725
+     - gw_acct needs 624 ps
+   * - ``i_fp_mapped``
+     - 24
+     - 260.4
+     - 651.0
+     - tied to zero by gw_rat in synthesis, default
+   * - ``o_fp_free``
+     - 24
+     - 52.1
+     - 651.0
+     - no timed receiver in the engine, default
+
+.. list-table:: gw_acct (``make port-budgets``, engine of commit 7f12961)
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Min (ps)
+     - Max (ps)
+     - Reason
+   * - ``i_resolve_valid``
+     - 2
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_resolve``
+     - 156
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_st_release_valid``
+     - 1
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_st_release_thread``
+     - 1
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_st_release_count``
+     - 3
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_head_missed``
+     - 2
+     - 260.4
+     - 737
+     - from gw_rob at 637 ps
+   * - ``i_cfg``
+     - 235
+     - 260.4
+     - 212
+     - from gw_csr at 111 ps
+   * - ``i_flush``
+     - 20
+     - 260.4
+     - 845
+     - from gw_flush at 744 ps
+   * - ``i_park_active``
+     - 2
+     - 260.4
+     - 214
+     - from gw_flush at 114 ps
+   * - ``i_head_valid``
+     - 8
+     - 260.4
+     - 351
+     - from gw_tsel at 251 ps
+   * - ``i_head_uop``
+     - 632
+     - 260.4
+     - 240
+     - from gw_tsel at 139 ps
+   * - ``i_prio_order``
+     - 2
+     - 260.4
+     - 418
+     - from gw_tsel at 317 ps
+   * - ``i_eligible``
+     - 2
+     - 260.4
+     - 674
+     - from gw_tsel at 573 ps
+   * - ``o_take``
+     - 6
+     - 52.1
+     - 682
+     - gw_tsel needs 581 ps
+   * - ``o_r1``
+     - 428
+     - 52.1
+     - 713
+     - gw_busy, gw_freelist, gw_rat and gw_rob need 613 ps
+   * - ``i_int_pre_valid``
+     - 4
+     - 260.4
+     - 212
+     - from gw_freelist at 111 ps
+   * - ``i_int_pre``
+     - 20
+     - 260.4
+     - 216
+     - from gw_freelist at 116 ps
+   * - ``i_fp_pre_valid``
+     - 4
+     - 260.4
+     - 214
+     - from gw_freelist at 113 ps
+   * - ``i_fp_pre``
+     - 20
+     - 260.4
+     - 217
+     - from gw_freelist at 116 ps
+   * - ``i_rob_pre_valid``
+     - 8
+     - 260.4
+     - 212
+     - from gw_rob at 111 ps
+   * - ``i_rob_pre_row``
+     - 16
+     - 260.4
+     - 207
+     - from gw_rob at 106 ps
+   * - ``i_cap``
+     - 126
+     - 260.4
+     - 200
+     - from gw_capctl at 99 ps
+   * - ``i_miss_cap``
+     - 63
+     - 260.4
+     - 201
+     - from gw_capctl at 100 ps
+   * - ``i_commit``
+     - 180
+     - 260.4
+     - 284
+     - from gw_rob at 183 ps
+   * - ``i_sched_release``
+     - 8
+     - 260.4
+     - 744
+     - from gw_sched at 643 ps
+   * - ``i_sched_kill``
+     - 8
+     - 260.4
+     - 608
+     - from gw_sched at 507 ps
+   * - ``i_ds_kill``
+     - 8
+     - 260.4
+     - 878
+     - from gw_rat at 777 ps
+   * - ``o_ckpt_valid``
+     - 4
+     - 52.1
+     - 2066
+     - gw_flush and gw_freelist need 1966 ps
+   * - ``o_ckpt_owner``
+     - 4
+     - 52.1
+     - 541
+     - gw_flush and gw_freelist need 440 ps
+   * - ``o_ckpt_seq``
+     - 24
+     - 52.1
+     - 374
+     - gw_flush needs 274 ps
+   * - ``o_ckpt_ftag``
+     - 64
+     - 52.1
+     - 915
+     - gw_flush needs 815 ps
+   * - ``o_seq_next``
+     - 12
+     - 52.1
+     - 2073
+     - gw_flush and gw_rob need 1973 ps
+   * - ``o_occ``
+     - 126
+     - 52.1
+     - 1032
+     - gw_csr and gw_tsel need 932 ps
+   * - ``o_thread_empty``
+     - 2
+     - 52.1
+     - 176
+     - gw_flush needs 76 ps
+   * - ``o_cap_fail``
+     - 2
+     - 52.1
+     - 146
+     - gw_tsel needs 46 ps
+   * - ``o_stall``
+     - 8
+     - 52.1
+     - 535
+     - gw_csr needs 435 ps
+
+.. list-table:: gw_tsel (``make port-budgets``, engine of commit 7f12961)
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Min (ps)
+     - Max (ps)
+     - Reason
+   * - ``i_dec_valid``
+     - 8
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_dec_uop``
+     - 632
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``o_dec_ready``
+     - 8
+     - 52.1
+     - 752
+     - the engine ports need 651 ps
+   * - ``o_fetch_gate``
+     - 2
+     - 52.1
+     - 752
+     - the engine ports need 651 ps
+   * - ``i_park``
+     - 2
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``o_head_valid``
+     - 8
+     - 52.1
+     - 1592
+     - gw_acct and gw_flush need 1492 ps
+   * - ``o_head_uop``
+     - 632
+     - 52.1
+     - 1791
+     - gw_acct and gw_flush need 1691 ps
+   * - ``o_prio_order``
+     - 2
+     - 52.1
+     - 1429
+     - gw_acct needs 1329 ps
+   * - ``o_eligible``
+     - 2
+     - 52.1
+     - 1403
+     - gw_acct needs 1303 ps
+   * - ``i_take``
+     - 6
+     - 260.4
+     - 1283
+     - from gw_acct at 1182 ps
+   * - ``i_cap_fail``
+     - 2
+     - 260.4
+     - 1082
+     - from gw_acct at 982 ps
+   * - ``i_sched_occ``
+     - 8
+     - 260.4
+     - 219
+     - from gw_acct at 118 ps
+   * - ``i_head_missed``
+     - 2
+     - 260.4
+     - 737
+     - from gw_rob at 637 ps
+   * - ``i_cfg``
+     - 235
+     - 260.4
+     - 212
+     - from gw_csr at 111 ps
+   * - ``i_flush``
+     - 20
+     - 260.4
+     - 845
+     - from gw_flush at 744 ps
+   * - ``i_flush_pend``
+     - 2
+     - 260.4
+     - 559
+     - from gw_flush at 458 ps
+   * - ``i_park_active``
+     - 2
+     - 260.4
+     - 214
+     - from gw_flush at 114 ps
+
+.. list-table:: gw_rat (``make port-budgets``, engine of commit 7f12961)
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Min (ps)
+     - Max (ps)
+     - Reason
+   * - ``i_flush``
+     - 20
+     - 260.4
+     - 845
+     - from gw_flush at 744 ps
+   * - ``i_commit``
+     - 180
+     - 260.4
+     - 284
+     - from gw_rob at 183 ps
+   * - ``i_r1``
+     - 428
+     - 260.4
+     - 1336
+     - from gw_acct at 1236 ps
+   * - ``o_ds``
+     - 448
+     - 52.1
+     - 1093
+     - gw_busy, gw_rob and gw_sched need 993 ps
+   * - ``i_restore``
+     - 8
+     - 260.4
+     - 550
+     - from gw_flush at 449 ps
+   * - ``o_ds_kill``
+     - 8
+     - 52.1
+     - 758
+     - gw_acct needs 657 ps
+   * - ``o_int_mapped``
+     - 24
+     - 52.1
+     - 651.0
+     - no timed receiver in the engine, default
+   * - ``o_fp_mapped``
+     - 24
+     - 52.1
+     - 651.0
+     - no timed receiver in the engine, default
+
+.. list-table:: gw_busy (``make port-budgets``, engine of commit 7f12961)
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Min (ps)
+     - Max (ps)
+     - Reason
+   * - ``i_late_valid``
+     - 2
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_late``
+     - 50
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_r1``
+     - 428
+     - 260.4
+     - 1336
+     - from gw_acct at 1236 ps
+   * - ``i_ds``
+     - 448
+     - 260.4
+     - 898
+     - from gw_rat at 797 ps
+   * - ``o_src_ready``
+     - 12
+     - 52.1
+     - 493
+     - gw_sched needs 392 ps
+   * - ``o_src_poison``
+     - 120
+     - 52.1
+     - 404
+     - gw_sched needs 304 ps
+   * - ``i_wake_valid``
+     - 6
+     - 260.4
+     - 844
+     - from gw_sched at 743 ps
+   * - ``i_wake_tag``
+     - 36
+     - 260.4
+     - 847
+     - from gw_sched at 747 ps
+   * - ``i_wake_poison``
+     - 60
+     - 260.4
+     - 865
+     - from gw_sched at 764 ps
+   * - ``i_clear_mask``
+     - 10
+     - 260.4
+     - 1493
+     - from gw_replay at 1392 ps
+   * - ``i_cancel_mask``
+     - 10
+     - 260.4
+     - 1496
+     - from gw_replay at 1395 ps
+   * - ``i_slot_live``
+     - 10
+     - 260.4
+     - 234
+     - from gw_replay at 133 ps
+   * - ``i_int_free``
+     - 24
+     - 260.4
+     - 203
+     - from gw_freelist at 102 ps
+   * - ``i_fp_free``
+     - 24
+     - 260.4
+     - 202
+     - from gw_freelist at 102 ps
+
+.. list-table:: gw_rob (``make port-budgets``, engine of commit 7f12961)
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Min (ps)
+     - Max (ps)
+     - Reason
+   * - ``i_cmp_valid``
+     - 6
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_cmp``
+     - 108
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_late_valid``
+     - 2
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_late``
+     - 50
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``o_head_valid``
+     - 2
+     - 52.1
+     - 1871
+     - gw_flush needs 1771 ps
+   * - ``i_flush``
+     - 20
+     - 260.4
+     - 845
+     - from gw_flush at 744 ps
+   * - ``i_flush_pend``
+     - 2
+     - 260.4
+     - 559
+     - from gw_flush at 458 ps
+   * - ``i_r1``
+     - 428
+     - 260.4
+     - 1336
+     - from gw_acct at 1236 ps
+   * - ``o_pre_valid``
+     - 8
+     - 52.1
+     - 1715
+     - gw_acct needs 1614 ps
+   * - ``o_pre_row``
+     - 16
+     - 52.1
+     - 881
+     - gw_acct needs 780 ps
+   * - ``i_seq_next``
+     - 12
+     - 260.4
+     - 218
+     - from gw_acct at 117 ps
+   * - ``i_ds``
+     - 448
+     - 260.4
+     - 898
+     - from gw_rat at 797 ps
+   * - ``i_miss``
+     - 24
+     - 260.4
+     - 1509
+     - from gw_replay at 1409 ps
+   * - ``o_commit``
+     - 180
+     - 52.1
+     - 1694
+     - the engine ports, gw_acct, gw_capctl, gw_csr, gw_freelist and gw_rat need 1594 ps
+   * - ``o_trap_req``
+     - 58
+     - 52.1
+     - 150
+     - gw_flush needs 49 ps
+   * - ``o_head_missed``
+     - 2
+     - 52.1
+     - 828
+     - gw_acct and gw_tsel need 728 ps
+   * - ``o_head_seq``
+     - 12
+     - 52.1
+     - 1813
+     - gw_flush needs 1713 ps
+   * - ``o_head_ftag``
+     - 32
+     - 52.1
+     - 947
+     - gw_flush needs 847 ps
+
+.. list-table:: gw_sched (``make port-budgets``, engine of commit 7f12961)
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Min (ps)
+     - Max (ps)
+     - Reason
+   * - ``o_iss_valid``
+     - 6
+     - 52.1
+     - 752
+     - the engine ports need 651 ps
+   * - ``o_iss``
+     - 516
+     - 52.1
+     - 751
+     - the engine ports need 651 ps
+   * - ``i_div_busy``
+     - 1
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_fdiv_busy``
+     - 1
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_late_valid``
+     - 2
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_late``
+     - 50
+     - 260.4
+     - 751
+     - from the engine ports at 651 ps
+   * - ``i_flush``
+     - 20
+     - 260.4
+     - 845
+     - from gw_flush at 744 ps
+   * - ``i_ds``
+     - 448
+     - 260.4
+     - 898
+     - from gw_rat at 797 ps
+   * - ``i_clear_mask``
+     - 10
+     - 260.4
+     - 1493
+     - from gw_replay at 1392 ps
+   * - ``i_cancel_mask``
+     - 10
+     - 260.4
+     - 1496
+     - from gw_replay at 1395 ps
+   * - ``i_slot_live``
+     - 10
+     - 260.4
+     - 234
+     - from gw_replay at 133 ps
+   * - ``i_src_ready``
+     - 12
+     - 260.4
+     - 2011
+     - from gw_busy at 1911 ps
+   * - ``i_src_poison``
+     - 120
+     - 260.4
+     - 2040
+     - from gw_busy at 1939 ps
+   * - ``o_wake_valid``
+     - 6
+     - 52.1
+     - 868
+     - gw_busy needs 768 ps
+   * - ``o_wake_tag``
+     - 36
+     - 52.1
+     - 920
+     - gw_busy needs 819 ps
+   * - ``o_wake_poison``
+     - 60
+     - 52.1
+     - 946
+     - gw_busy needs 845 ps
+   * - ``i_phase``
+     - 3
+     - 260.4
+     - 243
+     - from gw_replay at 143 ps
+   * - ``o_load_sel_valid``
+     - 2
+     - 52.1
+     - 415
+     - gw_replay needs 314 ps
+   * - ``o_load_sel_entry``
+     - 6
+     - 52.1
+     - 239
+     - gw_replay needs 138 ps
+   * - ``o_load_sel``
+     - 172
+     - 52.1
+     - 694
+     - gw_replay needs 593 ps
+   * - ``i_load_release_valid``
+     - 2
+     - 260.4
+     - 1388
+     - from gw_replay at 1287 ps
+   * - ``i_load_release_entry``
+     - 6
+     - 260.4
+     - 1432
+     - from gw_replay at 1332 ps
+   * - ``i_load_retry_valid``
+     - 2
+     - 260.4
+     - 1426
+     - from gw_replay at 1326 ps
+   * - ``i_load_retry_entry``
+     - 6
+     - 260.4
+     - 1468
+     - from gw_replay at 1367 ps
+   * - ``o_release``
+     - 8
+     - 52.1
+     - 846
+     - gw_acct needs 746 ps
+   * - ``o_kill``
+     - 8
+     - 52.1
+     - 846
+     - gw_acct needs 746 ps
+
 
 Make targets
 ------------
@@ -117,6 +1223,18 @@ Every run directory is placed under ``build/syn``.
    * - ``synth-sta``, ``small-sta``
      - Timing of the existing netlists of the full or the small build, as in
        ``synth``.
+   * - ``port-budgets``
+     - Port budgets of every unit of ``PNR_UNITS`` from the synthesized
+       netlist of the small build, with ``WIRE_PS`` (100) between units.
+       Writes ``budgets.txt`` and ``budgets.sdc`` into ``build/syn/small/gw_top/budgets``.
+   * - ``small-place``
+     - Small build as one block through the flow's placement step (global
+       placement, resizing and detailed placement), then ``small-place-sta``.
+   * - ``small-place-sta``
+     - Timing of the placed small build in OpenROAD at WC and BC with
+       parasitics estimated from the placement and ideal clocks, with the
+       reports of ``small-sta`` in ``build/syn/small/gw_top/place/sta``.
+       Fails like ``small-sta``.
    * - ``pnr``
      - ``pnr-units``, ``pnr-check``, ``gate-reset`` and ``gate-top``.
    * - ``pnr-units``
