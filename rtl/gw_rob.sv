@@ -643,9 +643,10 @@ module gw_rob
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_trap_req[t].valid |-> !i_flush_pend[t]);
     for (genvar b = 0; b < ROB_BANKS; b++) begin : g_bank
+      // an empty chain's head holds the stale link of its last entry
       a_chain_rows :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(head_r[t][b]) < ROB_ROWS && int'(tail_r[t][b]) < ROB_ROWS);
+        (!chain_live[t][b] || int'(head_r[t][b]) < ROB_ROWS) && int'(tail_r[t][b]) < ROB_ROWS);
       a_head_holds_oldest :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         chain_live[t][b] |->
