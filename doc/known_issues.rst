@@ -172,11 +172,17 @@ Tests and checks
      - Weakness. At the reset level every cap of the small build equals the
        structure size, so only the two ``caps-low`` runs (fixed level 8)
        hold a thread at a cap in the small build.
-   * - Soak (``make soak``) with the present checks
-     - The 100 seeds ran with the checks of commit 8a5dd54 (48 seeds) and
-       665b9e4 (52 seeds), on the same RTL. The cap model in every run, the
-       isolation check at the ports and the assertions of ``dv/sva`` were
-       added after, and have run only in the runs of ``make test``.
+   * - Soak (``make soak``) on the present RTL
+     - Not completed. The 100 seeds ran on the RTL of commit 8a5dd54 (with
+       the checks of 8a5dd54 and 665b9e4). On the present RTL (binary of
+       commit 1624bea, before the head-row assertion of gw_rob was narrowed
+       to live chains) the soak was stopped after 13 runs to free the machine:
+       seeds 1001 to 1008 passed (8,002,419 cycles), seed 1009 (parks@rand)
+       stopped at cycle 11 on ``a_chain_rows``, which then required the head
+       row of an empty chain to be in range (the head of an empty chain keeps
+       the stale link of its last entry, so the assertion was wrong and was
+       narrowed), and seeds 1010 to 1013 were cut. The other 87 seeds were not
+       run on the present RTL.
    * - Mutant table (``make mutants-ci``)
      - 30 rows, but no run of all 30 has ended yet. In ``bash .ci/run`` on
        commit 3530338, 26 rows had ended after 90 minutes: 23 were killed,

@@ -124,7 +124,7 @@ measured it, on the full build.
 | Top-level runs on the synthesized small-build netlist | 12 of 12 pass, the register ownership check off (commit 665b9e4) | `make gate-top` |
 | Reset from X on the synthesized small-build netlist | fails in the park phase, 2 of 195 checks, by X-pessimism (see the known issues) | `make gate-reset` |
 | Full-build synthesis and timing before placement | 1,141,777 cells, 64,720 flops, 129,708 um2; setup met, +58.4 ps at WC and +1061.8 ps at BC; hold met; units synthesized one by one, the longest (gw_sched) in 63 minutes | `make synth` |
-| Soak, 100 seeds of one million cycles | 100 runs, 100,029,399 cycles, 0 failures: seeds 1020 to 1035 and 1051 to 1086 on commit 665b9e4, the other 48 on commit 8a5dd54, with the same RTL and harness | `make soak` |
+| Soak, 100 seeds of one million cycles | 100 runs, 100,029,399 cycles, 0 failures on the RTL of commit 8a5dd54 (seeds 1020 to 1035 and 1051 to 1086 run on commit 665b9e4 with the same RTL). On the present RTL only seeds 1001 to 1008 ran (8,002,419 cycles, all pass) before the soak was stopped; see the known issues | `make soak` |
 | CI wall time | not completed in one run: on commit 3530338, on a clean clone with an empty HOME and ccache, every part other than the mutants ended within 51 minutes and passed except `coverage` (six cover points then unlisted, listed since), and the mutant part was still running after 90 minutes; see the known issues | `bash .ci/run` |
 
 `make pnr` lays out the small build unit by unit (each unit a layout top, one
