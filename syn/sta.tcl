@@ -77,13 +77,13 @@ proc path_ends {corner min_max count args} {
 
 # Paths are grouped by start and end register bus. The table holds every
 # failing group, or the worst groups when fewer than ten fail.
-proc path_table {corner min_max file} {
+proc path_table {corner min_max file args} {
   global endpoint_count
-  set failing [llength [path_ends $corner $min_max $endpoint_count -slack_max 0]]
+  set failing [llength [path_ends $corner $min_max $endpoint_count -slack_max 0 {*}$args]]
   set count [expr {max($failing, 2000)}]
   set groups [dict create]
   set order {}
-  foreach path_end [path_ends $corner $min_max $count] {
+  foreach path_end [path_ends $corner $min_max $count {*}$args] {
     set pins [[$path_end path] pins]
     set start [start_pin $pins]
     set end [lindex $pins 0]
@@ -179,6 +179,15 @@ foreach corner $corners {
     puts $summary [format "%s_%s_worst %.1f" $check $corner $slack]
     set failing [path_table $corner $min_max $report_dir/${check}_$corner.txt]
     puts $summary [format "%s_%s_failing_endpoints %d" $check $corner $failing]
+  }
+}
+
+# Once the reset is timed, its paths lead the tables, so the paths that
+# start at a flop are given on their own as well.
+if {$placed} {
+  foreach {corner check min_max} {WC setup max BC hold min} {
+    path_table $corner $min_max $report_dir/${check}_${corner}_registers.txt \
+      -from [all_registers -clock_pins]
   }
 }
 
