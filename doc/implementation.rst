@@ -112,7 +112,10 @@ every unit instance to the cells that drive and load it, and writes a table
 and the SDC lines of every unit. The lines are copied unchanged into
 ``syn/constraint.sdc``, where they are selected by the name of the design
 (``current_design``), so the engine and the full-build runs of ``gw_top``
-keep the quarter-cycle budgets. The budgets below were derived from the
+keep the quarter-cycle budgets. The units of the full build as their own
+tops (``make synth-unit-sta-UNIT``) read the same lines, so they are now timed
+against the budgets of the small build. Their figures in this document were
+taken with the quarter-cycle budgets. The budgets below were derived from the
 engine of commit 7f12961. gw_freelist is dissolved in that netlist, so its
 ports are followed through the ports of its two register files.
 
@@ -2763,9 +2766,10 @@ Layout of the small build
 ``make unit-sizes`` gives the generic gate count of every unit. The small
 build as a whole maps to 128,871 ASAP7 cells (8,645 flops, 15,248 um2) on
 commit 665b9e4, from the flow's synthesis step (``make gate-netlist``). Layout
-is therefore run per unit. Each unit is the top of its own run, with its ports as pins and the
-same SDC, so every boundary of a unit is timed against the quarter-cycle
-budgets.
+to detailed route is therefore run per unit. Each unit is the top of its own
+run, with its ports as pins, the same configuration and the same SDC, so
+every boundary of a unit is timed against its port budgets (see `Port
+budgets`_).
 
 .. list-table:: Unit sizes of the small build (``make unit-sizes``)
    :header-rows: 1
@@ -2798,10 +2802,11 @@ budgets.
 The counts include the submodules of each unit. gw_sched is the largest unit
 at about 32,000 gates and fits the 40,000-cell limit of a layout run.
 
-.. list-table:: Layout results, small build (``make pnr-units`` and ``make pnr-check``)
+.. list-table:: Layout results, small build (``make pnr-unit-UNIT``, then ``make pnr-check PNR_UNITS=UNIT``)
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Cells after synthesis
      - Cells after route
      - Cell area after route (um2)
@@ -2812,70 +2817,265 @@ at about 32,000 gates and fits the 40,000-cell limit of a layout run.
      - Setup WC / BC (ps)
      - Hold WC / BC (ps)
    * - gw_flush
-     - 1,768
-     - 2,244
-     - 274.6
-     - 1,317
-     - 2.6
+     - bc10937
+     - 1,546
+     - 2,036
+     - 250.9
+     - 1,962
+     - 1.2
      - 0
      - 0
-     - 482.9 / 919.3
-     - 91.3 / 45.1
+     - 89.1 / 251.0
+     - 100.7 / 50.4
    * - gw_replay
-     - 2,407
-     - 2,427
-     - 311.5
-     - 1,418
-     - 3.6
+     - bc10937
+     - 2,464
+     - 2,479
+     - 323.3
+     - 3,556
+     - 1.6
      - 0
      - 0
-     - 489.4 / 933.2
-     - 104.2 / 51.5
+     - 119.9 / 490.6
+     - 104.1 / 51.5
    * - gw_csr
-     - 3,580
-     - 3,854
-     - 525.5
-     - 621
-     - 2.0
+     - e7a1d08
+     - 3,866
+     - 4,214
+     - 569.2
+     - 4,202
+     - 3.4
      - 0
      - 0
-     - 603.5 / 981.9
-     - 101.1 / 50.5
-   * - gw_capctl
-     - 5,809
-     - 5,808
-     - 715.8
-     - 813
-     - 2.4
-     - 0
-     - 0
-     - 353.2 / 1223.3
-     - 105.6 / 50.1
-   * - gw_freelist
-     - 4,942
-     - 4,767
-     - 613.1
-     - 1,232
-     - 2.5
-     - 0
-     - 0
-     - 1073.2 / 1564.2
-     - 121.3 / 59.2
+     - 293.0 / 725.1
+     - 110.2 / 54.2
 
-gw_acct does not meet setup as a layout top. After global route its worst
-path runs from ``i_head_uop`` to ``o_r1`` through about 40 cells and misses by
-463 ps at WC. That path is a feed-through of the unit, which the SDC budgets at
-a quarter cycle on each side. In the engine it runs from the rename queue flops
-of gw_tsel to the allocation flops at the end of R1. In the whole small build
-on commit 665b9e4 the grant meets setup, with 654.5 ps of slack into the
-free-pool counts of gw_acct and 759.3 ps into the free-list pre-selection (see
-the small-build timing above).
+Every unit in the table passes ``make pnr-check``. gw_flush, gw_replay and
+gw_csr were laid out on commits bc10937 and e7a1d08, whose RTL of these units
+and SDC are those of the merged commit 1e608bb. gw_flush was checked on
+e7a1d08, gw_replay and gw_csr on 1e608bb with the flow targets marked as made
+(``make -o pnr-unit-UNIT pnr-check``), because the flow synthesizes a unit
+again when any file of the build list is newer than its results. The worst setup path of gw_flush
+runs from ``i_rob_head_valid`` to ``o_flush`` (89.1 ps at WC), so it is the
+feed-through that the budgets charge with two wire allowances. gw_replay's
+worst setup slack is 119.9 ps and gw_csr's 293.0 ps.
+
+The slack figures are smaller than those of the earlier runs with the
+quarter-cycle budgets, because most inputs now arrive earlier and most
+outputs are due later than a quarter cycle, while the paths through a unit
+late in the cycle have less room.
 
 Slacks are measured after extraction from the routed wires, with propagated
 clocks. Cells after route include clock buffers, hold buffers and tap cells,
-and exclude fillers. Run time is the wall time of the whole flow at two threads
-on a shared machine, and peak memory is that of the largest step (detailed
-route in every run).
+and exclude fillers. Run time is the wall time of the whole flow at one thread
+on a machine shared with other flow runs (a load of about 20 on eight cores),
+and peak memory is that of the largest step.
+
+Whole engine placed
+-------------------
+
+``make small-place`` takes the small build as one block, with its units kept
+as modules, through the flow's placement step (global placement, resizing
+with ``repair_design`` and detailed placement), from the same configuration
+and SDC. ``make small-place-sta`` then times it in OpenROAD at WC and BC with
+parasitics estimated from the placement (``estimate_parasitics
+-placement``). Clocks are still ideal, and the reset is buffered and timed
+with the quarter-cycle input delay of the engine port. The run was made on
+the RTL and SDC of commit 7f12961, before the RTL of gw_acct_share,
+gw_capctl, gw_rob, gw_sched and gw_tsel changed in the merged commit 1e608bb.
+The timing was taken with the script of commit 9fb0e20.
+
+.. list-table:: Whole small engine after placement, RTL of commit 7f12961 (``make small-place``, ``make small-place-sta``)
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Cells, flops, cell area
+     - 120,981, 8,471, 14,700 um2
+   * - Worst setup slack, WC / BC
+     - 20.7 ps / 899.1 ps
+   * - Failing setup endpoints, WC / BC
+     - 0 / 0
+   * - Worst hold slack, WC / BC
+     - 73.9 ps / 36.7 ps
+   * - Worst setup slack from a flop, WC
+     - 168.5 ps
+   * - Run time, peak memory
+     - 8,322 s and 2.1 GB for the flow (synthesis 1,794 s, floorplan 677 s,
+       global placement 3,487 s, resizing 845 s, detailed placement 1,079 s),
+       172 s and 1.5 GB for the timing
+
+.. list-table:: Whole small engine after placement per unit (``make small-place-sta``, ``units.txt``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Setup WC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
+     - Hold BC (ps)
+   * - output ports
+     - 0
+     - 0
+     - 0.0
+     - 451.9
+     - 899.1
+     - 173.7
+     - 110.8
+   * - gw_acct
+     - 14,192
+     - 628
+     - 1,664.7
+     - 203.1
+     - 1007.0
+     - 112.7
+     - 55.7
+   * - gw_busy
+     - 15,886
+     - 517
+     - 1,785.9
+     - 185.0
+     - 1037.2
+     - 132.8
+     - 64.7
+   * - gw_capctl
+     - 10,071
+     - 355
+     - 1,200.2
+     - 20.7
+     - 978.6
+     - 111.8
+     - 50.9
+   * - gw_csr
+     - 3,723
+     - 555
+     - 510.9
+     - 296.7
+     - 1110.6
+     - 124.7
+     - 57.9
+   * - gw_flush
+     - 1,361
+     - 220
+     - 195.0
+     - 1098.7
+     - 1495.8
+     - 118.5
+     - 54.3
+   * - gw_freelist
+     - 5,339
+     - 384
+     - 652.5
+     - 244.1
+     - 1025.2
+     - 126.7
+     - 61.2
+   * - gw_rat
+     - 13,854
+     - 1,402
+     - 1,804.0
+     - 301.2
+     - 1100.3
+     - 73.9
+     - 36.7
+   * - gw_replay
+     - 2,202
+     - 268
+     - 284.7
+     - 234.4
+     - 1080.1
+     - 105.0
+     - 51.3
+   * - gw_rob
+     - 18,550
+     - 1,121
+     - 2,120.5
+     - 82.1
+     - 996.0
+     - 102.4
+     - 50.4
+   * - gw_sched
+     - 19,039
+     - 1,716
+     - 2,493.5
+     - 94.7
+     - 961.2
+     - 101.8
+     - 49.8
+   * - gw_tsel
+     - 14,144
+     - 1,305
+     - 1,780.9
+     - 231.0
+     - 1085.1
+     - 108.1
+     - 53.2
+   * - cells of gw_top itself
+     - 2,620
+     - 0
+     - 206.8
+     - none
+     - none
+     - none
+     - none
+
+The cells of gw_top itself are the port buffers and the buffers that
+resizing inserted between units. The worst setup groups at WC all start at
+the reset. It enters the logic of every unit as a synchronous reset, and from
+its input delay of 651 ps it reaches the trial level of gw_capctl
+(``trial_level_r``) with 20.7 ps to spare through 37 logic levels, the miss
+marks of gw_rob with 82.1 ps and the wakeup poison flops of gw_sched with
+94.7 ps. Before placement these paths are not timed.
+
+.. list-table:: Worst setup path groups from a flop at WC (``make small-place-sta``, ``setup_WC_registers.txt``)
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Logic levels
+     - Start point
+     - End point
+   * - 168.5
+     - 37
+     - ``u_flush/o_restore[*]``
+     - ``u_sched/u_wakeup/poison_r[*]``
+   * - 179.5
+     - 37
+     - ``u_flush/o_restore[*]``
+     - ``u_rob/missed_r[*]``
+   * - 194.7
+     - 37
+     - ``u_flush/o_restore[*]``
+     - ``u_sched/u_wakeup/o_ready[*]``
+   * - 295.5
+     - 33
+     - ``u_flush/o_restore[*]``
+     - ``u_busy/poison_r[*]``
+   * - 308.8
+     - 33
+     - ``u_flush/o_restore[*]``
+     - ``u_sched/u_delay/o_reserved[*]``
+   * - 323.6
+     - 32
+     - ``u_flush/o_restore[*]``
+     - ``u_replay/live_r[*]``
+   * - 335.8
+     - 37
+     - ``u_acct/held_r[*]``
+     - ``u_acct/lq_free_r[*]``
+   * - 336.7
+     - 32
+     - ``u_flush/o_restore[*]``
+     - ``u_busy/ready_r[*]``
+
+The flush restore of gw_flush (``o_restore``) leads the flop-to-flop paths.
+It passes through the flush decision, the cancel mask of gw_replay and the
+poison lookup of gw_busy into the wakeup of gw_sched (168.5 ps) and into the
+miss marks of gw_rob (179.5 ps). The R1 grant of gw_acct (``held_r``) follows,
+with 335.8 ps into its own free-pool counts and 415.9 ps into gw_freelist.
+The worst hold path is the direct ``ds_nxt`` to ``o_ds`` path of gw_rat
+(36.7 ps at BC).
 
 Gate-level reset check
 ----------------------
@@ -3022,21 +3222,22 @@ The following were not run, or did not finish, in the time available:
   synthesis.
 * Full-build timing of gw_flush and gw_rob after the timing changes. The heavy-job slots of the shared machine stayed
   taken, and the unit synthesis of gw_rob alone took 47 minutes.
-* Detailed route and the checks of gw_acct, which was still routing. Its
-  figures above are from global route.
-* Layout of gw_tsel, gw_rat, gw_busy, gw_rob and gw_sched. They are the
-  largest units, from about 13,000 to 32,000 gates. Each is within the
-  40,000-cell limit, and at the rates above each takes between half an hour
-  and two hours.
-* Layout of the small build as one block, because at 128,871 cells it is
-  more than three times the 40,000-cell limit.
+* Detailed route and the checks of gw_acct, which was still routing on
+  commit 1e608bb. After global route its worst setup slack at WC was
+  +30.8 ps, on ``o_r1`` (``make pnr-unit-gw_acct``, ``5_global_route.rpt``).
+* Layout with the port budgets of gw_capctl, gw_freelist, gw_tsel,
+  gw_rat, gw_busy, gw_rob and gw_sched. At one thread per run on the shared
+  machine the three smallest units took 33 to 70 minutes each.
+* Routing of the small build as one block, because at about 121,000 cells it
+  is three times the 40,000-cell limit. It is placed and timed
+  (`Whole engine placed`_), on the RTL of commit 7f12961 only. A placement on
+  the merged commit 1e608bb takes about two and a half hours at two threads
+  on the shared machine and was not made.
+* The port budgets on the merged commit 1e608bb. They need a new synthesis of
+  the small build, and a change to the SDC lays out every unit again.
 * The reset check on a routed netlist. The small build is not laid out as a
   whole, so the check runs on its synthesized netlist. ``make pnr-check``
   writes the routed netlist of each unit (``5_route.v``), and that of
   gw_flush elaborates in Icarus with the same cell models.
 * The gate-level runs on a routed netlist, for the same reason as the reset
   check.
-
-The layout figures were taken on the RTL of commit 07e2500, with gw_sched and
-its submodules as they stood before they were committed. Later commits have
-not been laid out.

@@ -259,17 +259,34 @@ Implementation
        grant has +654.5 ps into the free-pool counts. Wire delay is not yet
        counted.
    * - Layout of every unit (``make pnr``)
-     - Not run on the present RTL. Five units passed every layout check on
-       an earlier RTL, and gw_tsel, gw_rat, gw_busy, gw_rob and gw_sched have
-       never been laid out. The whole small engine has not been placed and
-       timed with placement parasitics.
-   * - gw_acct as a layout top
-     - -463.5 ps after global route on an earlier RTL, on a path from
-       ``i_head_uop`` to ``o_r1`` straight through the unit, because the one
-       SDC gives each side of a unit a quarter cycle. In the whole small
-       build on commit 665b9e4 the same grant meets setup with +654.5 ps. Port
-       budgets derived from the whole-engine timing have not been written
-       into the SDC.
+     - Not complete. gw_flush, gw_replay and gw_csr pass every check of
+       ``make pnr-check`` with the port budgets (worst setup 89.1, 119.9 and
+       293.0 ps at WC), on RTL that is unchanged in commit 1e608bb. gw_acct (commit
+       1e608bb) was still in detailed route. After global route it had
+       +30.8 ps of setup slack at WC on ``o_r1``, where the quarter-cycle
+       budgets had left -463 ps on an earlier RTL. gw_capctl, gw_freelist, gw_tsel, gw_rat, gw_busy, gw_rob and gw_sched
+       have not been laid out with the port budgets. Runs at one thread on the
+       shared machine took 33 to 70 minutes for the three smallest units.
+   * - Port budgets (``make port-budgets``)
+     - Derived from the engine of commit 7f12961. The RTL of gw_acct_share,
+       gw_capctl, gw_rob, gw_sched and gw_tsel changed in commit 1e608bb, and
+       the budgets of their ports and of the ports that face them have not
+       been derived again. The minimum delays are the clock-tree defaults,
+       not derived, because the engine is timed with ideal clocks. A path
+       through a unit is charged the 100 ps wire allowance twice.
+   * - Placed whole engine (``make small-place``)
+     - Met on the RTL of commit 7f12961, not run on commit 1e608bb. Setup
+       +20.7 ps at WC on the reset into ``u_capctl/trial_level_r`` (37 logic
+       levels), +168.5 ps from a flop (``u_flush/o_restore`` into the wakeup
+       poison flops of gw_sched), hold +36.7 ps at BC. Parasitics are
+       estimated from the placement and clocks are ideal, so the margin of the
+       reset paths is thin. See :doc:`implementation`.
+   * - Corner libraries of the XOR cells
+     - Weakness. OpenSTA reports 28 arcs of the XOR2, XNOR2 and HAxp5 cells of
+       the FF library (``SIMPLE_RVT_FF_nldm_250407``) that do not match the SS
+       library (``SIMPLE_RVT_SS_nldm_211120``) in ``make pnr-check`` and
+       ``make small-place-sta``. How BC delays of those arcs are then taken
+       has not been checked.
    * - Gate-level reset check (``make gate-reset``)
      - Resolved. It failed in the park phase on commit 665b9e4 (2 errors in
        195 checks), because X-pessimism from the rename-queue head data, which
