@@ -1285,6 +1285,9 @@ Every run directory is placed under ``build/syn``.
      - all eleven units, smallest first
      - units laid out by ``pnr-units`` and checked by ``pnr-check``, and
        the units every timing report must list
+   * - ``WIRE_PS``
+     - 100
+     - wire allowance between two units in ``port-budgets``
    * - ``SYNTH_UNITS``
      - all eleven units, largest first
      - units of the full build synthesized on their own

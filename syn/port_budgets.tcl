@@ -109,6 +109,13 @@ dict for {unit pairs} $instances {
   }
 }
 
+foreach unit $::env(UNITS) {
+  if {[lsearch -index 0 $order $unit] < 0} {
+    puts "port_budgets: no port of $unit found in $::env(TOP)"
+    exit 1
+  }
+}
+
 # table, and the SDC lines of every unit
 set table [open $::env(REPORT) w]
 puts $table [format "%-12s %-24s %-6s %5s %9s %9s  %s" unit port dir bits ps max_ps neighbors]

@@ -106,8 +106,8 @@ port-budgets:
 	  || (tail -20 $(BUDGET_DIR)/sta.log; exit 1)
 	@cat $(BUDGET_DIR)/budgets.txt
 
-# whole small engine through global placement and resizing, timed with
-# placement parasitics
+# whole small engine through the placement step, timed with placement
+# parasitics
 small-place:
 	@mkdir -p $(SMALL_DIR)/gw_top
 	$(TIME) -a -o $(SMALL_DIR)/gw_top/runtime.txt sh -c '$(ORFS) GW_BUILD=small WORK_HOME=$(SMALL_DIR)/gw_top place'
