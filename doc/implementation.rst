@@ -2858,15 +2858,16 @@ gw_csr were laid out on commits bc10937 and e7a1d08, whose RTL of these units
 and SDC are those of the merged commit 1e608bb. gw_flush was checked on
 e7a1d08, gw_replay and gw_csr on 1e608bb with the flow targets marked as made
 (``make -o pnr-unit-UNIT pnr-check``), because the flow synthesizes a unit
-again when any file of the build list is newer than its results. The worst setup path of gw_flush
-runs from ``i_rob_head_valid`` to ``o_flush`` (89.1 ps at WC), so it is the
+again when any file of the build list is newer than its results. The worst
+setup path of gw_flush runs from ``i_rob_head_valid`` to ``o_flush`` (89.1 ps at WC), so it is the
 feed-through that the budgets charge with two wire allowances. gw_replay's
 worst setup slack is 119.9 ps and gw_csr's 293.0 ps.
 
-The slack figures are smaller than those of the earlier runs with the
-quarter-cycle budgets, because most inputs now arrive earlier and most
-outputs are due later than a quarter cycle, while the paths through a unit
-late in the cycle have less room.
+The worst slacks are smaller than those of the earlier runs with the
+quarter-cycle budgets. Most inputs now arrive earlier than a quarter cycle
+and most outputs are due later, but the worst path of each of these units
+starts at an input that arrives late or ends at an output that is needed
+early, and such paths have less room than before.
 
 Slacks are measured after extraction from the routed wires, with propagated
 clocks. Cells after route include clock buffers, hold buffers and tap cells,
