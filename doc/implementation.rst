@@ -2859,15 +2859,13 @@ and SDC are those of the merged commit 1e608bb. gw_flush was checked on
 e7a1d08, gw_replay and gw_csr on 1e608bb with the flow targets marked as made
 (``make -o pnr-unit-UNIT pnr-check``), because the flow synthesizes a unit
 again when any file of the build list is newer than its results. The worst
-setup path of gw_flush runs from ``i_rob_head_valid`` to ``o_flush`` (89.1 ps at WC), so it is the
-feed-through that the budgets charge with two wire allowances. gw_replay's
-worst setup slack is 119.9 ps and gw_csr's 293.0 ps.
-
-The worst slacks are smaller than those of the earlier runs with the
-quarter-cycle budgets. Most inputs now arrive earlier than a quarter cycle
-and most outputs are due later, but the worst path of each of these units
-starts at an input that arrives late or ends at an output that is needed
-early, and such paths have less room than before.
+setup path of each unit runs through it from port to port, and is therefore
+charged the wire allowance twice: ``i_rob_head_valid`` to ``o_flush`` in
+gw_flush (89.1 ps at WC), ``i_flush`` to ``o_cancel_mask`` in gw_replay
+(119.9 ps) and ``i_paddr`` to ``o_prdata`` in gw_csr (293.0 ps, between two
+ports of the engine). The worst slacks are smaller than those of the earlier
+runs with the quarter-cycle budgets for that reason, although most inputs
+now arrive earlier than a quarter cycle and most outputs are due later.
 
 Slacks are measured after extraction from the routed wires, with propagated
 clocks. Cells after route include clock buffers, hold buffers and tap cells,
