@@ -3227,7 +3227,10 @@ The following were not run, or did not finish, in the time available:
 * Detailed route and the checks of gw_acct, which was still routing on
   commit 1e608bb. After global route its worst setup slack at WC was
   +30.8 ps, on ``o_r1`` (``make pnr-unit-gw_acct``, ``5_global_route.rpt``).
-* Layout with the port budgets of gw_capctl, gw_freelist, gw_tsel,
+* Detailed route and the checks of gw_capctl on commit 1e608bb, which was in
+  global route when it was stopped. After clock tree synthesis its worst
+  setup slack at WC was +429.6 ps (``4_cts_final.rpt``).
+* Layout with the port budgets of gw_freelist, gw_tsel,
   gw_rat, gw_busy, gw_rob and gw_sched. At one thread per run on the shared
   machine the three smallest units took 33 to 70 minutes each.
 * Routing of the small build as one block, because at about 121,000 cells it

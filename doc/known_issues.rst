@@ -264,8 +264,10 @@ Implementation
        293.0 ps at WC), on RTL that is unchanged in commit 1e608bb. gw_acct (commit
        1e608bb) was still in detailed route. After global route it had
        +30.8 ps of setup slack at WC on ``o_r1``, where the quarter-cycle
-       budgets had left -463 ps on an earlier RTL. gw_capctl, gw_freelist, gw_tsel, gw_rat, gw_busy, gw_rob and gw_sched
-       have not been laid out with the port budgets. Runs at one thread on the
+       budgets had left -463 ps on an earlier RTL. gw_capctl was stopped in
+       global route (+429.6 ps after clock tree synthesis). gw_freelist,
+       gw_tsel, gw_rat, gw_busy, gw_rob and gw_sched have not been laid out
+       with the port budgets. Runs at one thread on the
        shared machine took 33 to 70 minutes for the three smallest units.
    * - Port budgets (``make port-budgets``)
      - Derived from the engine of commit 7f12961. The RTL of gw_acct_share,
