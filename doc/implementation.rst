@@ -3224,7 +3224,7 @@ The following were not run, or did not finish, in the time available:
   synthesis.
 * Full-build timing of gw_flush and gw_rob after the timing changes. The heavy-job slots of the shared machine stayed
   taken, and the unit synthesis of gw_rob alone took 47 minutes.
-* Detailed route and the checks of gw_acct, which was still routing on
+* Detailed route and the checks of gw_acct, which was stopped in detailed route on
   commit 1e608bb. After global route its worst setup slack at WC was
   +30.8 ps, on ``o_r1`` (``make pnr-unit-gw_acct``, ``5_global_route.rpt``).
 * Detailed route and the checks of gw_capctl on commit 1e608bb, which was in

@@ -262,7 +262,7 @@ Implementation
      - Not complete. gw_flush, gw_replay and gw_csr pass every check of
        ``make pnr-check`` with the port budgets (worst setup 89.1, 119.9 and
        293.0 ps at WC), on RTL that is unchanged in commit 1e608bb. gw_acct (commit
-       1e608bb) was still in detailed route. After global route it had
+       1e608bb) was stopped in detailed route. After global route it had
        +30.8 ps of setup slack at WC on ``o_r1``, where the quarter-cycle
        budgets had left -463 ps on an earlier RTL. gw_capctl was stopped in
        global route (+429.6 ps after clock tree synthesis). gw_freelist,
