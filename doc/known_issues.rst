@@ -336,13 +336,14 @@ Implementation
        library (``SIMPLE_RVT_SS_nldm_211120``) in ``make pnr-check`` and
        ``make small-place-sta``. How BC delays of those arcs are then taken
        has not been checked.
-   * - Gate-level reset check (``make gate-reset``)
-     - Resolved. It failed in the park phase on commit 665b9e4 (2 errors in
-       195 checks), because X-pessimism from the rename-queue head data, which
-       was not reset, passed through the R1 grant of gw_acct_share into the
-       free-pool counts and the thread-empty flag. The four head entries of
-       each rename queue in gw_tsel are now reset, and the check passes with
-       195 checks and no error (RTL of commit 7f12961 with that reset added).
+   * - Gate-level runs on the present RTL (``make gate-reset``, ``make
+       gate-top``)
+     - Not run on the present RTL. ``make gate-reset`` passes (195 checks,
+       no error) on a netlist of the RTL of commit 7f12961 with the reset of
+       the rename-queue heads of gw_tsel, which removed the X-pessimism
+       through the R1 grant that failed it on commit 665b9e4. ``make
+       gate-top`` last ran on commit 665b9e4 (12 of 12 pass). The RTL of
+       gw_acct_share, gw_capctl, gw_rob and gw_sched changed after both.
    * - Checks off in the gate-level runs (``make gate-top``)
      - Synthesis ties the committed-ownership vectors of gw_rat to zero, so
        the register ownership check and the mapped half of the isolation
