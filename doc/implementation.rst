@@ -2762,6 +2762,10 @@ port and rounds the array up to a power of two. Owner and sequence number
 are now held in vectors of their own (``owner_r``, ``seq_r``), and the other
 fields (``fields_r``) are built with exactly ``ROB_ENTRIES`` words
 (:doc:`units/gw_rob`). The figures above are those of the 256-word array.
+With the change, ``make synth-unit-gw_rob`` (RTL of commit ea74548) gives
+253,368 cells, 14,058 flops and 28,470.5 um2 for gw_rob, against 319,386
+cells and 18,154 flops before. The unit took 4,672 s and 5.4 GB on the
+shared machine.
 
 Layout of the small build
 -------------------------

@@ -288,15 +288,6 @@ Implementation
        dispatch reads of gw_busy, the issue read-out, wakeup compare and age
        matrix of gw_sched, the commit and completion ports of gw_rob and the
        map and checkpoint ports of gw_rat.
-   * - Entry array of gw_rob (``make synth``)
-     - Resolved in the RTL, figures not yet remeasured. Yosys mapped the
-       192-entry array ``data_r`` as a memory of 256 words of 64 bits, so 64
-       words that no index reaches were built (4,096 flops with their write
-       enables and read multiplexers), and gw_rob grew from 249,650 to
-       319,386 cells and 13,962 to 18,154 flops. The flush release read every
-       word, and Yosys rounds such a merged read up to a power of two. Owner
-       and sequence number are now held outside the array, which is built
-       with exactly 192 words of 53 bits (``fields_r``).
    * - Setup slack of the small build before placement (``make small-sta``)
      - Met. Commit 665b9e4 (the RTL of 8a5dd54) gives +362.1 ps at WC and
        +1101.3 ps at BC with no failing endpoint, and hold is met (+73.8 and
