@@ -183,14 +183,6 @@ Tests and checks
        the stale link of its last entry, so the assertion was wrong and was
        narrowed), and seeds 1010 to 1013 were cut. The other 87 seeds were not
        run on the present RTL.
-   * - Mutant table (``make mutants-ci``)
-     - 30 rows, but no run of all 30 has ended yet. In ``bash .ci/run`` on
-       commit 3530338, 26 rows had ended after 90 minutes: 23 were killed,
-       M19 and M31 survived and are proved equivalent by eqy, and M01
-       survived and is waived by reasoning. M32, M33, M35 and M36 were still
-       running, and were killed in a run on commit da6a340. Each row against
-       a unit testbench builds its testbench again and took up to 32 minutes
-       on a loaded machine.
    * - Mutant M01 (gw_tsel)
      - Waived as equivalent by reasoning. eqy on gw_tsel alone gives a
        counterexample only from a queue count of 10, which the queue of
@@ -198,14 +190,13 @@ Tests and checks
        proofs of M19 and M31 are on the small build only, and M31 on the full
        build was stopped after 48 of 715 partitions.
    * - CI time (``bash .ci/run``)
-     - Far above the half hour that the requirements aim at. On commit
-       3530338, on a clean clone with an empty HOME and so an empty ccache,
-       the full coverage model took 42 minutes to build (two generated files
-       of about 25 minutes each), the ``gw_sched`` testbench with coverage
-       and its runs 37 minutes, and the mutant part had not ended after 90
-       minutes, because it starts only after every test part it once shared
-       builds with and builds its plain models one after another. The mutant
-       part now starts at once, but the run was not repeated.
+     - Above the half hour that the requirements aim at. The CI run of
+       commit 792d974 took 52 minutes (3,143 s). On this machine, on a clean
+       clone with an empty HOME and so an empty ccache, the full coverage
+       model takes about 42 minutes to build and the ``gw_sched`` testbench
+       with coverage and its runs about 37 minutes, and the mutant part
+       builds one model per row. No change to shorten them was made.
+LOCALCI
    * - Reorder buffer changes (per-bank commit reads, destination written
        at R1)
      - Tested only at the top level (``make test``). ``gw_rob`` has no unit

@@ -206,14 +206,14 @@ proof or the reason for every accepted survivor.
      - ``o_release[t] = count_ones(release_r & of_thread);``
      - ``o_release[t] = count_ones(release_r | of_thread);``
      - ``make test-sched``
-     - killed on 8a5dd54, not run again
+     - killed
    * - M10
      - ``gw_capctl.sv`` 178
      - control
      - ``if (trial_valid_r && trial_thread_r == thread_t'(t)) begin``
      - ``if (trial_valid_r && trial_thread_r != thread_t'(t)) begin``
      - ``make test-capctl``
-     - killed on 8a5dd54, not run again
+     - killed
    * - M11
      - ``gw_acct_share.sv`` 121
      - control
@@ -227,14 +227,14 @@ proof or the reason for every accepted survivor.
      - ``if (dir == DIR_UP) begin``
      - ``if (dir != DIR_UP) begin``
      - ``make test-capctl``
-     - killed on 8a5dd54, not run again
+     - killed
    * - M13
      - ``gw_sched_wakeup.sv`` 83
      - control
      - ``if (!i_rst_n) begin``
      - ``if (i_rst_n) begin``
      - ``make test-sched``
-     - killed on 8a5dd54, not run again
+     - killed
    * - M14
      - ``gw_acct_ckpt.sv`` 227
      - control
@@ -269,7 +269,7 @@ proof or the reason for every accepted survivor.
      - ``free[r] = (r >= FIRST_FREE);``
      - ``free[r] = (r > FIRST_FREE);``
      - ``make test-rename``
-     - killed on 8a5dd54, not run again
+     - killed
    * - M21
      - ``gw_flush.sv`` 98
      - data
@@ -297,7 +297,7 @@ proof or the reason for every accepted survivor.
      - ``o_poison[e] = o_poison[e] | poison_r[e][s];``
      - ``o_poison[e] = o_poison[e] & poison_r[e][s];``
      - ``make test-sched``
-     - killed on 8a5dd54, not run again
+     - killed
    * - M26
      - ``gw_acct_share.sv`` 212
      - data
@@ -378,23 +378,14 @@ M30 left because their lines are gone after rewrites of ``gw_acct``,
 ``gw_acct_share`` and ``gw_freelist_file``, and M22 because it gave two
 enumeration values the same encoding and did not build.
 
-The runs on commit da6a340 took two rows at once (``MUTANT_JOBS=2``) and one
-top-level run at a time (``TOP_JOBS=1``), on a machine loaded by other
-work. The RTL and every test are those of commit 8a5dd54. ``make mutants`` was started on all 30 rows
-and stopped after M01 to M07 had finished. The other rows were then run by
-``dv/mutants/run.sh`` with their ids, M31 to M36 first and then the rows of
-``make test-top-small``. The six rows of the unit testbenches in M09 to M25
-(M09, M10, M12, M13, M20 and M25) were not run again. They last ran in ``make
-mutants-ci`` of ``bash .ci/run`` on commit 8a5dd54, which has the same RTL and
-tests, and all six were killed there.
-
-Of the 24 rows run on commit da6a340, 21 were killed, and M01, M19 and M31
-survived. Every new row M32 to M36 was killed, M34 by the testbench's cycle
-watchdog (no commit for 2,000 cycles). No single run of all 30 rows has been
-completed, so the wall time of ``make mutants-ci`` with 30 rows has not been
-measured. On the loaded machine a row of ``make test-top-small`` took 1 to 12
-minutes in its lane, including its build, and a row of a unit testbench 5 to
-32 minutes, most of it the build of the testbench at ``-O1``.
+All 30 rows ran in ``make mutants-ci`` of ``bash .ci/run`` on commit
+0dc3e6e, four rows at a time on a clean clone with an empty HOME, on a
+machine loaded by other work. 27 rows were killed, and M01, M19 and M31
+survived and are waived (below). The part took 3,130 s. Every row whose
+unit changed since the draw was found by its text: M09 now lies at line 188
+of ``gw_sched.sv``, and the rows of ``gw_acct_share``, ``gw_capctl``,
+``gw_rob`` and ``gw_tsel`` kept their texts. The line numbers in the table
+are those of the draw.
 
 .. list-table:: Equivalence checks of the surviving rows
    :header-rows: 1
