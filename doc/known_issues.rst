@@ -108,7 +108,14 @@ Targets and measurements
        level in force onto both bounds but refuses every trial, while the
        cover points read the accepted level. ``corner-cap-lower-t1`` to
        ``-t3`` lower the cap below the holdings, but never with a group of
-       the thread in R1 in the cycle in which the registered cap drops.
+       the thread in R1 in the cycle in which the registered cap drops. The
+       global level reaching LOW at an epoch end is no longer hit either,
+       because ``caps-trace`` now leaves per-thread mode only at epoch 22 so
+       that a joint trial runs, and its global level then turns only at HIGH.
+       It is listed too. In the coverage files of the top-level runs of
+       commit 0dc3e6e (``bash .ci/run``, stopped before its coverage part),
+       129 of the 135 cover points are hit and the six unhit ones are those
+       listed.
        ``make coverage-report`` over every run was not repeated. Verilator 5.052 counts no arm that ends
        in a ``return``, so those arms are excluded and never measured, and
        an exclusion covers a whole source line, so a reached arm on an
