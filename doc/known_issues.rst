@@ -204,11 +204,11 @@ Tests and checks
        with coverage and its runs about 37 minutes, and the mutant part
        builds one model per row. No change to shorten them was made.
        A local run of commit 0dc3e6e, on a clean clone with an empty HOME
-       on this machine while it also ran synthesis and layout, had passed 14
-       of its 18 parts after 61 minutes (the full coverage model built in
+       on this machine while it also ran synthesis and layout, had passed 16
+       of its 18 parts after 68 minutes (the full coverage model built in
        2,973 s, the 30 mutant rows in 3,130 s) and was stopped with
-       ``test-rename``, ``test-sched``, ``test-top-caps`` and ``formal``
-       still running and ``coverage`` not started.
+       ``test-rename`` and ``test-sched`` still running and ``coverage`` not
+       started.
    * - Reorder buffer changes (per-bank commit reads, destination written
        at R1)
      - Tested only at the top level (``make test``). ``gw_rob`` has no unit
