@@ -134,7 +134,7 @@ mutants-ci: mutants
 # eqy of one row on its own unit, outside CI (make mutant-eqy MUTANT=M19)
 MUTANT_BUILD ?= small
 mutant-eqy:
-	bash dv/mutants/eqy.sh $(MUTANT) $(MUTANT_BUILD)
+	bash syn/eqy_rev.sh -b $(MUTANT_BUILD) -m $(MUTANT)
 
 # CI runs every part below, several at once, and ends on the line "N passed, M failed".
 # Parts that share a build wait for it, and a part whose build failed counts as failed.

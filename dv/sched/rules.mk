@@ -11,7 +11,7 @@ SCHED_RUN := +verilator+rand+reset+2
 sched_rtl = $(shell sed -n 's|^$${GW_ROOT}/||p' rtl/gw_$(1).f | grep -E '/gw_(pkg|busy|sched|replay)[a-z_]*\.sv$$')
 SCHED_TB_SRC := dv/sched/gw_sched_ref_pkg.sv dv/sched/gw_sched_tb.sv
 
-.PHONY: test-sched test-sched-build
+.PHONY: test-sched test-sched-build sched-eqy
 
 test-sched-build: $(SCHED_OUT)/full/Vgw_sched_tb $(SCHED_OUT)/small/Vgw_sched_tb
 
@@ -33,3 +33,12 @@ test-sched: test-sched-build
 	  grep -h 'passed,' $$log || echo "  no summary, see $$log"; \
 	done; \
 	exit $$fail
+
+# eqy of the split gw_sched against the single module, outside CI (make sched-eqy)
+# The match file places the registers of the single module of 7f12961 one level down in the
+# split, so it holds for that revision only.
+SCHED_EQY_REV ?= 7f12961
+SCHED_EQY_BUILD ?= small
+EQY_JOBS ?= 2
+sched-eqy:
+	bash syn/eqy_rev.sh -b $(SCHED_EQY_BUILD) -j $(EQY_JOBS) -l $(SCHED_EQY_REV) -s dv/sched/eqy_match.txt gw_sched
