@@ -69,6 +69,9 @@ and its expected values come from its own model.
    * - ``mutant-eqy``
      - eqy of one mutant row against the present RTL, on its own unit
      - no
+   * - ``sched-eqy``
+     - eqy of the split ``gw_sched`` against the single module of 7f12961
+     - no
    * - ``synth``, ``pnr``
      - synthesis and timing of the full build, layout of the small build
      - no
@@ -80,6 +83,54 @@ The proofs, their harnesses and assumptions, engines, depths and results are
 in :doc:`verification_formal`. Every assumption of a harness and every proved
 property is also a concurrent assertion in ``dv/sva``, bound into ``gw_top``
 and ``gw_rob`` in both top-level builds, so each top-level test checks them.
+
+Equivalence checks
+------------------
+
+``syn/eqy_rev.sh`` proves with eqy that one unit of the present tree is
+equivalent to a gold version of it. The gold version is given by one of three
+options. Both sides are read through slang with ``SYNTHESIS`` defined, which
+leaves the assertions out, because Yosys does not take the concurrent SVA of
+the units.
+
+.. list-table:: Gold and gate of ``syn/eqy_rev.sh``
+   :header-rows: 1
+
+   * - Option
+     - Gold
+     - Gate
+     - Caller
+   * - ``-r REV UNIT``
+     - ``rtl/UNIT.sv`` of commit REV, read with the other files of the
+       build from the tree
+     - the build's files of the tree
+     - changes meant to keep a unit's logic
+   * - ``-l REV UNIT``
+     - ``gw_pkg.sv`` and every ``UNIT*.sv`` of REV's file list, flattened
+     - the same files of the tree, flattened
+     - ``make sched-eqy``
+   * - ``-m ID``
+     - the unit file of mutant row ID, with ``gw_pkg.sv``
+     - a copy of that file with the row applied
+     - ``make mutant-eqy``
+
+``-b`` selects the build (``small`` by default, or ``full``), ``-j`` the
+number of eqy jobs (1 by default) and ``EQY_TIMEOUT`` the wall-clock limit
+(1800 s by default). ``syn/eqy_rev.sh UNIT REV small`` is the same check as
+``-r``. With ``-r``, only the ports and the ``_r`` registers are matched and
+the unit is one partition, because a cut at every net of the same name gives
+thousands of partitions. With ``-m``, eqy partitions the unit by its own
+rules. ``-s FILE`` gives eqy sections of its own in place of these. ``make
+sched-eqy`` passes ``dv/sched/eqy_match.txt``, which places the registers of
+the single-module ``gw_sched`` of commit 7f12961 in the split and merges the
+unit into one partition.
+
+Every partition is tried with SAT to depth 5 and then with SymbiYosys
+(smtbmc, yices) to depth 10. The script prints ``equivalent`` and exits with
+0 only when eqy exits with 0 and reports the designs proved equivalent. A
+failed or unfinished proof and a time-out print ``not proved`` or ``no result
+within`` and exit with 1. The work folder is ``build/eqy/UNIT-BUILD`` (``-r``),
+``build/eqy/UNIT-files-BUILD`` (``-l``) or ``build/eqy/ID-BUILD`` (``-m``).
 
 Mutants
 -------
@@ -135,11 +186,10 @@ Equivalent rows
 ~~~~~~~~~~~~~~~
 
 A row that survives gets a new test that kills it or is shown to be
-equivalent. ``make mutant-eqy MUTANT=M19`` (``dv/mutants/eqy.sh``) applies
-the row to a copy of its unit file and runs eqy on that unit alone, with the
-present file as gold and the copy as gate, in the small build unless
-``MUTANT_BUILD=full`` is given. It tries SAT to depth 5 and then SymbiYosys
-to depth 10 on each partition, and fails unless every partition is proved.
+equivalent. ``make mutant-eqy MUTANT=M19`` (``syn/eqy_rev.sh -m M19``)
+applies the row to a copy of its unit file and runs eqy on that unit alone,
+with the present file as gold and the copy as gate, in the small build unless
+``MUTANT_BUILD=full`` is given. It fails unless every partition is proved.
 eqy cuts the unit at its registers and leaves the unit's inputs and register
 values free. It therefore proves a fault that is masked for every value,
 while a fault masked only by the states that the engine can reach gets a

@@ -46,10 +46,10 @@ signals read by the coverage bind ``gw_sched_cover``, which is why
 ``gw_sched_ready`` and ``gw_sched_release`` have outputs marked for coverage
 only.
 
-``dv/sched/eqy.sh`` checks with eqy that the split ``gw_sched`` of the small
+``make sched-eqy`` checks with eqy that the split ``gw_sched`` of the small
 build, flattened and with the assertions left out, is equivalent to the
-single-module ``gw_sched`` of commit 7f12961 (``bash dv/sched/eqy.sh 7f12961
-small``). The check has not finished. eqy's own partitioning gives 10,472
+single-module ``gw_sched`` of commit 7f12961 (``syn/eqy_rev.sh -l 7f12961``
+with ``dv/sched/eqy_match.txt``). The check has not finished. eqy's own partitioning gives 10,472
 partitions, and the first ones took about 90 s each without a result from the
 ``sat`` strategy. As one merged partition, the first base case (1.46 million
 variables) was still unsolved after 8 minutes, when the run was stopped by a
