@@ -1070,8 +1070,10 @@ class CheckpointsFull : public Directed {
 // a cap lowered below the target thread's holdings while its group is in R1
 class CapLowered : public Directed {
  public:
-  static constexpr int ROUNDS = 12, SIZE = 53;
-  static constexpr uint32_t HIGH = 40, LOW = 16;
+  static constexpr int ROUNDS = 24, BRANCHES = 4, SIZE = 53;
+  static constexpr uint32_t HIGH = 40, LOW = 24;
+  // FIXED_LEVEL write to the caps at gw_acct: setup, access, register, cap register
+  static constexpr uint64_t LANDING = 3;
 
   CapLowered(const Config &cfg, int target)
       : Directed(cfg), target_(target), name_("t" + std::to_string(target)),
@@ -1079,16 +1081,20 @@ class CapLowered : public Directed {
     const int NO_BRANCH[8] = {60, 0, 5, 0, 20, 5, 10, 0};
     for (int k = 0; k < ROUNDS; k++) {
       append(target_, load(5, 1), held_miss());
-      for (int i = 0; i < SIZE - 1; i++) append(target_, alu(10 + i % 20, 1, 2));
+      for (int i = 0; i < BRANCHES; i++) append(target_, branch(5));
+      for (int i = 0; i < SIZE - 1 - BRANCHES; i++) append(target_, alu(10 + i % 20, 1, 2));
     }
-    for (int t : streams_) stream(t, 6000, NO_BRANCH);
+    for (int t : streams_) stream(t, 500 * ROUNDS, NO_BRANCH);
     gate_[target_] = 0;
   }
 
  protected:
+  // one micro-op a cycle until the cap lands, so that the thread stays first by scheduler occupancy and
+  // within the lowered scheduler cap
+  int group(int t, int allowed) override { return t == target_ && state_ < 4 ? std::min(allowed, 1) : allowed; }
+
   void step() override {
     if (flushed(target_)) fail(name_ + " is flushed, so something it held was reclaimed");
-    check_cap();
 
     switch (state_) {
       case 0:
@@ -1098,27 +1104,23 @@ class CapLowered : public Directed {
       case 1:
         if (apb_idle() && ++wait_ > 4 && thread(target_).live.empty()) {
           gate_[target_] = SIZE * (round_ + 1);
+          opened_ = now();
           state_ = 2;
-          wait_ = 0;
         }
         break;
       case 2:
-        if (held(target_, RES_ROB, false) >= 30 && wait_++ >= round_ % 6) {
+        if (now() >= opened_ + offset() && apb_idle()) {
           write_reg(GW_FIXED_LEVEL(target_), LOW);
-          landing_ = now() + 1;
+          written_ = now();
           state_ = 3;
         }
         break;
       case 3:
-        if (now() == landing_) {
-          if (r1_slots(target_)) in_r1_++;
-          int holding = held(target_, RES_ROB, true) + r1_slots(target_);
-          if (holding > int(cap_of(LOW, RES_ROB))) over_++;
-          level_[target_] = LOW;
-          drop_at_ = now();
-          renamed_since_ = false;
-          state_ = 4;
+        if (now() == written_ + LANDING - 1 && level_out(target_) != HIGH) {
+          fail(name_ + " reports level " + std::to_string(level_out(target_)) + " " +
+               std::to_string(LANDING - 1) + " cycles after the write, before the cap can land");
         }
+        if (now() == written_ + LANDING) land();
         break;
       case 4:
         if (now() == drop_at_ + 40) release_op(target_, SIZE * round_, now() + 1);
@@ -1138,22 +1140,53 @@ class CapLowered : public Directed {
       default:
         break;
     }
+
+    check_cap();
   }
 
   void last_checks() override {
-    std::printf("caps: %s, %d rounds, the write landed with the thread in R1 %d times and below its holdings %d "
-                "times, %d renames under the lowered cap\n", name_.c_str(), round_, in_r1_, over_, resumes_);
+    std::printf("caps: %s, %d rounds, the cap landed with the thread in R1 %d times, below its holdings %d times "
+                "and both %d times (checkpoints %d), %d renames under the lowered cap\n",
+                name_.c_str(), round_, in_r1_, over_, below_in_r1_, below_in_r1_ckpt_, resumes_);
     need(round_ == ROUNDS, "every round");
-    need(in_r1_ >= 1, "a cap write landing in a cycle with a group of the thread in R1");
+    need(in_r1_ >= 1, "a lowered cap landing in a cycle with a group of the thread in R1");
     need(over_ >= 1, "a cap lowered below the thread's holdings");
+    need(below_in_r1_ >= 1, "a cap lowered below the thread's holdings in a cycle with a group of the thread in R1");
     need(resumes_ >= 1, "rename of the thread once under the lowered cap");
   }
 
  private:
-  // the caps take effect within three cycles of the write
+  // write cycles 0 to 37 after the round's first micro-op is presented, five apart within each third
+  int offset() const { return round_ % 8 * 5 + round_ * 3 / ROUNDS; }
+
+  // the level reaches o_level in the cycle in which the caps reach gw_acct
+  void land() {
+    if (level_out(target_) != LOW) {
+      fail(name_ + " reports level " + std::to_string(level_out(target_)) + " " + std::to_string(LANDING) +
+           " cycles after the write of " + std::to_string(LOW));
+    }
+    static const int counted[] = {RES_INT, RES_FP, RES_ROB, RES_LQ, RES_SQ, RES_CKPT};
+    bool grouped = r1_slots(target_) > 0;
+    bool over = false;
+    for (int res : counted) {
+      if (held(target_, res, false) <= int(cap_of(LOW, res))) continue;
+      over = true;
+      if (grouped && res == RES_CKPT) below_in_r1_ckpt_++;
+    }
+    in_r1_ += grouped;
+    over_ += over;
+    below_in_r1_ += grouped && over;
+    level_[target_] = LOW;
+    drop_at_ = now();
+    renamed_since_ = false;
+    under_ = 0;
+    state_ = 4;
+  }
+
+  // every group from the landing cycle on fits the lowered caps on top of what the thread holds at least
   void check_cap() {
-    if (state_ != 4 || now() < drop_at_ + 3) return;
-    static const int checked[] = {RES_INT, RES_ROB, RES_LQ};
+    if (state_ != 4) return;
+    static const int checked[] = {RES_INT, RES_ROB, RES_LQ, RES_CKPT};
     if (r1_slots(target_)) {
       renamed_since_ = true;
       resumes_++;
@@ -1162,8 +1195,10 @@ class CapLowered : public Directed {
         for (auto &uop : r1_group(target_)) {
           const ProgOp &op = uop->op;
           share += res == RES_ROB || (res == RES_INT && has_dst(op.dst) && !op.dst.fp) ||
-                   (res == RES_LQ && op.cls == LOAD);
+                   (res == RES_LQ && op.cls == LOAD) || (res == RES_CKPT && takes_ckpt(*uop));
         }
+        // the checkpoint cap stops only a checkpoint request
+        if (res == RES_CKPT && share == 0) continue;
         int lower = held(target_, res, false);
         if (lower + share > int(cap(target_, res))) {
           fail(name_ + " renames " + std::to_string(share) + " with at least " + std::to_string(lower) +
@@ -1173,10 +1208,12 @@ class CapLowered : public Directed {
       under_ = 0;
       return;
     }
+    const Uop *head = queue_head(target_);
     bool fits = queued(target_) > 0 && held(target_, RES_ROB, true) + 1 <= int(cap(target_, RES_ROB)) &&
                 held(target_, RES_INT, true) + 1 <= int(cap(target_, RES_INT)) &&
                 held(target_, RES_SCHED, true) + 1 <= int(cap(target_, RES_SCHED)) &&
-                held(target_, RES_LQ, true) <= int(cap(target_, RES_LQ));
+                held(target_, RES_LQ, true) <= int(cap(target_, RES_LQ)) &&
+                (!head || !takes_ckpt(*head) || ckpt_held(target_) + 1 <= int(cap(target_, RES_CKPT)));
     under_ = fits ? under_ + 1 : 0;
     if (under_ > 20) {
       fail(name_ + " is under its lowered cap with micro-ops queued and has not renamed for 20 cycles");
@@ -1190,10 +1227,13 @@ class CapLowered : public Directed {
   int round_ = 0;
   int state_ = 0;
   int wait_ = 0;
-  uint64_t landing_ = 0;
+  uint64_t opened_ = 0;
+  uint64_t written_ = 0;
   uint64_t drop_at_ = 0;
   int in_r1_ = 0;
   int over_ = 0;
+  int below_in_r1_ = 0;
+  int below_in_r1_ckpt_ = 0;
   int resumes_ = 0;
   int under_ = 0;
   bool renamed_since_ = false;
