@@ -130,11 +130,6 @@ Tests and checks
 
    * - Item
      - Reason
-   * - ``corner-cap-lower-t2`` (``make test-top-directed``, seed 1)
-     - Fails its reach check. In none of the 12 rounds does the lowered
-       FIXED_LEVEL[2] land in a cycle with a group of thread 2 in R1, while
-       the runs on threads 1 and 3 meet it once. The cap check itself
-       passed in every round.
    * - Neighbor rule of ``corner-meet``
      - Weakness. The rule allows a neighbor fewer slots when at most two
        threads may share a group, but in all 132 cycles that the test checks

@@ -1048,17 +1048,30 @@ no directed test is about. It also runs these checks in every cycle:
    * - ``corner-cap-lower``
      - requirement corner case 3, a cap lowered while a share is checked
      - Threads 1 and 2 run streams and thread 3 is idle and unparked, so
-       caps apply. In fixed mode thread 0 renames a held missed load and
-       52 ALU micro-ops at level 40. Once it holds 30 entries,
-       FIXED_LEVEL[0] is written to 16, with the write landing 1 to 6
-       cycles later over twelve rounds. The thread must never be flushed. From
-       the third cycle after the write, every group of the thread must fit
-       its integer, reorder buffer and load queue caps at level 16 on top of
-       what it holds, and once it holds less than those caps with micro-ops
-       queued it must rename within 20 cycles (``STARVE_LIMIT`` plus the
-       pipeline). The test needs a write landing with the thread in R1 and a
-       write below its holdings. ``corner-cap-lower-t1`` to ``-t3`` run the
-       same case on thread 1, 2 or 3, with the next two threads (modulo four)
+       caps apply. In fixed mode, in each of 24 rounds, thread 0 renames a
+       held missed load, four checkpointed branches on the load's result
+       and 48 ALU micro-ops at level 40. FIXED_LEVEL[0] is written to 24
+       between 0 and 37 cycles after the round's first micro-op is
+       presented, with a different delay in every round. Until the cap
+       lands the thread is offered one micro-op a cycle, which keeps it
+       first in the thread order and within the lowered scheduler cap.
+       After that its rename queue is kept full, and the load is released
+       40 cycles later. The level must reach ``o_level``, and with it the
+       caps at ``gw_acct``, exactly three cycles after the write (setup
+       phase, access phase, FIXED_LEVEL register, cap register). The thread
+       must never be flushed. From the landing cycle on, every group of the
+       thread must fit its integer, reorder buffer and load queue caps at
+       level 24 on top of what it holds, a group with a checkpoint request
+       must fit the checkpoint cap of 3, and once it holds less than those
+       caps with micro-ops queued it must rename within 20 cycles
+       (``STARVE_LIMIT`` plus the pipeline). The test needs a landing with a
+       group of the thread in R1, a landing below its holdings, and a
+       landing with both in one cycle. A thread above any other cap takes
+       nothing, so only the checkpoint cap, which stops only a checkpoint
+       request, can lie below the holdings of a thread in R1. The four
+       unresolved branches hold one checkpoint more than the lowered cap
+       for that reason. ``corner-cap-lower-t1`` to ``-t3`` run the same
+       case on thread 1, 2 or 3, with the next two threads (modulo four)
        running streams and the third one idle.
    * - ``corner-replay-flush``
      - requirement corner case 4
@@ -1179,9 +1192,10 @@ no directed test is about. It also runs these checks in every cycle:
        and a full flush (1)
    * - Requirement corner case 3, a cap lowered mid-group
      - ``corner-cap-lower``, ``corner-cap-lower-t1`` to ``-t3``
-     - passes on threads 0, 1 and 3. On thread 2 the cap check passes but
-       no write lands with a group in R1, so the run fails and is listed
-       as a known issue
+     - passes on every thread. Of the 24 landings, 8 (9 on thread 2) fall
+       in a cycle with a group of the thread in R1, 21 fall below the
+       holdings, and 6 (7 on thread 2) are both, each of them above the
+       checkpoint cap (commit 9ed91b0)
    * - Requirement corner case 4, a flush while load dependents wait in
        replay
      - ``corner-replay-flush``
