@@ -1055,8 +1055,8 @@ no directed test is about. It also runs these checks in every cycle:
        presented, with a different delay in every round. Until the cap
        lands the thread is offered one micro-op a cycle, which keeps it
        first in the thread order and within the lowered scheduler cap.
-       After that its rename queue is kept full, and the load is released
-       40 cycles later. The level must reach ``o_level``, and with it the
+       From the landing on its rename queue is kept full, and the load is
+       released 40 cycles after it. The level must reach ``o_level``, and with it the
        caps at ``gw_acct``, exactly three cycles after the write (setup
        phase, access phase, FIXED_LEVEL register, cap register). The thread
        must never be flushed. From the landing cycle on, every group of the
@@ -1066,11 +1066,11 @@ no directed test is about. It also runs these checks in every cycle:
        caps with micro-ops queued it must rename within 20 cycles
        (``STARVE_LIMIT`` plus the pipeline). The test needs a landing with a
        group of the thread in R1, a landing below its holdings, and a
-       landing with both in one cycle. A thread above any other cap takes
-       nothing, so only the checkpoint cap, which stops only a checkpoint
-       request, can lie below the holdings of a thread in R1. The four
-       unresolved branches hold one checkpoint more than the lowered cap
-       for that reason. ``corner-cap-lower-t1`` to ``-t3`` run the same
+       landing with both in one cycle. While caps apply, a thread above any
+       other cap takes nothing, so only the checkpoint cap, which stops
+       only a checkpoint request, can lie below the holdings of a thread in
+       R1. The four unresolved branches hold one checkpoint more than the
+       lowered cap for that reason. ``corner-cap-lower-t1`` to ``-t3`` run the same
        case on thread 1, 2 or 3, with the next two threads (modulo four)
        running streams and the third one idle.
    * - ``corner-replay-flush``
