@@ -107,8 +107,11 @@ Targets and measurements
        other five stay listed. ``caps-thread-bounds`` moves every thread's
        level in force onto both bounds but refuses every trial, while the
        cover points read the accepted level. ``corner-cap-lower-t1`` to
-       ``-t3`` lower the cap below the holdings, but never with a group of
-       the thread in R1 in the cycle in which the registered cap drops. The
+       ``-t3`` now land the lowered cap in a cycle with a group of the
+       thread in R1 while it holds more checkpoints than the new cap (6, 7
+       and 6 of 24 rounds by the test's own count, commit 9ed91b0), which
+       is the condition of those points, but no coverage build has counted
+       them since, so they stay listed. The
        global level reaching LOW at an epoch end is no longer hit either,
        because ``caps-trace`` now leaves per-thread mode only at epoch 22 so
        that a joint trial runs, and its global level then turns only at HIGH.
