@@ -1195,8 +1195,7 @@ no directed test is about. It also runs these checks in every cycle:
      - passes on every thread. Of the 24 landings, 8 (9 on thread 2) fall
        in a cycle with a group of the thread in R1, 21 fall below the
        holdings, and 6 (7 on thread 2) are both, each of them above the
-       checkpoint cap (the four runs through ``dv/harness/top_runs.py`` on
-       the ``make top-build`` binary of commit 9ed91b0)
+       checkpoint cap (commit 9ed91b0)
    * - Requirement corner case 4, a flush while load dependents wait in
        replay
      - ``corner-replay-flush``
