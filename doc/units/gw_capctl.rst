@@ -81,11 +81,11 @@ accepted levels alone and stores the count. At the end of each later epoch:
    with the direction that its step gave. A joint or bound trial leaves every
    thread it moved at its trial level, and the threads keep their own
    directions, except that a thread left on a bound by a bound trial takes
-   the direction of that bound (up at LOW, down at HIGH). The joint direction
-   turns if the step turned the direction of any thread it moved, which
-   happens only at a bound. The bound direction always turns, so that the
-   next bound trial goes to the other bound. The candidate's reversed flag is
-   cleared.
+   the direction of that bound (up after a trial at LOW, down after one at
+   HIGH, also when LOW equals HIGH). The joint direction turns if the step
+   turned the direction of any thread it moved, which happens only at a
+   bound. The bound direction always turns, so that the next bound trial
+   goes to the other bound. The candidate's reversed flag is cleared.
 2. If a trial ran and was not accepted, every thread returns to its accepted
    level and the candidate's direction reverses. If the candidate's reversed
    flag was clear, it is set and no grace starts, so the next trial of the
@@ -106,22 +106,27 @@ accepted levels alone and stores the count. At the end of each later epoch:
    the bound direction is up and at LOW when it is down (after LOW and HIGH
    are ordered). A parked thread keeps its accepted level.
 
-A bound trial whose threads are already on that bound runs the accepted
-levels and is judged like any other trial. With STEP 0 every trial, the bound
-trial included, leaves the levels where they are. After reset the first candidate considered is thread 0. A mode change
-does not move the round-robin pointer. In the small build (two threads) the
-candidates are thread 0, thread 1, the joint and the bound candidate.
+The levels of a trial are fixed when it is chosen, so a write of STEP, LOW
+or HIGH during the trial does not move them. A bound trial whose threads are
+already on that bound runs the accepted levels and is judged like any other
+trial. With STEP 0 every trial, the bound trial included, leaves the levels
+where they are, and an accepted bound trial leaves the directions of the
+threads unchanged. After reset the first candidate considered is thread 0. A
+mode change does not move the round-robin pointer. In the small build (two
+threads) the candidates are thread 0, thread 1, the joint and the bound
+candidate.
 
 Mode changes
 ------------
 
 A write of MODE takes effect at the end of the current epoch, or in the next
 cycle when EPOCH is 0. The new mode starts with every level at LEVEL_INIT,
-every direction up (the joint and bound directions too), no grace, every reversed flag
-clear and a first epoch. MODE 3 is per-thread mode.
+every direction up (the joint and bound directions too), no grace, every
+reversed flag clear and a first epoch. MODE 3 is per-thread mode.
 
 Assertions
 ----------
 
 The unit asserts that a global step stays within the bounds, that trials run
-only in per-thread mode and that no cap exceeds its structure size.
+only in per-thread mode, one at a time, that a bound trial with a step runs
+every thread it moves on a bound and that no cap exceeds its structure size.
