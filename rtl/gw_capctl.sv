@@ -252,13 +252,18 @@ module gw_capctl
     end
   end
 
-  // next trial: first candidate from the turn pointer that is out of grace and has a thread to move
-  logic  [NUM_CAND-1:0] candidate;
-  logic                 pick_valid;
-  cand_t                pick;
-  logic                 pick_joint;
-  logic                 pick_bound;
-  logic  [NUM_CAND-1:0] passed;
+  // Next trial, the first candidate from the turn pointer that is out of grace and has a thread to
+  // move. Which candidates come ahead of which depends on turn_r alone, so the pick is an AND-OR of
+  // the candidate flags and does not lengthen with the number of candidates.
+  logic  [NUM_CAND-1:0]               candidate;
+  logic  [NUM_CAND-1:0][NUM_CAND-1:0] ahead;
+  logic  [NUM_CAND-1:0]               blocked;
+  logic  [NUM_CAND-1:0]               picked;
+  logic                               pick_valid;
+  cand_t                              pick;
+  logic                               pick_joint;
+  logic                               pick_bound;
+  logic  [NUM_CAND-1:0]               passed;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -266,28 +271,25 @@ module gw_capctl
     end
     candidate[JOINT] = !all_parked && (joint_grace_after_eval == '0);
     candidate[BOUND] = !all_parked && (bound_grace_after_eval == '0);
-    pick_valid       = 1'b0;
-    pick             = '0;
-    passed           = '0;
-    for (int offset = 0; offset < NUM_CAND; offset++) begin
-      logic  [CAND_W:0] position;
-      cand_t            index;
-      position = {1'b0, turn_r} + (CAND_W + 1)'(offset);
-      if (position >= (CAND_W + 1)'(NUM_CAND)) begin
-        position = position - (CAND_W + 1)'(NUM_CAND);
-      end
-      index = cand_t'(position);
-      if (!pick_valid) begin
-        if (candidate[index]) begin
-          pick_valid = 1'b1;
-          pick       = index;
-        end else begin
-          passed[index] = 1'b1;
-        end
+
+    // candidate a is tried ahead of c
+    for (int c = 0; c < NUM_CAND; c++) begin
+      for (int a = 0; a < NUM_CAND; a++) begin
+        ahead[c][a] = (a < c) ? turn_r <= cand_t'(a) || turn_r > cand_t'(c) :
+                      (a > c) && turn_r <= cand_t'(a) && turn_r > cand_t'(c);
       end
     end
-    pick_joint = pick_valid && pick == cand_t'(JOINT);
-    pick_bound = pick_valid && pick == cand_t'(BOUND);
+
+    pick = '0;
+    for (int c = 0; c < NUM_CAND; c++) begin
+      blocked[c] = |(candidate & ahead[c]);
+      picked[c]  = candidate[c] && !blocked[c];
+      passed[c]  = !candidate[c] && !blocked[c];
+      pick |= picked[c] ? cand_t'(c) : '0;
+    end
+    pick_valid = |candidate;
+    pick_joint = picked[JOINT];
+    pick_bound = picked[BOUND];
   end
 
   // Every thread has its own trial step, so no level mux by the picked candidate sits in front of
@@ -412,10 +414,9 @@ module gw_capctl
           bound_move_nxt   = pick_bound && i_cfg.step != '0;
           bound_level_nxt  = (bound_dir_after_eval == DIR_UP) ? bound_high : bound_low;
           for (int t = 0; t < NUM_THREADS; t++) begin
-            trial_moved_nxt[t] = (pick_joint || pick_bound) ? !i_park_active[t] :
-                                 trial_valid_nxt && pick == cand_t'(t);
+            trial_moved_nxt[t] = (pick_joint || pick_bound) ? !i_park_active[t] : picked[t];
             trial_level_nxt[t] = trial_step[t][LEVEL_W-1:0];
-            trial_dir_nxt[t] = dir_e'(trial_step[t][LEVEL_W]);
+            trial_dir_nxt[t]   = dir_e'(trial_step[t][LEVEL_W]);
           end
           if (pick_valid) begin
             turn_nxt = pick_bound ? '0 : pick + 1'b1;
