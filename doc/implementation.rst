@@ -1199,6 +1199,241 @@ vector of gw_replay reach no timed endpoint.
      - gw_acct needs 746 ps
 
 
+Budgets of the present RTL
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make port-budgets`` was run again on the synthesized small build of the RTL
+of commit fd66d05, the netlist of ``make small-place``. The lines in
+``syn/constraint.sdc`` are still those of commit 7f12961 above. Of the 187
+budgeted port groups, 39 differ from them by more than 50 ps and are listed
+below, and 69 by more than 20 ps. The same seven groups as before have no
+timed neighbor. A positive change leaves the unit less of the cycle, a later
+input or an earlier required output.
+
+In this netlist gw_sched is dissolved as well. Its four parts remain, and
+``syn/port_budgets.tcl`` follows the ports of gw_sched through their ports,
+and the release and kill counts, which gw_sched forms itself, through their
+nets in gw_top. The ports of a dissolved gw_sched are listed in the script,
+so a new port of gw_sched must be added there. The cells that drive the
+release and kill counts have no unit prefix, so the budgets of
+``i_sched_release`` and ``i_sched_kill`` of gw_acct name gw_top as their
+neighbor.
+
+.. list-table:: Budgets changed by more than 50 ps, RTL of commit fd66d05 against ``syn/constraint.sdc`` (``make port-budgets``)
+   :header-rows: 1
+
+   * - Unit
+     - Port
+     - In ``constraint.sdc`` (ps)
+     - RTL of fd66d05 (ps)
+     - Change (ps)
+   * - gw_flush
+     - ``i_trap_req``
+     - 803
+     - 722
+     - -81
+   * - gw_flush
+     - ``i_rob_head_valid``
+     - 572
+     - 520
+     - -52
+   * - gw_flush
+     - ``i_rob_head_ftag``
+     - 775
+     - 697
+     - -78
+   * - gw_flush
+     - ``o_flush_pend``
+     - 1516
+     - 1575
+     - +59
+   * - gw_replay
+     - ``i_flush``
+     - 845
+     - 778
+     - -67
+   * - gw_replay
+     - ``i_load_sel_valid``
+     - 1587
+     - 1302
+     - -285
+   * - gw_replay
+     - ``i_load_sel``
+     - 1653
+     - 1552
+     - -101
+   * - gw_csr
+     - ``o_cfg``
+     - 1658
+     - 1529
+     - -129
+   * - gw_freelist
+     - ``i_flush``
+     - 845
+     - 778
+     - -67
+   * - gw_freelist
+     - ``o_int_pre_valid``
+     - 1729
+     - 1654
+     - -75
+   * - gw_acct
+     - ``i_head_missed``
+     - 737
+     - 634
+     - -103
+   * - gw_acct
+     - ``i_flush``
+     - 845
+     - 778
+     - -67
+   * - gw_acct
+     - ``i_eligible``
+     - 674
+     - 598
+     - -76
+   * - gw_acct
+     - ``i_sched_release``
+     - 744
+     - 553
+     - -191
+   * - gw_acct
+     - ``i_sched_kill``
+     - 608
+     - 542
+     - -66
+   * - gw_acct
+     - ``o_seq_next``
+     - 2073
+     - 2018
+     - -55
+   * - gw_tsel
+     - ``o_eligible``
+     - 1403
+     - 1477
+     - +74
+   * - gw_tsel
+     - ``i_cap_fail``
+     - 1082
+     - 1178
+     - +96
+   * - gw_tsel
+     - ``i_head_missed``
+     - 737
+     - 634
+     - -103
+   * - gw_tsel
+     - ``i_flush``
+     - 845
+     - 778
+     - -67
+   * - gw_rat
+     - ``i_flush``
+     - 845
+     - 778
+     - -67
+   * - gw_rat
+     - ``o_ds``
+     - 1093
+     - 997
+     - -96
+   * - gw_busy
+     - ``i_wake_valid``
+     - 844
+     - 781
+     - -63
+   * - gw_busy
+     - ``i_wake_tag``
+     - 847
+     - 776
+     - -71
+   * - gw_busy
+     - ``i_wake_poison``
+     - 865
+     - 812
+     - -53
+   * - gw_busy
+     - ``i_clear_mask``
+     - 1493
+     - 1431
+     - -62
+   * - gw_busy
+     - ``i_cancel_mask``
+     - 1496
+     - 1424
+     - -72
+   * - gw_rob
+     - ``i_flush``
+     - 845
+     - 778
+     - -67
+   * - gw_rob
+     - ``i_miss``
+     - 1509
+     - 1455
+     - -54
+   * - gw_rob
+     - ``o_commit``
+     - 1694
+     - 1557
+     - -137
+   * - gw_sched
+     - ``i_flush``
+     - 845
+     - 778
+     - -67
+   * - gw_sched
+     - ``i_src_ready``
+     - 2011
+     - 1937
+     - -74
+   * - gw_sched
+     - ``i_src_poison``
+     - 2040
+     - 1964
+     - -76
+   * - gw_sched
+     - ``i_clear_mask``
+     - 1493
+     - 1431
+     - -62
+   * - gw_sched
+     - ``i_cancel_mask``
+     - 1496
+     - 1424
+     - -72
+   * - gw_sched
+     - ``i_load_release_valid``
+     - 1388
+     - 1334
+     - -54
+   * - gw_sched
+     - ``i_load_release_entry``
+     - 1432
+     - 1375
+     - -57
+   * - gw_sched
+     - ``i_load_retry_valid``
+     - 1426
+     - 1361
+     - -65
+   * - gw_sched
+     - ``i_load_retry_entry``
+     - 1468
+     - 1406
+     - -62
+
+Of the listed groups, three leave the unit less of the cycle:
+``o_flush_pend`` of gw_flush (59 ps), and ``o_eligible`` (74 ps) and
+``i_cap_fail`` (96 ps) of gw_tsel. The other 36 gain. The flush of gw_flush reaches its
+receivers 67 ps earlier, and the load selection of gw_sched reaches gw_replay
+up to 285 ps earlier. The netlist holds gw_capctl of commit fd66d05, without
+the bound candidate of per-thread mode, so the ports of gw_capctl and those
+that face it (``o_cfg`` and ``i_level`` of gw_csr, ``i_cap`` and
+``i_miss_cap`` of gw_acct) can change again with it. On this netlist they
+differ from ``syn/constraint.sdc`` by at most 41 ps, except ``o_cfg`` of
+gw_csr (129 ps less).
+
 Make targets
 ------------
 
@@ -1350,31 +1585,37 @@ script writes these reports into the ``sta`` folder of the run.
 Small build
 ~~~~~~~~~~~
 
-The small build was synthesized with its units kept as modules (``make
-gate-netlist``) on commit 665b9e4, whose RTL is that of commit 8a5dd54, and
-timed with ``make small-sta``. Synthesis took 1,028 s and timing 96 s on the
-shared machine. The small build meets setup and hold at both corners before
-placement, and no endpoint fails.
+The small build is synthesized with its units kept as modules (``make
+gate-netlist``, the synthesis step of ``make small-place``) and timed with
+``make small-sta``. The figures below are of the RTL of commit fd66d05.
+Synthesis took 1,049 s and timing 75 s on the shared machine. The small build
+meets setup and hold at both corners before placement, and no endpoint fails.
 
-.. list-table:: Small build before placement, commit 665b9e4 (``make small-sta``)
+.. list-table:: Small build before placement, RTL of commit fd66d05 (``make small-sta``)
    :header-rows: 1
 
    * - Item
      - Value
    * - Cells, flops, cell area
-     - 128,871, 8,645, 15,248 um2
+     - 130,068, 8,679, 15,347 um2
    * - Worst setup slack, WC / BC
-     - 362.1 ps / 1101.3 ps
+     - 435.4 ps / 1097.9 ps
    * - Failing setup endpoints, WC / BC
      - 0 / 0
    * - Worst hold slack, WC / BC
      - 73.8 ps / 36.7 ps
 
-gw_freelist has no logic of its own and is dissolved by synthesis. Its two
-files remain as ``u_freelist.u_int`` and ``u_freelist.u_fp`` in ``gw_top``
-and are counted as gw_freelist.
+gw_freelist and gw_sched have little logic of their own and are dissolved by
+synthesis. The two files of gw_freelist remain as ``u_freelist.u_int`` and
+``u_freelist.u_fp`` in ``gw_top``, and the four parts of gw_sched as
+``u_sched.u_write``, ``u_sched.u_ready``, ``u_sched.u_select`` and
+``u_sched.u_release``. Both are counted under their unit, and so are the
+flops of gw_sched itself (``u_sched.release_r``, ``u_sched.kill_r``). The 202
+cells without a unit are the logic of gw_sched itself (the release and kill
+counts and the reset of their flops), which ABC maps into gw_top without a
+name prefix.
 
-.. list-table:: Small build per unit, commit 665b9e4 (``make small-sta``, ``units.txt``)
+.. list-table:: Small build per unit, RTL of commit fd66d05 (``make small-sta``, ``units.txt``)
    :header-rows: 1
 
    * - Unit
@@ -1386,176 +1627,400 @@ and are counted as gw_freelist.
      - Hold WC (ps)
      - Hold BC (ps)
    * - gw_acct
-     - 15,448
+     - 15,045
      - 628
-     - 1,752.9
-     - 654.5
+     - 1,699.1
+     - 625.5
      - 1505.5
-     - 101.9
-     - 51.1
+     - 100.7
+     - 50.5
    * - gw_busy
      - 17,527
      - 517
      - 1,896.2
-     - 668.8
-     - 1519.7
+     - 741.7
+     - 1521.1
      - 128.4
      - 62.0
    * - gw_capctl
-     - 10,167
-     - 355
-     - 1,208.8
-     - 848.0
-     - 1768.7
-     - 103.8
-     - 49.9
+     - 11,092
+     - 381
+     - 1,304.1
+     - 954.0
+     - 1811.9
+     - 107.7
+     - 49.1
    * - gw_csr
-     - 3,945
+     - 3,911
      - 555
-     - 526.3
-     - 966.6
-     - 1744.3
-     - 122.3
-     - 56.8
+     - 526.2
+     - 923.0
+     - 1742.0
+     - 99.0
+     - 49.1
    * - gw_flush
      - 1,540
      - 220
      - 207.6
-     - 1601.9
-     - 1782.4
-     - 109.7
+     - 1603.8
+     - 1783.3
+     - 113.1
      - 52.9
    * - gw_freelist
-     - 5,480
+     - 5,420
      - 384
-     - 657.8
-     - 759.3
-     - 1723.9
-     - 123.6
-     - 60.4
+     - 656.4
+     - 733.9
+     - 1708.9
+     - 97.6
+     - 48.5
    * - gw_rat
-     - 15,313
+     - 15,230
      - 1,566
-     - 1,947.5
-     - 893.4
-     - 1782.7
+     - 1,933.8
+     - 896.1
+     - 1788.0
      - 73.8
      - 36.7
    * - gw_replay
      - 2,403
      - 278
      - 303.1
-     - 736.0
-     - 1550.0
+     - 828.2
+     - 1561.7
      - 103.9
      - 50.8
    * - gw_rob
-     - 20,361
+     - 19,959
      - 1,121
-     - 2,242.7
-     - 534.6
-     - 1448.2
+     - 2,239.9
+     - 640.3
+     - 1473.3
      - 99.5
      - 49.4
    * - gw_sched
-     - 20,617
-     - 1,716
-     - 2,599.3
-     - 362.1
-     - 1375.0
+     - 20,983
+     - 1,724
+     - 2,622.0
+     - 435.4
+     - 1376.1
      - 101.1
      - 49.5
    * - gw_tsel
-     - 16,070
+     - 16,756
      - 1,305
-     - 1,905.6
-     - 860.9
-     - 1715.6
-     - 104.2
-     - 51.1
+     - 1,936.6
+     - 887.7
+     - 1697.7
+     - 101.6
+     - 48.0
    * - output ports
      - 0
      - 0
      - 0
-     - 880.4
-     - 1101.3
+     - 866.8
+     - 1097.9
      - 144.0
      - 97.3
+   * - cells of gw_top itself
+     - 202
+     - 0
+     - 21.9
+     - none
+     - none
+     - none
+     - none
 
-A unit's slack is that of the worst path captured in it. Every cell of the
-netlist belongs to a unit. The worst hold slack at both corners is a direct flop-to-flop path inside gw_rat
-(``ds_nxt`` to ``o_ds``).
+A unit's slack is that of the worst path captured in it. The worst hold slack
+at both corners is a direct flop-to-flop path inside gw_rat (``ds_nxt`` to
+``o_ds``).
 
 The worst path starts at the head sequence number of gw_rob
 (``o_head_seq``), which decides a trap at the head. The trap becomes a full
 flush in gw_flush, the flush kills the load shadow slots of the thread in
 gw_replay and raises the cancel mask, and the cancel mask reaches the
 poison lookup of gw_busy and the poison flops of the scheduler wakeup. Of its
-2,234 ps, 471 ps are spent in gw_rob, 265 ps in gw_flush, 659 ps in
-gw_replay, 495 ps in gw_busy and 344 ps in gw_sched. Seven of the ten worst
+2,161 ps, 419 ps are spent in gw_rob, 253 ps in gw_flush, 651 ps in
+gw_replay, 541 ps in gw_busy and 297 ps in gw_sched. Six of the ten worst
 groups start at the same register.
 
-.. list-table:: Ten worst setup path groups at WC, commit 665b9e4 (``make small-sta``, ``setup_WC.txt``)
+.. list-table:: Ten worst setup path groups at WC, RTL of commit fd66d05 (``make small-sta``, ``setup_WC.txt``)
    :header-rows: 1
 
    * - Slack (ps)
      - Logic levels
      - Start point
      - End point
-   * - 362.1
-     - 47
+   * - 435.4
+     - 44
      - ``u_rob/o_head_seq``
-     - ``u_sched/u_wakeup/poison_r``
-   * - 397.6
-     - 45
+     - ``u_sched.u_ready/u_wakeup/poison_r``
+   * - 513.6
+     - 43
      - ``u_rob/o_head_seq``
-     - ``u_sched/u_wakeup/o_ready``
-   * - 534.6
+     - ``u_sched.u_ready/u_wakeup/o_ready``
+   * - 625.5
+     - 40
+     - ``u_acct/held_r``
+     - ``u_acct/sq_free_r``
+   * - 634.8
+     - 43
+     - ``u_acct/held_r``
+     - ``u_acct/lq_free_r``
+   * - 640.3
      - 42
      - ``u_rob/o_head_seq``
      - ``u_rob/missed_r``
-   * - 654.5
-     - 38
-     - ``u_acct/held_r``
-     - ``u_acct/sq_free_r``
-   * - 661.4
-     - 44
-     - ``u_acct/held_r``
-     - ``u_acct/lq_free_r``
-   * - 668.8
+   * - 733.9
      - 37
-     - ``u_rob/o_head_seq``
-     - ``u_busy/poison_r``
-   * - 727.0
-     - 37
-     - ``u_rob/o_head_seq``
-     - ``u_sched/u_delay/o_reserved``
-   * - 736.0
-     - 39
-     - ``u_rob/o_head_seq``
-     - ``u_replay/live_r``
-   * - 745.5
-     - 37
-     - ``u_rob/o_head_seq``
-     - ``u_busy/ready_r``
-   * - 759.3
-     - 36
      - ``u_acct/held_r``
      - ``u_freelist.u_int/o_pre``
+   * - 741.7
+     - 36
+     - ``u_rob/o_head_seq``
+     - ``u_busy/poison_r``
+   * - 750.5
+     - 35
+     - ``u_acct/held_r``
+     - ``u_freelist.u_fp/o_pre``
+   * - 764.4
+     - 39
+     - ``u_rob/o_head_seq``
+     - ``u_sched.release_r``
+   * - 778.9
+     - 38
+     - ``u_rob/o_head_seq``
+     - ``u_sched.u_release/issued_r``
 
 The R1 grant of gw_acct (``held_r``) reaches the free-pool counts of gw_acct
-with 654.5 ps of slack and the free-list pre-selection with 759.3 ps. The
+with 625.5 ps of slack and the free-list pre-selection with 733.9 ps. The
 port-to-port paths of the register block (``i_paddr`` to ``o_prdata``) have
-the worst slack at BC.
+the worst slack at BC. gw_capctl is that of commit fd66d05, without the bound
+candidate of per-thread mode.
 
 
 Full build
 ----------
 
-The sizes and synthesis runs of this section were measured on the RTL of
-commit 9df2d17 (the RTL of b1e6449 differs only in formatting), before any of
-the area and timing changes made since. The unit timing was measured on commit
+The whole engine is timed on the RTL of commit fd66d05. The unit sizes, the
+largest structures and the first synthesis runs below it were measured on the
+RTL of commit 9df2d17 (the RTL of b1e6449 differs only in formatting), before
+the area and timing changes, and the units as their own tops on commit
 1570f38.
+
+Whole engine
+~~~~~~~~~~~~
+
+``make synth`` synthesizes the eleven units and gw_top one by one and times
+the assembled netlist with OpenSTA. The figures below are of the RTL of commit
+fd66d05. The unit netlists were made with ``make synth-unit-UNIT`` from a tree
+whose RTL differs from that commit only in one assertion of gw_rob, which
+synthesis does not read, and the assembled netlist was timed with ``make
+synth-sta``. gw_capctl is that of commit fd66d05, without the bound candidate
+of per-thread mode (:doc:`units/gw_capctl`).
+
+.. list-table:: Whole engine before placement, RTL of commit fd66d05 (``make synth``)
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Cells
+     - 1,073,917
+   * - Flops
+     - 60,674
+   * - Cell area
+     - 122,708 um2
+   * - Worst setup slack, WC / BC
+     - 110.5 ps / 1061.8 ps
+   * - Failing setup endpoints, WC / BC
+     - 0 / 0
+   * - Worst hold slack, WC / BC
+     - 73.8 ps / 36.7 ps
+
+.. list-table:: Whole engine per unit, RTL of commit fd66d05 (``make synth``, ``units.txt``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+   * - gw_rob
+     - 253,368
+     - 14,058
+     - 28,471
+     - 110.5 / 1266.7
+     - 99.8 / 49.4
+   * - gw_sched
+     - 222,445
+     - 11,903
+     - 26,063
+     - 288.0 / 1319.8
+     - 96.0 / 47.7
+   * - gw_rat
+     - 210,674
+     - 13,432
+     - 23,893
+     - 461.6 / 1571.2
+     - 73.8 / 36.7
+   * - gw_busy
+     - 162,654
+     - 4,917
+     - 17,902
+     - 513.7 / 1454.4
+     - 126.2 / 61.9
+   * - gw_freelist
+     - 102,170
+     - 9,480
+     - 12,392
+     - 266.9 / 1470.6
+     - 103.5 / 51.5
+   * - gw_acct
+     - 47,507
+     - 1,827
+     - 5,235
+     - 525.4 / 1380.2
+     - 104.8 / 52.9
+   * - gw_tsel
+     - 41,194
+     - 2,874
+     - 4,691
+     - 624.5 / 1642.2
+     - 96.2 / 47.7
+   * - gw_capctl
+     - 17,398
+     - 587
+     - 2,064
+     - 755.2 / 1712.2
+     - 102.6 / 50.5
+   * - gw_csr
+     - 6,410
+     - 893
+     - 873
+     - 651.5 / 1659.6
+     - 99.5 / 49.1
+   * - gw_flush
+     - 5,542
+     - 312
+     - 591
+     - 1482.9 / 1727.9
+     - 110.8 / 54.9
+   * - gw_replay
+     - 4,555
+     - 391
+     - 534
+     - 573.6 / 1476.4
+     - 103.2 / 50.9
+   * - output ports
+     - 0
+     - 0
+     - 0
+     - 810.3 / 1061.8
+     - 144.0 / 97.3
+
+The slack of a unit is that of the worst path ending in it. The units hold
+every cell of the netlist, and gw_top itself has none.
+
+.. list-table:: Ten worst setup groups at WC, RTL of commit fd66d05 (``make synth``, ``setup_WC.txt``)
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+     - Levels
+   * - ``u_flush/o_restore``
+     - ``u_rob/missed_r``
+     - 110.5
+     - 62
+   * - ``u_acct/held_r``
+     - ``u_freelist/u_fp.mask_r``
+     - 266.9
+     - 59
+   * - ``u_acct/o_seq_next``
+     - ``u_rob/o_pre_row``
+     - 268.0
+     - 67
+   * - ``u_acct/held_r``
+     - ``u_freelist/u_int.mask_r``
+     - 271.0
+     - 60
+   * - ``u_acct/o_seq_next``
+     - ``u_rob/o_pre_valid``
+     - 274.5
+     - 74
+   * - ``u_flush/o_restore``
+     - ``u_sched/u_write.bind_count_r``
+     - 288.0
+     - 59
+   * - ``u_flush/o_restore``
+     - ``u_sched/u_ready.u_wakeup.poison_r``
+     - 288.7
+     - 60
+   * - ``u_flush/o_restore``
+     - ``u_sched/u_ready.u_wakeup.o_ready``
+     - 307.4
+     - 58
+   * - ``u_acct/held_r``
+     - ``u_freelist/u_int.o_pre_valid``
+     - 318.6
+     - 55
+   * - ``u_acct/held_r``
+     - ``u_freelist/u_fp.inflight_r``
+     - 320.7
+     - 56
+
+The whole engine meets setup and hold at both corners before placement, and no
+endpoint fails. The worst path runs from the flush restore of gw_flush
+(``o_restore``) through gw_replay into the miss marks of gw_rob
+(``missed_r``). Of its 2,472 ps, 699 ps are spent in gw_flush, 847 ps in
+gw_replay and 926 ps in gw_rob (``setup_WC_paths.rpt``). The R1 grant of
+gw_acct (``held_r``) reaches the allocation masks of gw_freelist with 266.9 ps
+to spare, and the sequence number of gw_acct (``o_seq_next``) the row
+pre-selection of gw_rob with 268.0 ps. The ALU wakeup and select loop of
+gw_sched stays in one cycle. At BC the worst setup path runs between two ports
+of the engine (``i_paddr`` to ``o_prdata``). The worst hold path at both
+corners is the direct ``ds_nxt`` to ``o_ds`` path of gw_rat, with no logic
+level between the flops. Wire load is not counted before placement, and the
+full build has not been placed.
+
+The engine is about 3.6 times the architecture's estimate of 300,000 cells,
+and its flops are above the estimate of 55,000. The excess is in the logic
+around the storage: the read and write ports of the tables that every rename
+slot, wakeup bus and commit slot reaches in one cycle (see `Largest
+structures`_). gw_rob holds the owner and sequence number of its entries in
+vectors of their own (``owner_r``, ``seq_r``), and the other fields in an
+array of exactly ``ROB_ENTRIES`` words (``fields_r``). Held in one array, the
+fields were merged by Yosys into one wide read port and the array rounded up
+to 256 words, which built 64 words that no index reaches (4,096 flops).
+
+.. list-table:: Full-build synthesis and timing runs, RTL of commit fd66d05 (``runtime.txt``)
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+   * - ``synth-unit-gw_sched``
+     - 6,923 s
+     - 4.7 GB
+   * - ``synth-unit-gw_rob``
+     - 4,672 s
+     - 5.4 GB
+   * - ``synth-unit-gw_rat``, ``gw_acct``, ``gw_busy``, ``gw_freelist``
+     - 1,749, 1,546, 1,474 and 1,355 s
+     - 3.6, 1.2, 1.4 and 2.3 GB
+   * - ``synth-unit-gw_tsel``, ``gw_capctl``
+     - 500 and 264 s
+     - 0.9 and 0.4 GB
+   * - ``synth-unit-gw_csr``, ``gw_replay``, ``gw_flush``, ``gw_top``
+     - 54 to 126 s
+     - under 0.2 GB
+   * - ``synth-sta``
+     - 281 s
+     - 4.9 GB
+
+The runs shared the machine with other synthesis and layout runs, so the
+times are wall times under load.
 
 Size per unit
 ~~~~~~~~~~~~~
@@ -1789,8 +2254,8 @@ below, at a load of 30 to 48, so the times are wall times under that load.
      - 55 minutes, of which 12 in ABC
      - 4.1 GB
    * - gw_sched alone (``make synth-unit-gw_sched``)
-     - In ABC after 63 minutes, stopped. It finished on commit 1570f38 in
-       102 minutes (see `Whole engine`_).
+     - In ABC after 63 minutes, stopped. It takes 115 minutes on the RTL of
+       commit fd66d05 (see `Whole engine`_).
      - more than 63 minutes
      - 1.0 GB when stopped
 
@@ -1957,8 +2422,8 @@ structure). Both units were synthesized again at full size
 was taken with ``make synth-unit-paths-UNIT PATH_FROM=...``, which sets the
 input budget of those ports to zero, so the arrival is the delay through the
 unit from a port driven by a flop. The figures before the change are from
-the same queries on the unit netlists of the whole-engine run in `After the
-area and timing changes`_.
+the same queries on the unit netlists of the whole-engine run of commit
+c9abe28.
 
 .. list-table:: R1 paths before and after commit 0a13714 (``make synth-unit-paths-UNIT``, WC)
    :header-rows: 1
@@ -2042,8 +2507,8 @@ taken-entry bit now drives a whole register vector through a buffer tree,
 where the decoded register number of a slot did before. Keeping registered
 one-hot copies of the offers would not shorten this, since the offers are
 already decoded from flops off the R1 path. In the whole engine (`Whole
-engine after the release and grant changes`_) the grant into the allocation
-masks is now the second worst group, with 175.7 ps of slack.
+engine`_) the grant into the allocation masks is the second worst group, with
+266.9 ps of slack.
 
 The new grant was checked against the old one with a Yosys SAT proof of a
 wrapper that drives both versions of ``gw_acct_share`` from the same inputs
@@ -2057,400 +2522,13 @@ of CPU time, mostly from writing the per-register loops as vector
 expressions.
 
 
-Whole engine
-~~~~~~~~~~~~
-
-``make synth`` on commit 1570f38 synthesized the eleven units and gw_top one
-by one, three at a time, and timed the assembled netlist with OpenSTA. It ran
-on a machine shared with other builds at a load of 15 to 21 on 8 cores.
-
-.. list-table:: Full-build synthesis, commit 1570f38 (``make synth``)
-   :header-rows: 1
-
-   * - Step
-     - Wall time
-     - Peak memory
-   * - gw_sched
-     - 102 minutes, of which 72 in ABC
-     - 6.1 GB
-   * - gw_rob
-     - 47 minutes
-     - 5.5 GB
-   * - gw_freelist, gw_busy, gw_acct, gw_rat
-     - 21, 19, 11 and 7 minutes
-     - 3.2, 4.1, 1.4 and 3.7 GB
-   * - the other six units and gw_top
-     - under 5 minutes each
-     - under 1 GB
-   * - all units (``synth-netlist``, ``SYNTH_JOBS=3``)
-     - 102 minutes
-     - 6.1 GB in one process
-   * - timing of the assembled netlist (``synth-sta``)
-     - 4.5 minutes
-     - 5.3 GB
-
-.. list-table:: Whole engine before placement, commit 1570f38 (``make synth``)
-   :header-rows: 1
-
-   * - Item
-     - Value
-   * - Cells
-     - 1,163,659
-   * - Flops
-     - 60,544
-   * - Cell area
-     - 131,074 um2
-   * - Worst setup slack, WC / BC
-     - -1521.3 ps / 531.1 ps
-   * - Failing setup endpoints, WC
-     - 28,506
-   * - Worst hold slack, WC / BC
-     - 73.8 ps / 36.7 ps
-
-.. list-table:: Whole engine per unit, commit 1570f38 (``make synth``, ``units.txt``)
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - Area (um2)
-     - Setup WC / BC (ps)
-     - Hold WC / BC (ps)
-   * - gw_sched
-     - 259,599
-     - 11,923
-     - 30,151
-     - -257.5 / 1161.4
-     - 95.5 / 47.5
-   * - gw_rob
-     - 247,626
-     - 13,962
-     - 28,295
-     - -847.7 / 942.5
-     - 101.5 / 49.9
-   * - gw_rat
-     - 207,310
-     - 13,432
-     - 23,921
-     - -388.4 / 1176.9
-     - 73.8 / 36.7
-   * - gw_busy
-     - 199,361
-     - 4,917
-     - 20,690
-     - -380.5 / 1169.5
-     - 162.8 / 81.4
-   * - gw_freelist
-     - 131,556
-     - 9,480
-     - 14,635
-     - -977.6 / 879.3
-     - 99.8 / 49.2
-   * - gw_acct
-     - 45,382
-     - 1,827
-     - 4,905
-     - -1521.3 / 531.1
-     - 103.8 / 52.4
-   * - gw_tsel
-     - 40,046
-     - 2,874
-     - 4,507
-     - -49.9 / 1312.0
-     - 98.6 / 48.8
-   * - gw_capctl
-     - 16,107
-     - 537
-     - 1,926
-     - 636.9 / 1654.7
-     - 101.2 / 49.8
-   * - gw_csr
-     - 6,410
-     - 893
-     - 873
-     - -178.5 / 1256.3
-     - 99.5 / 49.1
-   * - gw_flush
-     - 5,707
-     - 308
-     - 636
-     - 1710.9 / 1889.5
-     - 111.7 / 55.4
-   * - gw_replay
-     - 4,555
-     - 391
-     - 534
-     - 222.0 / 1409.0
-     - 103.2 / 50.9
-
-Every failing endpoint at WC is reached from the mispredict capture flops of
-gw_flush (``o_restore``). The flush decision is formed from them in the flush
-cycle and then gates the R1 grant of gw_acct, from where it reaches every unit
-that registers an R1 slot. The ten worst groups are below. The slowest path
-through the grant that does not start at gw_flush is hidden behind them,
-because the report lists only the failing groups.
-
-.. list-table:: Ten worst setup groups at WC, commit 1570f38 (``make synth``, ``setup_WC.txt``)
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Slack (ps)
-     - Levels
-     - Failing endpoints
-   * - ``u_flush/o_restore``
-     - ``u_acct/sched_free_r``
-     - -1521.3
-     - 105
-     - 9
-   * - ``u_flush/o_restore``
-     - ``u_acct/o_occ``
-     - -1084.8
-     - 93
-     - 28
-   * - ``u_flush/o_restore``
-     - ``u_freelist/u_int.o_pre``
-     - -977.6
-     - 79
-     - 32
-   * - ``u_flush/o_restore``
-     - ``u_freelist/u_fp.o_pre``
-     - -976.4
-     - 76
-     - 32
-   * - ``u_flush/o_restore``
-     - ``u_freelist/u_int.o_pre_valid``
-     - -964.3
-     - 77
-     - 4
-   * - ``u_flush/o_restore``
-     - ``u_freelist/u_fp.o_pre_valid``
-     - -958.9
-     - 74
-     - 4
-   * - ``u_flush/o_restore``
-     - ``u_rob/o_pre_valid``
-     - -847.7
-     - 89
-     - 8
-   * - ``u_flush/o_restore``
-     - ``u_rob/o_pre_row``
-     - -809.6
-     - 87
-     - 48
-   * - ``u_flush/o_restore``
-     - ``u_freelist/u_int.inflight_r``
-     - -577.8
-     - 67
-     - 1,024
-   * - ``u_flush/o_restore``
-     - ``u_fp.mask_r`` of ``u_freelist``
-     - -567.4
-     - 65
-     - 3,072
-
-After the area and timing changes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The units changed since commit 1570f38 (gw_acct, gw_busy, gw_flush,
-gw_freelist, gw_rat, gw_rob and gw_sched) were synthesized again from the RTL
-of commit c9abe28 (``make synth-unit-UNIT``), and the assembled netlist was
-timed with ``make synth-sta``. The other units and gw_top are unchanged since
-that commit and keep its netlists. The slowest unit was gw_sched, 65 minutes
-and 4.6 GB, and the timing took 4.3 minutes and 5.1 GB.
-
-.. list-table:: Whole engine on commit c9abe28 (``make synth``)
-   :header-rows: 1
-
-   * - Item
-     - Value
-   * - Cells
-     - 1,122,267
-   * - Flops
-     - 60,400
-   * - Cell area
-     - 127,434 um2
-   * - Worst setup slack, WC / BC
-     - -1033.8 ps / 690.5 ps
-   * - Failing setup endpoints, WC
-     - 23,627
-   * - Worst hold slack, WC / BC
-     - 73.8 ps / 36.7 ps
-
-.. list-table:: Whole engine per unit on commit c9abe28 (``make synth``, ``units.txt``)
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - Area (um2)
-     - Setup WC / BC (ps)
-     - Hold WC / BC (ps)
-     - Worst failing group at WC (levels)
-   * - gw_rob
-     - 249,650
-     - 13,962
-     - 28,521
-     - -169.6 / 1244.4
-     - 100.5 / 49.9
-     - gw_tsel to gw_rob (63)
-   * - gw_sched
-     - 230,764
-     - 11,775
-     - 26,779
-     - 102.4 / 1233.9
-     - 95.5 / 47.4
-     - none
-   * - gw_rat
-     - 208,865
-     - 13,432
-     - 24,064
-     - -172.1 / 1270.9
-     - 73.8 / 36.7
-     - gw_tsel to gw_rat (66)
-   * - gw_busy
-     - 183,730
-     - 4,917
-     - 20,159
-     - -99.0 / 1298.7
-     - 112.9 / 55.7
-     - gw_tsel to gw_busy (63)
-   * - gw_freelist
-     - 130,237
-     - 9,480
-     - 14,480
-     - -839.6 / 944.9
-     - 103.2 / 51.4
-     - gw_tsel to gw_freelist (77)
-   * - gw_acct
-     - 46,361
-     - 1,827
-     - 4,999
-     - -1033.8 / 690.5
-     - 101.8 / 51.2
-     - gw_flush to gw_acct (93)
-   * - gw_tsel
-     - 40,046
-     - 2,874
-     - 4,507
-     - 163.7 / 1416.4
-     - 98.6 / 48.8
-     - none
-   * - gw_capctl
-     - 16,107
-     - 537
-     - 1,926
-     - 643.5 / 1657.5
-     - 101.2 / 49.8
-     - none
-   * - gw_csr
-     - 6,410
-     - 893
-     - 873
-     - -4.4 / 1344.7
-     - 99.5 / 49.1
-     - gw_tsel to gw_csr (63)
-   * - gw_flush
-     - 5,542
-     - 312
-     - 591
-     - 1482.9 / 1727.9
-     - 111.7 / 55.4
-     - none
-   * - gw_replay
-     - 4,555
-     - 391
-     - 534
-     - 474.8 / 1426.2
-     - 103.2 / 50.9
-     - none
-
-Hold is met at both corners (73.8 ps and 36.7 ps), and setup at BC by
-690.5 ps.
-
-.. list-table:: Ten worst setup groups at WC on commit c9abe28 (``make synth``, ``setup_WC.txt``)
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Slack (ps)
-     - Levels
-     - Failing endpoints
-   * - ``u_flush/o_restore``
-     - ``u_acct/sched_free_r``
-     - -1033.8
-     - 93
-     - 9
-   * - ``u_tsel/o_head_uop``
-     - ``u_freelist/u_int.o_pre_valid``
-     - -839.6
-     - 77
-     - 4
-   * - ``u_tsel/o_head_uop``
-     - ``u_freelist/u_int.o_pre``
-     - -833.2
-     - 80
-     - 32
-   * - ``u_tsel/o_head_uop``
-     - ``u_freelist/u_fp.o_pre``
-     - -718.5
-     - 77
-     - 32
-   * - ``u_tsel/o_head_uop``
-     - ``u_freelist/u_fp.o_pre_valid``
-     - -682.8
-     - 76
-     - 4
-   * - ``u_flush/o_restore``
-     - ``u_acct/o_occ``
-     - -633.0
-     - 84
-     - 28
-   * - ``u_tsel/o_head_uop``
-     - ``u_freelist/u_fp.o_free``
-     - -375.6
-     - 68
-     - 192
-   * - ``u_tsel/o_head_uop``
-     - ``u_freelist/u_fp.mask_r``
-     - -372.2
-     - 68
-     - 3,072
-   * - ``u_tsel/o_head_uop``
-     - ``u_freelist/u_int.mask_r``
-     - -369.7
-     - 68
-     - 4,096
-   * - ``u_tsel/o_head_uop``
-     - ``u_freelist/u_int.inflight_r``
-     - -368.8
-     - 68
-     - 1,024
-
-The flush decision no longer reaches the R1 grant. One group still starts at
-gw_flush: the release of the scheduler entries of a flushed thread, which
-runs through gw_replay and the kill in gw_sched into the scheduler occupancy
-of gw_acct (``sched_free_r`` and ``o_occ``, -1033.8 ps, 93 levels). Every
-other failing group runs from the rename queue heads of gw_tsel through the R1
-grant of gw_acct, worst into the free-list pre-selection (``u_int.o_pre_valid``,
--839.6 ps, 77 levels). Both needed a restructuring: a registered release
-count, and an R1 slot that names the offer it took. Both were made, and the
-whole engine after them is in `Whole engine after the release and grant
-changes`_.
-
-The engine is about four times the architecture's estimate of 300,000 cells.
-The flop count is close to its estimate of 55,000, so the excess is in the
-logic around the storage: the read and write ports of the tables that every
-rename slot, wakeup bus and commit slot reaches in one cycle (see `Largest
-structures`_).
-
 Area changes after the full-build measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After the measurement above, six units were made smaller. Each figure comes
-from the unit synthesized alone by Yosys at full size, with the command given
-in the unit's section, before and after the change. The whole engine after
-them is in `After the area and timing changes`_.
+After the whole-engine run of commit 1570f38, six units were made smaller.
+Each figure comes from the unit synthesized alone by Yosys at full size, with
+the command given in the unit's section, before and after the change. The
+present whole engine is in `Whole engine`_.
 
 .. list-table:: Unit sizes before and after
    :header-rows: 1
@@ -2500,8 +2578,19 @@ earlier generic-gate count had favored the chained writes (see
 Changes to the RTL for timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two paths were restructured after the runs above. Neither adds a pipeline
-stage, so the rename, dispatch and mispredict latencies are unchanged.
+Earlier runs of the whole engine failed at WC, and each failing group was
+taken back to the RTL. On commit 1570f38, 28,506 endpoints failed, every one
+reached from the mispredict capture flops of gw_flush through the flush
+decision into the R1 grant of gw_acct (worst -1521.3 ps, 105 logic levels).
+On commit c9abe28 the flush no longer reached the R1 grant, and two groups
+still failed: the release of a flushed thread's scheduler entries into the
+scheduler occupancy of gw_acct (-1033.8 ps, 93 levels), and the R1 grant from
+the rename queue heads of gw_tsel into the free-list pre-selection
+(-839.6 ps, 77 levels). The release count of gw_sched was then registered,
+and the R1 grant restructured (`R1 grant and free-list update`_).
+
+Two further paths were restructured. Neither adds a pipeline stage, so the
+rename, dispatch and mispredict latencies are unchanged.
 
 .. list-table:: Timing changes
    :header-rows: 1
@@ -2568,8 +2657,7 @@ synth-unit-gw_busy``), but it was not kept: it let a newly allocated register
 hold stale poison for a cycle and narrowed ``a_poison_live`` to ready
 registers, and the faster R1 grant left the allocation path with ample slack
 anyway. The present gw_busy has 162,654 cells in the whole engine (``make
-synth``, `Whole engine after the release and grant changes`_), against
-183,730 before the change.
+synth``, `Whole engine`_), against 183,730 before the change.
 
 .. list-table:: gw_busy alone, full build, fine gates
    :header-rows: 1
@@ -2587,185 +2675,6 @@ synth``, `Whole engine after the release and grant changes`_), against
 The fine gates of commit 58bbbbd include the allocation variant, which
 changed the table update by less than 500 fine gates (89,400 to 88,954).
 The present gw_busy has 147,591 fine gates (commit 8a5dd54, same target).
-
-Whole engine after the release and grant changes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-After the scheduler's release count was registered, the R1 grant
-restructured (`R1 grant and free-list update`_), source 2 of gw_busy narrowed
-and gw_rob and gw_rat rewritten for simulation speed, the changed units were
-synthesized again (``make synth-unit-UNIT``) and the assembled netlist was
-timed with ``make synth-sta``. Every netlist is of the RTL of commit 8a5dd54:
-gw_sched, gw_rob, gw_rat, gw_busy, gw_acct, gw_freelist and gw_top were
-synthesized from it or from an earlier commit whose files of that unit and
-whose types are the same, and gw_tsel, gw_capctl, gw_csr, gw_replay and
-gw_flush keep the netlists of `After the area and timing changes`_, their
-RTL being unchanged. gw_sched took 63 minutes and 4.8 GB, gw_rob 40 minutes
-and 6.8 GB, and the timing 4.6 minutes and 5.2 GB, on the shared machine.
-
-.. list-table:: Whole engine on commit 8a5dd54 (``make synth``)
-   :header-rows: 1
-
-   * - Item
-     - Value
-   * - Cells
-     - 1,141,777
-   * - Flops
-     - 64,720
-   * - Cell area
-     - 129,708 um2
-   * - Worst setup slack, WC / BC
-     - 58.4 ps / 1061.8 ps
-   * - Failing setup endpoints, WC / BC
-     - 0 / 0
-   * - Worst hold slack, WC / BC
-     - 73.8 ps / 36.7 ps
-
-.. list-table:: Whole engine per unit on commit 8a5dd54 (``make synth``, ``units.txt``)
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - Area (um2)
-     - Setup WC / BC (ps)
-     - Hold WC / BC (ps)
-   * - gw_rob
-     - 319,386
-     - 18,154
-     - 35,803
-     - 58.4 / 1241.3
-     - 99.7 / 49.4
-   * - gw_sched
-     - 226,612
-     - 11,903
-     - 26,054
-     - 291.1 / 1311.2
-     - 95.5 / 47.4
-   * - gw_rat
-     - 210,674
-     - 13,432
-     - 23,893
-     - 338.8 / 1508.9
-     - 73.8 / 36.7
-   * - gw_busy
-     - 162,654
-     - 4,917
-     - 17,902
-     - 451.6 / 1454.3
-     - 126.2 / 61.9
-   * - gw_freelist
-     - 102,170
-     - 9,480
-     - 12,392
-     - 175.7 / 1432.0
-     - 103.5 / 51.5
-   * - gw_acct
-     - 47,621
-     - 1,827
-     - 5,232
-     - 538.4 / 1393.0
-     - 102.7 / 51.6
-   * - gw_tsel
-     - 40,046
-     - 2,874
-     - 4,507
-     - 521.1 / 1597.8
-     - 98.6 / 48.8
-   * - gw_capctl
-     - 16,107
-     - 537
-     - 1,926
-     - 636.9 / 1654.7
-     - 101.2 / 49.8
-   * - gw_csr
-     - 6,410
-     - 893
-     - 873
-     - 608.0 / 1640.5
-     - 99.5 / 49.1
-   * - gw_flush
-     - 5,542
-     - 312
-     - 591
-     - 1484.8 / 1728.7
-     - 111.6 / 55.3
-   * - gw_replay
-     - 4,555
-     - 391
-     - 534
-     - 497.6 / 1506.0
-     - 103.2 / 50.9
-
-The slack of a unit is that of the worst path ending in it. The engine's
-ports have 810.3 ps of setup slack at WC.
-
-.. list-table:: Worst setup groups at WC on commit 8a5dd54 (``make synth``, ``setup_WC.txt``)
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Slack (ps)
-     - Levels
-   * - ``u_flush/o_restore``
-     - ``u_rob/missed_r``
-     - 58.4
-     - 64
-   * - ``u_acct/held_r``
-     - ``u_freelist/u_int.mask_r``
-     - 175.7
-     - 63
-   * - ``u_acct/held_r``
-     - ``u_freelist/u_fp.mask_r``
-     - 182.5
-     - 63
-   * - ``u_acct/held_r``
-     - ``u_freelist/u_int.o_pre_valid``
-     - 215.2
-     - 61
-   * - ``u_acct/held_r``
-     - ``u_freelist/u_fp.o_pre_valid``
-     - 222.2
-     - 60
-   * - ``u_acct/held_r``
-     - ``u_rob/data_r``
-     - 222.4
-     - 57
-   * - ``u_acct/held_r``
-     - ``u_freelist/u_int.o_pre``
-     - 225.7
-     - 61
-   * - ``u_acct/held_r``
-     - ``u_freelist/u_fp.o_pre``
-     - 232.7
-     - 60
-
-The whole engine meets setup and hold at both corners before placement. The
-release of a flushed thread's scheduler entries, which failed by 1033.8 ps,
-now reaches gw_acct from the registered release vectors, and the R1 grant,
-which failed by 839.6 ps into the free-list pre-selection, now leaves
-175.7 ps. The worst path is the flush restore into the miss marks of gw_rob
-(``missed_r``). The ALU wakeup and select loop of gw_sched stays in one cycle
-and passes. Wire load is not counted before placement, so the margin of 58 ps
-at WC is thin, and the layout of the engine has not been made.
-
-gw_rob grew from 249,650 to 319,386 cells and from 13,962 to 18,154 flops.
-Its entry fields are now one unpacked array (``data_r``), and Yosys maps it as
-a memory of 256 words of 64 bits, although the array has 192 entries, so 64
-words that no index reaches are built with their write enables and read
-multiplexers (4,096 flops). The other units are smaller than in `After the
-area and timing changes`_, and the engine has 19,510 more cells in all.
-
-The 64 extra words came from the flush release, which reads the owner and
-sequence number of every entry. Yosys merges those reads into one wide read
-port and rounds the array up to a power of two. Owner and sequence number
-are now held in vectors of their own (``owner_r``, ``seq_r``), and the other
-fields (``fields_r``) are built with exactly ``ROB_ENTRIES`` words
-(:doc:`units/gw_rob`). The figures above are those of the 256-word array.
-With the change, ``make synth-unit-gw_rob`` (RTL of commit ea74548) gives
-253,368 cells, 14,058 flops and 28,470.5 um2 for gw_rob, against 319,386
-cells and 18,154 flops before. The unit took 4,672 s and 5.4 GB on the
-shared machine.
 
 Layout of the small build
 -------------------------
@@ -3116,24 +3025,25 @@ specification.
 The testbench prints ``PASS`` only when every check holds. With reset held
 high from the start it reports unknown control outputs and fails.
 
-On commit 665b9e4 (``make gate-reset``) the reset, idle and APB phases pass
-and the park phase fails, with 2 errors in 195 checks. ``o_parked[0]`` is
-unknown in the first cycle of the park request, so thread 0 is never seen
-parked. The unknown value starts in the R1 grant of gw_acct. From reset on,
-while ``o_take`` is known to be zero, some bits of ``o_used`` and one
-checkpoint write valid of ``gw_acct_share`` are unknown, because the rename
-queue heads of gw_tsel hold data that is not reset and the mapped gates do not
-mask it. ``o_used`` is selected by the take length alone, so every binary
-value of those flops gives zero, and the unknown is a pessimism of the gate
-simulation rather than a state the logic can reach. It still enters the free
-pool counts (``lq_free_r``, ``sq_free_r``, ``sched_free_r``), the occupancy
-and the checkpoint pre-selection of gw_acct at the first clock edge after
-reset, and from there the empty flag of the thread that a park waits for.
+On the RTL of commit fd66d05 (``make gate-reset``, on the netlist of ``make
+small-place``) every phase passes, with 195 checks and no error. The
+testbench was compiled in Icarus in 34 s and ran in 30 s.
 
-The four head entries of each rename queue in gw_tsel are now reset, so the
-grant sees known data from the first cycle. With that change on the RTL of
-commit 7f12961, ``make gate-reset`` passes every phase (195 checks, no
-error). Synthesis of the netlist took 1,863 s on the shared machine.
+The four head entries of each rename queue in gw_tsel are reset, because
+without that reset the gate simulation stays unknown where the logic is not.
+On commit 665b9e4, before the reset was added, the park phase failed with 2
+errors in 195 checks. ``o_parked[0]`` was unknown in the first cycle of the
+park request, so thread 0 was never seen parked. The unknown value started in
+the R1 grant of gw_acct. From reset on, while ``o_take`` was known to be zero,
+some bits of ``o_used`` and one checkpoint write valid of ``gw_acct_share``
+were unknown, because the rename queue heads held data that was not reset and
+the mapped gates do not mask it. ``o_used`` is selected by the take length
+alone, so every binary value of those flops gives zero, and the unknown is a
+pessimism of the gate simulation rather than a state the logic can reach. It
+still entered the free pool counts (``lq_free_r``, ``sq_free_r``,
+``sched_free_r``), the occupancy and the checkpoint pre-selection of gw_acct
+at the first clock edge after reset, and from there the empty flag of the
+thread that a park waits for.
 
 Gate-level top-level test
 -------------------------
@@ -3223,11 +3133,6 @@ Not run
 
 The following were not run, or did not finish, in the time available:
 
-* Timing of the full build as one netlist (``make synth``). The unit runs of
-  commit 1570f38 were done except for gw_sched, which was still in
-  synthesis.
-* Full-build timing of gw_flush and gw_rob after the timing changes. The heavy-job slots of the shared machine stayed
-  taken, and the unit synthesis of gw_rob alone took 47 minutes.
 * Detailed route and the checks of gw_acct, which was stopped in detailed route on
   commit 1e608bb. After global route its worst setup slack at WC was
   +30.8 ps, on ``o_r1`` (``make pnr-unit-gw_acct``, ``5_global_route.rpt``).
@@ -3242,8 +3147,11 @@ The following were not run, or did not finish, in the time available:
   (`Whole engine placed`_), on the RTL of commit 7f12961 only. A placement on
   the merged commit 1e608bb takes about two and a half hours at two threads
   on the shared machine and was not made.
-* The port budgets on the merged commit 1e608bb. They need a new synthesis of
-  the small build, and a change to the SDC lays out every unit again.
+* The port budgets of the present RTL in ``syn/constraint.sdc``. They are
+  derived (`Budgets of the present RTL`_) but not copied into the SDC,
+  because a change to the SDC lays out every unit again.
+* Synthesis and timing of either build with the bound candidate of
+  gw_capctl. No netlist of this document contains it.
 * The reset check on a routed netlist. The small build is not laid out as a
   whole, so the check runs on its synthesized netlist. ``make pnr-check``
   writes the routed netlist of each unit (``5_route.v``), and that of
