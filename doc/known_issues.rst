@@ -265,12 +265,12 @@ Implementation
    * - Item
      - Reason
    * - Setup slack of the full build before placement (``make synth``)
-     - Met with a thin margin. Commit 8a5dd54 gives +58.4 ps at WC and
-       +1061.8 ps at BC with no failing endpoint, and hold is met. The worst
-       path runs from the flush restore into the miss marks of gw_rob (64
-       logic levels), and the R1 grant into the free-list masks has
-       +175.7 ps. Wire load is not counted before placement, and the engine
-       has not been laid out. See :doc:`implementation`.
+     - Met with a thin margin. The RTL of commit fd66d05 gives +110.5 ps at
+       WC and +1061.8 ps at BC with no failing endpoint, and hold is met. The
+       worst path runs from the flush restore through gw_replay into the miss
+       marks of gw_rob (62 logic levels), and the R1 grant into the free-list
+       masks has +266.9 ps. Wire load is not counted before placement, and
+       the full build has not been placed. See :doc:`implementation`.
    * - R1 grant of gw_acct as a unit top (``make synth-unit-sta-gw_acct``)
      - Failing as a unit top only, -269.3 ps on commit 0a13714
        (``i_miss_cap`` to ``o_r1``, 41 logic levels), because the one SDC
@@ -282,22 +282,22 @@ Implementation
        because each taken-entry bit drives a whole register vector through
        a buffer tree. The grant ahead of them became about 620 ps shorter,
        and in the whole engine the masks are the second worst group
-       (+175.7 ps).
+       (+266.9 ps on the RTL of commit fd66d05).
    * - Size of the full build
-     - 1,141,777 cells, 64,720 flops and 129,708 um2 before placement
-       (``make synth``, commit 8a5dd54), about four times the architecture's
-       estimate of 300,000 cells and above its 55,000 flops. The largest
+     - 1,073,917 cells, 60,674 flops and 122,708 um2 before placement
+       (``make synth``, RTL of commit fd66d05), about 3.6 times the
+       architecture's estimate of 300,000 cells and above its 55,000 flops. The largest
        structures are the read and write ports of the shared tables: the
        dispatch reads of gw_busy, the issue read-out, wakeup compare and age
        matrix of gw_sched, the commit and completion ports of gw_rob and the
        map and checkpoint ports of gw_rat.
    * - Setup slack of the small build before placement (``make small-sta``)
-     - Met. Commit 665b9e4 (the RTL of 8a5dd54) gives +362.1 ps at WC and
-       +1101.3 ps at BC with no failing endpoint, and hold is met (+73.8 and
-       +36.7 ps). The worst group runs from ``u_rob/o_head_seq`` through the
-       flush decision of gw_flush and the cancel mask of gw_replay and gw_busy
-       into the wakeup poison flops of the scheduler (47 logic levels). The R1
-       grant has +654.5 ps into the free-pool counts. Wire delay is not yet
+     - Met. The RTL of commit fd66d05 gives +435.4 ps at WC and +1097.9 ps
+       at BC with no failing endpoint, and hold is met (+73.8 and +36.7 ps).
+       The worst group runs from ``u_rob/o_head_seq`` through the flush
+       decision of gw_flush and the cancel mask of gw_replay and gw_busy into
+       the wakeup poison flops of the scheduler (44 logic levels). The R1
+       grant has +625.5 ps into the free-pool counts. Wire delay is not
        counted.
    * - Layout of every unit (``make pnr``)
      - Not complete. gw_flush, gw_replay and gw_csr pass every check of
@@ -311,12 +311,16 @@ Implementation
        with the port budgets. Runs at one thread on the
        shared machine took 33 to 70 minutes for the three smallest units.
    * - Port budgets (``make port-budgets``)
-     - Derived from the engine of commit 7f12961. The RTL of gw_acct_share,
-       gw_capctl, gw_rob, gw_sched and gw_tsel changed in commit 1e608bb, and
-       the budgets of their ports and of the ports that face them have not
-       been derived again. The minimum delays are the clock-tree defaults,
-       not derived, because the engine is timed with ideal clocks. A path
-       through a unit is charged the 100 ps wire allowance twice.
+     - ``syn/constraint.sdc`` holds the budgets of the engine of commit
+       7f12961. Derived again on the RTL of commit fd66d05, 39 of 187 port
+       groups differ by more than 50 ps. Three of them leave the unit less
+       of the cycle (``o_flush_pend`` of gw_flush by 59 ps, ``o_eligible``
+       and ``i_cap_fail`` of gw_tsel by 74 and 96 ps), and the other 36 gain
+       up to 285 ps. The new budgets are not in the SDC. The bound candidate
+       of gw_capctl is not in that netlist. The minimum delays are the
+       clock-tree defaults, not derived, because the engine is timed with
+       ideal clocks. A path through a unit is charged the 100 ps wire
+       allowance twice.
    * - Placed whole engine (``make small-place``)
      - Met on the RTL of commit 7f12961, not run on commit 1e608bb. Setup
        +20.7 ps at WC on the reset into ``u_capctl/trial_level_r`` (37 logic
