@@ -1203,7 +1203,8 @@ Budgets of the present RTL
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 ``make port-budgets`` was run again on the synthesized small build of the RTL
-of commit fd66d05, the netlist of ``make small-place``. The lines in
+of commit fd66d05, the netlist of ``make small-place``, with the script of
+commit 492818e. The lines in
 ``syn/constraint.sdc`` are still those of commit 7f12961 above. Of the 187
 budgeted port groups, 39 differ from them by more than 50 ps and are listed
 below, and 69 by more than 20 ps. The same seven groups as before have no
@@ -1211,9 +1212,9 @@ timed neighbor. A positive change leaves the unit less of the cycle, a later
 input or an earlier required output.
 
 In this netlist gw_sched is dissolved as well. Its four parts remain, and
-``syn/port_budgets.tcl`` follows the ports of gw_sched through their ports,
-and the release and kill counts, which gw_sched forms itself, through their
-nets in gw_top. The ports of a dissolved gw_sched are listed in the script,
+``syn/port_budgets.tcl`` follows each port of gw_sched to the ports of the
+parts that it connects to. The release and kill counts, which gw_sched forms
+itself, are followed through their nets in gw_top. The ports of a dissolved gw_sched are listed in the script,
 so a new port of gw_sched must be added there. The cells that drive the
 release and kill counts have no unit prefix, so the budgets of
 ``i_sched_release`` and ``i_sched_kill`` of gw_acct name gw_top as their
@@ -1425,9 +1426,9 @@ neighbor.
 
 Of the listed groups, three leave the unit less of the cycle:
 ``o_flush_pend`` of gw_flush (59 ps), and ``o_eligible`` (74 ps) and
-``i_cap_fail`` (96 ps) of gw_tsel. The other 36 gain. The flush of gw_flush reaches its
-receivers 67 ps earlier, and the load selection of gw_sched reaches gw_replay
-up to 285 ps earlier. The netlist holds gw_capctl of commit fd66d05, without
+``i_cap_fail`` (96 ps) of gw_tsel. The other 36 gain. The flush of gw_flush
+reaches its receivers 67 ps earlier, and the load selection of gw_sched
+reaches gw_replay up to 285 ps earlier. The netlist holds gw_capctl of commit fd66d05, without
 the bound candidate of per-thread mode, so the ports of gw_capctl and those
 that face it (``o_cfg`` and ``i_level`` of gw_csr, ``i_cap`` and
 ``i_miss_cap`` of gw_acct) can change again with it. On this netlist they
