@@ -3058,8 +3058,9 @@ instantiates into the run folder. An output pin takes its Liberty
 ``function``, an ``ff`` group becomes a clocked process with its
 ``next_state``, ``clear`` and ``preset``, and a ``latch`` group becomes a
 latch. Cells described by a ``statetable`` (the clock gate ``ICGx1``) are not
-modelled, and the generator stops if a netlist uses one. The small build uses
-71 cell types, and its only flop is ``DFFHQx4_ASAP7_75t_R``.
+modelled, and the generator stops if a netlist uses one. The small build of
+commit fd66d05 uses 69 cell types, and its only flop is
+``DFFHQx4_ASAP7_75t_R``.
 
 The generated models were compared once with the platform models in Icarus,
 outside the make targets, for all 192 RVT cells of the five libraries other
@@ -3110,24 +3111,26 @@ checked. Verilator simulates two-state logic, so flops without a reset start
 from random values and unknown values are not seen. The reset from unknown
 state is checked by ``make gate-reset``.
 
-.. list-table:: Gate-level top-level runs, netlist of commit 665b9e4, harness of commit fb3a68e (``make gate-top``)
+.. list-table:: Gate-level top-level runs, RTL and harness of commit fd66d05 (``make gate-top``)
    :header-rows: 1
 
    * - Item
      - Result
    * - Runs
      - the twelve runs of ``make test-top-small`` (``GATE_RUNS``), 12 of 12
-       pass, 93,779 cycles. Every run ends on the same cycle as on the RTL.
+       pass, 93,779 cycles. Every run ends on the same cycle, with the same
+       counts of commits, issues, replays and events, as on the RTL (``make
+       test-top-small`` on the same commit).
    * - Events in ``stress`` 1
      - 100 mispredicts, 21 traps, 10 parks, 117 misses, 146 bank conflicts
        and 220 replays
-   * - Simulation speed, two runs at a time
-     - 1,172 to 2,503 cycles per second per run over three passes, against
-       3,649 for the RTL model under the same load (``make
-       test-top-small``), so the netlist runs 1.5 to 3 times slower
+   * - Simulation speed
+     - 1,663 cycles per second of run time at two runs at a time, against
+       2,615 for the RTL model at eight (``make test-top-small``), so the
+       netlist runs about 1.6 times slower
    * - Model build
-     - 759 s and 2.2 GB in Verilator, 3,592 s in all with the C++ compile at
-       two jobs
+     - 595 s and 2.3 GB in Verilator, 2,090 s for the C++ compile at two
+       jobs
 
 Not run
 -------

@@ -336,12 +336,12 @@ Implementation
        has not been checked.
    * - Gate-level runs on the present RTL (``make gate-reset``, ``make
        gate-top``)
-     - Not run on the present RTL. ``make gate-reset`` passes (195 checks,
-       no error) on a netlist of the RTL of commit 7f12961 with the reset of
-       the rename-queue heads of gw_tsel, which removed the X-pessimism
-       through the R1 grant that failed it on commit 665b9e4. ``make
-       gate-top`` last ran on commit 665b9e4 (12 of 12 pass). The RTL of
-       gw_acct_share, gw_capctl, gw_rob and gw_sched changed after both.
+     - Both pass on the synthesized small build of the RTL of commit
+       fd66d05: ``make gate-reset`` with 195 checks and no error, ``make
+       gate-top`` with 12 of 12 runs, each ending on the same cycle as on the
+       RTL. The bound candidate of gw_capctl is not in that netlist. Both run
+       on the synthesized netlist, because the small build is not routed as
+       a whole.
    * - Checks off in the gate-level runs (``make gate-top``)
      - Synthesis ties the committed-ownership vectors of gw_rat to zero, so
        the register ownership check and the mapped half of the isolation

@@ -122,7 +122,7 @@ measured it, on the full build.
 | Mutants (30 rows, deliberate test bugs) | all 30 rows run on commit 0dc3e6e: 27 killed, M19 and M31 survived and are proved equivalent by eqy, M01 survived and is waived by reasoning (`bash .ci/run`, 3,130 s for the part) | `make mutants-ci`, `make mutant-eqy` |
 | Whole small engine placed (global placement and resizing), timed with placement parasitics | 120,981 cells, 8,471 flops, 14,700 um2; setup met, +20.7 ps at WC and +899.1 ps at BC; hold met, +73.9 and +36.7 ps (RTL and SDC of commit 7f12961) | `make small-place` |
 | Unit layouts of the small build to detailed route, port budgets from the whole small engine | 3 of 11 units pass every check (gw_flush, gw_replay, gw_csr; no unrouted net, no DRC violation, setup and hold met at WC and BC); gw_acct and gw_capctl were stopped during routing, the other six not laid out; see the known issues | `make pnr-units`, `make pnr-check` |
-| Top-level runs on the synthesized small-build netlist | 12 of 12 pass, the register ownership check off (commit 665b9e4) | `make gate-top` |
+| Top-level runs on the synthesized small-build netlist | 12 of 12 pass, 93,779 cycles, each run ending on the same cycle as on the RTL, the register ownership check off (RTL of commit fd66d05) | `make gate-top` |
 | Reset from X on the synthesized small-build netlist | pass, 195 checks, 0 errors (RTL of commit fd66d05) | `make gate-reset` |
 | Full-build synthesis and timing before placement | 1,073,917 cells, 60,674 flops, 122,708 um2; setup met, +110.5 ps at WC and +1061.8 ps at BC; hold met, +73.8 and +36.7 ps; units synthesized one by one, the longest (gw_sched) in 115 minutes (RTL of commit fd66d05) | `make synth` |
 | Soak, 100 seeds of one million cycles | 100 runs, 100,029,399 cycles, 0 failures on the RTL of commit 8a5dd54 (seeds 1020 to 1035 and 1051 to 1086 run on commit 665b9e4 with the same RTL). On the present RTL only seeds 1001 to 1008 ran (8,002,419 cycles, all pass) before the soak was stopped; see the known issues | `make soak` |
