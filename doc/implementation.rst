@@ -2796,30 +2796,29 @@ with ``repair_design`` and detailed placement), from the same configuration
 and SDC. ``make small-place-sta`` then times it in OpenROAD at WC and BC with
 parasitics estimated from the placement (``estimate_parasitics
 -placement``). Clocks are still ideal, and the reset is buffered and timed
-with the quarter-cycle input delay of the engine port. The run was made on
-the RTL and SDC of commit 7f12961, before the RTL of gw_acct_share,
-gw_capctl, gw_rob, gw_sched and gw_tsel changed in the merged commit 1e608bb.
-The timing was taken with the script of commit 9fb0e20.
+with the quarter-cycle input delay of the engine port. The figures below are
+of the RTL and SDC of commit fd66d05, the same netlist as in `Small build`_.
+gw_capctl is without the bound candidate of per-thread mode.
 
-.. list-table:: Whole small engine after placement, RTL of commit 7f12961 (``make small-place``, ``make small-place-sta``)
+.. list-table:: Whole small engine after placement, RTL of commit fd66d05 (``make small-place``, ``make small-place-sta``)
    :header-rows: 1
 
    * - Item
      - Value
    * - Cells, flops, cell area
-     - 120,981, 8,471, 14,700 um2
+     - 120,567, 8,497, 14,654 um2
    * - Worst setup slack, WC / BC
-     - 20.7 ps / 899.1 ps
+     - -38.2 ps / 873.3 ps
    * - Failing setup endpoints, WC / BC
-     - 0 / 0
+     - 60 / 0
    * - Worst hold slack, WC / BC
      - 73.9 ps / 36.7 ps
    * - Worst setup slack from a flop, WC
-     - 168.5 ps
+     - 195.4 ps
    * - Run time, peak memory
-     - 8,322 s and 2.1 GB for the flow (synthesis 1,794 s, floorplan 677 s,
-       global placement 3,487 s, resizing 845 s, detailed placement 1,079 s),
-       172 s and 1.5 GB for the timing
+     - 6,421 s and 2.1 GB for the flow (synthesis 1,049 s, floorplan 641 s,
+       global placement 3,164 s, resizing 819 s, detailed placement 690 s),
+       301 s and 1.5 GB for the timing
 
 .. list-table:: Whole small engine after placement per unit (``make small-place-sta``, ``units.txt``)
    :header-rows: 1
@@ -2832,118 +2831,161 @@ The timing was taken with the script of commit 9fb0e20.
      - Setup BC (ps)
      - Hold WC (ps)
      - Hold BC (ps)
+   * - gw_acct
+     - 13,542
+     - 628
+     - 1,591.9
+     - 5.0
+     - 987.7
+     - 112.8
+     - 55.6
+   * - gw_busy
+     - 15,709
+     - 517
+     - 1,767.1
+     - 46.3
+     - 975.0
+     - 132.5
+     - 64.2
+   * - gw_capctl
+     - 10,739
+     - 381
+     - 1,277.3
+     - -11.1
+     - 948.0
+     - 109.8
+     - 49.9
+   * - gw_csr
+     - 3,709
+     - 555
+     - 511.0
+     - 120.6
+     - 1025.6
+     - 101.4
+     - 50.0
+   * - gw_flush
+     - 1,370
+     - 220
+     - 195.7
+     - 1271.9
+     - 1574.5
+     - 117.5
+     - 53.9
+   * - gw_freelist
+     - 5,124
+     - 384
+     - 634.6
+     - -38.2
+     - 952.5
+     - 99.5
+     - 49.3
+   * - gw_rat
+     - 13,765
+     - 1,402
+     - 1,789.1
+     - 54.8
+     - 995.8
+     - 73.9
+     - 36.7
+   * - gw_replay
+     - 2,212
+     - 268
+     - 285.4
+     - 343.6
+     - 1119.9
+     - 104.9
+     - 51.4
+   * - gw_rob
+     - 18,102
+     - 1,121
+     - 2,109.2
+     - 36.3
+     - 956.8
+     - 104.7
+     - 51.5
+   * - gw_sched
+     - 18,907
+     - 1,716
+     - 2,472.7
+     - 63.7
+     - 988.3
+     - 101.8
+     - 49.8
+   * - gw_tsel
+     - 14,438
+     - 1,305
+     - 1,782.4
+     - -15.6
+     - 940.4
+     - 109.7
+     - 54.0
    * - output ports
      - 0
      - 0
      - 0.0
-     - 451.9
-     - 899.1
-     - 173.7
+     - 377.6
+     - 873.3
+     - 173.6
      - 110.8
-   * - gw_acct
-     - 14,192
-     - 628
-     - 1,664.7
-     - 203.1
-     - 1007.0
-     - 112.7
-     - 55.7
-   * - gw_busy
-     - 15,886
-     - 517
-     - 1,785.9
-     - 185.0
-     - 1037.2
-     - 132.8
-     - 64.7
-   * - gw_capctl
-     - 10,071
-     - 355
-     - 1,200.2
-     - 20.7
-     - 978.6
-     - 111.8
-     - 50.9
-   * - gw_csr
-     - 3,723
-     - 555
-     - 510.9
-     - 296.7
-     - 1110.6
-     - 124.7
-     - 57.9
-   * - gw_flush
-     - 1,361
-     - 220
-     - 195.0
-     - 1098.7
-     - 1495.8
-     - 118.5
-     - 54.3
-   * - gw_freelist
-     - 5,339
-     - 384
-     - 652.5
-     - 244.1
-     - 1025.2
-     - 126.7
-     - 61.2
-   * - gw_rat
-     - 13,854
-     - 1,402
-     - 1,804.0
-     - 301.2
-     - 1100.3
-     - 73.9
-     - 36.7
-   * - gw_replay
-     - 2,202
-     - 268
-     - 284.7
-     - 234.4
-     - 1080.1
-     - 105.0
-     - 51.3
-   * - gw_rob
-     - 18,550
-     - 1,121
-     - 2,120.5
-     - 82.1
-     - 996.0
-     - 102.4
-     - 50.4
-   * - gw_sched
-     - 19,039
-     - 1,716
-     - 2,493.5
-     - 94.7
-     - 961.2
-     - 101.8
-     - 49.8
-   * - gw_tsel
-     - 14,144
-     - 1,305
-     - 1,780.9
-     - 231.0
-     - 1085.1
-     - 108.1
-     - 53.2
    * - cells of gw_top itself
-     - 2,620
+     - 2,950
      - 0
-     - 206.8
+     - 237.9
      - none
      - none
      - none
      - none
 
-The cells of gw_top itself are the port buffers and the buffers that
-resizing inserted between units. The worst setup groups at WC all start at
-the reset. It enters the logic of every unit as a synchronous reset, and from
-its input delay of 651 ps it reaches the trial level of gw_capctl
-(``trial_level_r``) with 20.7 ps to spare through 37 logic levels, the miss
-marks of gw_rob with 82.1 ps and the wakeup poison flops of gw_sched with
-94.7 ps. Before placement these paths are not timed.
+The cells of gw_top itself are the port buffers, the buffers that placement
+and resizing inserted between units, and the logic of gw_sched itself.
+Timing-driven global placement removes the 15,829 buffers of synthesis and
+inserts about 6,100 of its own, so the engine has 9,501 cells fewer than its
+synthesized netlist.
+
+Setup fails at WC on 60 endpoints, and every failing path starts at the reset
+port ``i_rst_n``. gw_flush gates its flush, flush-pending, restore, trap and
+parked outputs with ``i_rst_n``, so the reset, which arrives 651 ps into the
+cycle, runs on from those outputs like a flush. The worst path leaves gw_flush
+on ``o_flush_pend[1]`` at 996 ps, passes the head selection of gw_tsel and the
+R1 grant of gw_acct, and ends in the pre-selection of the FP free list.
+
+.. list-table:: Failing setup path groups at WC (``make small-place-sta``, ``setup_WC.txt``)
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Logic levels
+     - Failing endpoints
+     - Start point
+     - End point
+   * - -38.2
+     - 29
+     - 7
+     - ``i_rst_n``
+     - ``u_freelist.u_fp/o_pre[*]``
+   * - -15.6
+     - 27
+     - 48
+     - ``i_rst_n``
+     - ``u_tsel/rq_uop_r[*]``
+   * - -11.1
+     - 30
+     - 3
+     - ``i_rst_n``
+     - ``u_capctl/trial_level_r[*]``
+   * - -2.9
+     - 28
+     - 1
+     - ``i_rst_n``
+     - ``u_freelist.u_fp/o_pre_valid[*]``
+   * - -0.2
+     - 26
+     - 1
+     - ``i_rst_n``
+     - ``u_tsel/o_head_uop[*]``
+
+The paths that start at a flop pass. Against the synthesized netlist
+(`Small build`_) they lose about 240 ps of setup slack at WC and 225 ps at
+BC to the wires, and hold is unchanged.
 
 .. list-table:: Worst setup path groups from a flop at WC (``make small-place-sta``, ``setup_WC_registers.txt``)
    :header-rows: 1
@@ -2952,46 +2994,45 @@ marks of gw_rob with 82.1 ps and the wakeup poison flops of gw_sched with
      - Logic levels
      - Start point
      - End point
-   * - 168.5
-     - 37
+   * - 195.4
+     - 35
      - ``u_flush/o_restore[*]``
-     - ``u_sched/u_wakeup/poison_r[*]``
-   * - 179.5
-     - 37
+     - ``u_sched.u_ready/u_wakeup/poison_r[*]``
+   * - 215.3
+     - 36
      - ``u_flush/o_restore[*]``
-     - ``u_rob/missed_r[*]``
-   * - 194.7
-     - 37
-     - ``u_flush/o_restore[*]``
-     - ``u_sched/u_wakeup/o_ready[*]``
-   * - 295.5
+     - ``u_sched.u_ready/u_wakeup/o_ready[*]``
+   * - 269.4
      - 33
-     - ``u_flush/o_restore[*]``
-     - ``u_busy/poison_r[*]``
-   * - 308.8
-     - 33
-     - ``u_flush/o_restore[*]``
-     - ``u_sched/u_delay/o_reserved[*]``
-   * - 323.6
-     - 32
-     - ``u_flush/o_restore[*]``
-     - ``u_replay/live_r[*]``
-   * - 335.8
-     - 37
      - ``u_acct/held_r[*]``
-     - ``u_acct/lq_free_r[*]``
-   * - 336.7
+     - ``u_freelist.u_fp/o_pre[*]``
+   * - 295.7
+     - 28
+     - ``u_acct/held_r[*]``
+     - ``u_tsel/rq_uop_r[*]``
+   * - 297.0
+     - 26
+     - ``u_acct/held_r[*]``
+     - ``u_rob/fields_r[*][*]``
+   * - 299.4
+     - 33
+     - ``u_acct/held_r[*]``
+     - ``u_acct/sq_free_r[*]``
+   * - 304.6
      - 32
-     - ``u_flush/o_restore[*]``
-     - ``u_busy/ready_r[*]``
+     - ``u_acct/held_r[*]``
+     - ``u_freelist.u_fp/o_pre_valid[*]``
+   * - 306.0
+     - 28
+     - ``u_acct/held_r[*]``
+     - ``u_tsel/o_head_uop[*]``
 
 The flush restore of gw_flush (``o_restore``) leads the flop-to-flop paths.
 It passes through the flush decision, the cancel mask of gw_replay and the
-poison lookup of gw_busy into the wakeup of gw_sched (168.5 ps) and into the
-miss marks of gw_rob (179.5 ps). The R1 grant of gw_acct (``held_r``) follows,
-with 335.8 ps into its own free-pool counts and 415.9 ps into gw_freelist.
-The worst hold path is the direct ``ds_nxt`` to ``o_ds`` path of gw_rat
-(36.7 ps at BC).
+poison lookup of gw_busy into the wakeup of gw_sched (195.4 ps). The R1 grant
+of gw_acct (``held_r``) follows, with 269.4 ps into the FP free list. The
+worst hold path is the direct ``ds_nxt`` to ``o_ds`` path of gw_rat (36.7 ps
+at BC).
 
 Gate-level reset check
 ----------------------
@@ -3148,9 +3189,7 @@ The following were not run, or did not finish, in the time available:
   machine the three smallest units took 33 to 70 minutes each.
 * Routing of the small build as one block, because at about 121,000 cells it
   is three times the 40,000-cell limit. It is placed and timed
-  (`Whole engine placed`_), on the RTL of commit 7f12961 only. A placement on
-  the merged commit 1e608bb takes about two and a half hours at two threads
-  on the shared machine and was not made.
+  (`Whole engine placed`_).
 * The port budgets of the present RTL in ``syn/constraint.sdc``. They are
   derived (`Budgets of the present RTL`_) but not copied into the SDC,
   because a change to the SDC lays out every unit again.

@@ -322,12 +322,16 @@ Implementation
        ideal clocks. A path through a unit is charged the 100 ps wire
        allowance twice.
    * - Placed whole engine (``make small-place``)
-     - Met on the RTL of commit 7f12961, not run on commit 1e608bb. Setup
-       +20.7 ps at WC on the reset into ``u_capctl/trial_level_r`` (37 logic
-       levels), +168.5 ps from a flop (``u_flush/o_restore`` into the wakeup
-       poison flops of gw_sched), hold +36.7 ps at BC. Parasitics are
-       estimated from the placement and clocks are ideal, so the margin of the
-       reset paths is thin. See :doc:`implementation`.
+     - Failing at WC on the RTL of commit fd66d05: 60 endpoints, worst
+       -38.2 ps, every one on a path from the reset port. gw_flush gates its
+       flush, flush-pending, restore, trap and parked outputs with
+       ``i_rst_n``, and from its 651 ps input delay the reset runs through
+       ``o_flush_pend`` of gw_flush, gw_tsel and the R1 grant of gw_acct into
+       the FP free-list pre-selection (29 logic levels), the rename queue of
+       gw_tsel (-15.6 ps) and the trial level of gw_capctl (-11.1 ps). From a
+       flop the worst slack is +195.4 ps, setup at BC +873.3 ps, and hold is
+       met (+73.9 and +36.7 ps). Parasitics are estimated from the placement
+       and clocks are ideal. See :doc:`implementation`.
    * - Corner libraries of the XOR cells
      - Weakness. OpenSTA reports 28 arcs of the XOR2, XNOR2 and HAxp5 cells of
        the FF library (``SIMPLE_RVT_FF_nldm_250407``) that do not match the SS

@@ -120,7 +120,7 @@ measured it, on the full build.
 | Cap controller at the top: global trace over 40 epochs, miss hold after MISS_DELAY, uncapped thread, isolation on seed 1 | pass | `make test-top-caps` |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` |
 | Mutants (30 rows, deliberate test bugs) | all 30 rows run on commit 0dc3e6e: 27 killed, M19 and M31 survived and are proved equivalent by eqy, M01 survived and is waived by reasoning (`bash .ci/run`, 3,130 s for the part) | `make mutants-ci`, `make mutant-eqy` |
-| Whole small engine placed (global placement and resizing), timed with placement parasitics | 120,981 cells, 8,471 flops, 14,700 um2; setup met, +20.7 ps at WC and +899.1 ps at BC; hold met, +73.9 and +36.7 ps (RTL and SDC of commit 7f12961) | `make small-place` |
+| Whole small engine placed (global placement and resizing), timed with placement parasitics | 120,567 cells, 8,497 flops, 14,654 um2; setup missed at WC, -38.2 ps on 60 endpoints, every one on a path from the reset port (+195.4 ps from a flop, see the known issues); +873.3 ps at BC; hold met, +73.9 and +36.7 ps (RTL and SDC of commit fd66d05) | `make small-place` |
 | Unit layouts of the small build to detailed route, port budgets from the whole small engine | 3 of 11 units pass every check (gw_flush, gw_replay, gw_csr; no unrouted net, no DRC violation, setup and hold met at WC and BC); gw_acct and gw_capctl were stopped during routing, the other six not laid out; see the known issues | `make pnr-units`, `make pnr-check` |
 | Top-level runs on the synthesized small-build netlist | 12 of 12 pass, 93,779 cycles, each run ending on the same cycle as on the RTL, the register ownership check off (RTL of commit fd66d05) | `make gate-top` |
 | Reset from X on the synthesized small-build netlist | pass, 195 checks, 0 errors (RTL of commit fd66d05) | `make gate-reset` |
