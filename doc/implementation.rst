@@ -2944,10 +2944,14 @@ synthesized netlist.
 
 Setup fails at WC on 60 endpoints, and every failing path starts at the reset
 port ``i_rst_n``. gw_flush gates its flush, flush-pending, restore, trap and
-parked outputs with ``i_rst_n``, so the reset, which arrives 651 ps into the
-cycle, runs on from those outputs like a flush. The worst path leaves gw_flush
-on ``o_flush_pend[1]`` at 996 ps, passes the head selection of gw_tsel and the
-R1 grant of gw_acct, and ends in the pre-selection of the FP free list.
+parked outputs with ``i_rst_n``, and gw_rob its commit valids, so the reset,
+which arrives 651 ps into the cycle, runs on from those outputs like a flush
+or a commit. The worst path leaves gw_flush on ``o_flush_pend[1]`` at 996 ps,
+passes the head selection of gw_tsel and the R1 grant of gw_acct, and ends in
+the pre-selection of the FP free list. The paths into the rename queue of
+gw_tsel take the same route. The path into the trial level of gw_capctl
+leaves gw_rob on a commit valid (``o_commit``) at 920 ps and runs through the
+commit count of gw_capctl (an OpenROAD query on the same database).
 
 .. list-table:: Failing setup path groups at WC (``make small-place-sta``, ``setup_WC.txt``)
    :header-rows: 1

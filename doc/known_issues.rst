@@ -325,10 +325,11 @@ Implementation
      - Failing at WC on the RTL of commit fd66d05: 60 endpoints, worst
        -38.2 ps, every one on a path from the reset port. gw_flush gates its
        flush, flush-pending, restore, trap and parked outputs with
-       ``i_rst_n``, and from its 651 ps input delay the reset runs through
-       ``o_flush_pend`` of gw_flush, gw_tsel and the R1 grant of gw_acct into
-       the FP free-list pre-selection (29 logic levels), the rename queue of
-       gw_tsel (-15.6 ps) and the trial level of gw_capctl (-11.1 ps). From a
+       ``i_rst_n``, and gw_rob its commit valids. From its 651 ps input delay
+       the reset runs through ``o_flush_pend`` of gw_flush, gw_tsel and the R1
+       grant of gw_acct into the FP free-list pre-selection (29 logic levels)
+       and the rename queue of gw_tsel (-15.6 ps), and through ``o_commit``
+       of gw_rob into the trial level of gw_capctl (-11.1 ps). From a
        flop the worst slack is +195.4 ps, setup at BC +873.3 ps, and hold is
        met (+73.9 and +36.7 ps). Parasitics are estimated from the placement
        and clocks are ideal. See :doc:`implementation`.
