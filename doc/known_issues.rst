@@ -263,12 +263,12 @@ Implementation
    * - Item
      - Reason
    * - Setup slack of the full build before placement (``make synth``)
-     - Met with a thin margin. Commit 8a5dd54 gives +58.4 ps at WC and
-       +1061.8 ps at BC with no failing endpoint, and hold is met. The worst
-       path runs from the flush restore into the miss marks of gw_rob (64
-       logic levels), and the R1 grant into the free-list masks has
-       +175.7 ps. Wire load is not counted before placement, and the engine
-       has not been laid out. See :doc:`implementation`.
+     - Met with a thin margin. The RTL of commit fd66d05 gives +110.5 ps at
+       WC and +1061.8 ps at BC with no failing endpoint, and hold is met. The
+       worst path runs from the flush restore through gw_replay into the miss
+       marks of gw_rob (62 logic levels), and the R1 grant into the free-list
+       masks has +266.9 ps. Wire load is not counted before placement, and
+       the full build has not been placed. See :doc:`implementation`.
    * - R1 grant of gw_acct as a unit top (``make synth-unit-sta-gw_acct``)
      - Failing as a unit top only, -269.3 ps on commit 0a13714
        (``i_miss_cap`` to ``o_r1``, 41 logic levels), because the one SDC
@@ -280,22 +280,22 @@ Implementation
        because each taken-entry bit drives a whole register vector through
        a buffer tree. The grant ahead of them became about 620 ps shorter,
        and in the whole engine the masks are the second worst group
-       (+175.7 ps).
+       (+266.9 ps on the RTL of commit fd66d05).
    * - Size of the full build
-     - 1,141,777 cells, 64,720 flops and 129,708 um2 before placement
-       (``make synth``, commit 8a5dd54), about four times the architecture's
-       estimate of 300,000 cells and above its 55,000 flops. The largest
+     - 1,073,917 cells, 60,674 flops and 122,708 um2 before placement
+       (``make synth``, RTL of commit fd66d05), about 3.6 times the
+       architecture's estimate of 300,000 cells and above its 55,000 flops. The largest
        structures are the read and write ports of the shared tables: the
        dispatch reads of gw_busy, the issue read-out, wakeup compare and age
        matrix of gw_sched, the commit and completion ports of gw_rob and the
        map and checkpoint ports of gw_rat.
    * - Setup slack of the small build before placement (``make small-sta``)
-     - Met. Commit 665b9e4 (the RTL of 8a5dd54) gives +362.1 ps at WC and
-       +1101.3 ps at BC with no failing endpoint, and hold is met (+73.8 and
-       +36.7 ps). The worst group runs from ``u_rob/o_head_seq`` through the
-       flush decision of gw_flush and the cancel mask of gw_replay and gw_busy
-       into the wakeup poison flops of the scheduler (47 logic levels). The R1
-       grant has +654.5 ps into the free-pool counts. Wire delay is not yet
+     - Met. The RTL of commit fd66d05 gives +435.4 ps at WC and +1097.9 ps
+       at BC with no failing endpoint, and hold is met (+73.8 and +36.7 ps).
+       The worst group runs from ``u_rob/o_head_seq`` through the flush
+       decision of gw_flush and the cancel mask of gw_replay and gw_busy into
+       the wakeup poison flops of the scheduler (44 logic levels). The R1
+       grant has +625.5 ps into the free-pool counts. Wire delay is not
        counted.
    * - Layout of every unit (``make pnr``)
      - Not complete. gw_flush, gw_replay and gw_csr pass every check of
@@ -309,19 +309,28 @@ Implementation
        with the port budgets. Runs at one thread on the
        shared machine took 33 to 70 minutes for the three smallest units.
    * - Port budgets (``make port-budgets``)
-     - Derived from the engine of commit 7f12961. The RTL of gw_acct_share,
-       gw_capctl, gw_rob, gw_sched and gw_tsel changed in commit 1e608bb, and
-       the budgets of their ports and of the ports that face them have not
-       been derived again. The minimum delays are the clock-tree defaults,
-       not derived, because the engine is timed with ideal clocks. A path
-       through a unit is charged the 100 ps wire allowance twice.
+     - ``syn/constraint.sdc`` holds the budgets of the engine of commit
+       7f12961. Derived again on the RTL of commit fd66d05, 39 of 187 port
+       groups differ by more than 50 ps. Three of them leave the unit less
+       of the cycle (``o_flush_pend`` of gw_flush by 59 ps, ``o_eligible``
+       and ``i_cap_fail`` of gw_tsel by 74 and 96 ps), and the other 36 gain
+       up to 285 ps. The new budgets are not in the SDC. The bound candidate
+       of gw_capctl is not in that netlist. The minimum delays are the
+       clock-tree defaults, not derived, because the engine is timed with
+       ideal clocks. A path through a unit is charged the 100 ps wire
+       allowance twice.
    * - Placed whole engine (``make small-place``)
-     - Met on the RTL of commit 7f12961, not run on commit 1e608bb. Setup
-       +20.7 ps at WC on the reset into ``u_capctl/trial_level_r`` (37 logic
-       levels), +168.5 ps from a flop (``u_flush/o_restore`` into the wakeup
-       poison flops of gw_sched), hold +36.7 ps at BC. Parasitics are
-       estimated from the placement and clocks are ideal, so the margin of the
-       reset paths is thin. See :doc:`implementation`.
+     - Failing at WC on the RTL of commit fd66d05: 60 endpoints, worst
+       -38.2 ps, every one on a path from the reset port. gw_flush gates its
+       flush, flush-pending, restore, trap and parked outputs with
+       ``i_rst_n``, and gw_rob its commit valids. From its 651 ps input delay
+       the reset runs through ``o_flush_pend`` of gw_flush, gw_tsel and the R1
+       grant of gw_acct into the FP free-list pre-selection (29 logic levels)
+       and the rename queue of gw_tsel (-15.6 ps), and through ``o_commit``
+       of gw_rob into the trial level of gw_capctl (-11.1 ps). From a
+       flop the worst slack is +195.4 ps, setup at BC +873.3 ps, and hold is
+       met (+73.9 and +36.7 ps). Parasitics are estimated from the placement
+       and clocks are ideal. See :doc:`implementation`.
    * - Corner libraries of the XOR cells
      - Weakness. OpenSTA reports 28 arcs of the XOR2, XNOR2 and HAxp5 cells of
        the FF library (``SIMPLE_RVT_FF_nldm_250407``) that do not match the SS
@@ -330,12 +339,12 @@ Implementation
        has not been checked.
    * - Gate-level runs on the present RTL (``make gate-reset``, ``make
        gate-top``)
-     - Not run on the present RTL. ``make gate-reset`` passes (195 checks,
-       no error) on a netlist of the RTL of commit 7f12961 with the reset of
-       the rename-queue heads of gw_tsel, which removed the X-pessimism
-       through the R1 grant that failed it on commit 665b9e4. ``make
-       gate-top`` last ran on commit 665b9e4 (12 of 12 pass). The RTL of
-       gw_acct_share, gw_capctl, gw_rob and gw_sched changed after both.
+     - Both pass on the synthesized small build of the RTL of commit
+       fd66d05: ``make gate-reset`` with 195 checks and no error, ``make
+       gate-top`` with 12 of 12 runs, each ending on the same cycle as on the
+       RTL. The bound candidate of gw_capctl is not in that netlist. Both run
+       on the synthesized netlist, because the small build is not routed as
+       a whole.
    * - Checks off in the gate-level runs (``make gate-top``)
      - Synthesis ties the committed-ownership vectors of gw_rat to zero, so
        the register ownership check and the mapped half of the isolation
