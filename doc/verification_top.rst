@@ -1670,12 +1670,12 @@ the harness. The directed tests were not tried this way.
      - a failed cap check not accepted: ``stress`` 1 fails in cycle 78. The
        fill cycle not counted as missed: ``stress`` 1 fails in cycle 3,014
    * - Cap levels after an epoch end
-     - ``caps-trace``, ``LEVEL`` against the cap model in the middle of 25
+     - ``caps-trace``, ``LEVEL`` against the cap model in the middle of 40
        epochs, and ``caps-thread-bounds``, with the level check in every
        cycle of 16 per-thread epochs. No random run reaches an epoch end at
        the reset EPOCH.
      - checked in ``make test-top-caps``
-     - model STEP one larger: ``caps-trace`` 1 fails at its first epoch end (cycle 803)
+     - model STEP one larger: ``caps-trace`` 1 fails in epoch 2
    * - Miss hold, ``MISS_LEVEL`` after ``MISS_DELAY`` for ``MISS_HOLD``
      - ``caps-hold`` against the hold estimated from the ports. In every
        random run with ``MISS_HOLD_EN`` set, the stall split also fails on

@@ -95,10 +95,9 @@ module gw_capctl
   logic [COUNTER_W-1:0] epoch_total;
   assign epoch_total = epoch_commits_r + COUNTER_W'(commit_count);
 
-  // candidates of per-thread mode, the threads and then the joint and the bound candidate
-  localparam int NUM_CAND = NUM_THREADS + 2;
+  // candidates of per-thread mode, the threads and then the joint candidate
+  localparam int NUM_CAND = NUM_THREADS + 1;
   localparam int JOINT = NUM_THREADS;
-  localparam int BOUND = NUM_THREADS + 1;
   localparam int CAND_W = $clog2(NUM_CAND);
 
   typedef logic [CAND_W-1:0] cand_t;
@@ -121,12 +120,6 @@ module gw_capctl
   logic      [    GRACE_W-1:0]              joint_grace_nxt;
   logic                                     joint_reversed_r;
   logic                                     joint_reversed_nxt;
-  dir_e                                     bound_dir_r;
-  dir_e                                     bound_dir_nxt;
-  logic      [    GRACE_W-1:0]              bound_grace_r;
-  logic      [    GRACE_W-1:0]              bound_grace_nxt;
-  logic                                     bound_reversed_r;
-  logic                                     bound_reversed_nxt;
   logic      [  COUNTER_W-1:0]              stored_r;
   logic      [  COUNTER_W-1:0]              stored_nxt;
   logic                                     first_r;
@@ -137,12 +130,6 @@ module gw_capctl
   thread_t                                  trial_thread_nxt;
   logic                                     joint_valid_r;
   logic                                     joint_valid_nxt;
-  logic                                     bound_valid_r;
-  logic                                     bound_valid_nxt;
-  logic                                     bound_move_r;
-  logic                                     bound_move_nxt;
-  level_t                                   bound_level_r;
-  level_t                                   bound_level_nxt;
   logic      [NUM_THREADS-1:0]              trial_moved_r;
   logic      [NUM_THREADS-1:0]              trial_moved_nxt;
   level_t    [NUM_THREADS-1:0]              trial_level_r;
@@ -170,25 +157,12 @@ module gw_capctl
   logic   [    GRACE_W-1:0]              joint_grace_after_eval;
   dir_e                                  joint_dir_after_eval;
   logic                                  joint_reversed_after_eval;
-  logic   [    GRACE_W-1:0]              bound_grace_after_eval;
-  dir_e                                  bound_dir_after_eval;
-  logic                                  bound_reversed_after_eval;
   logic                                  joint_turned;
   logic                                  trial_ran;
   logic                                  trial_accept;
 
-  assign trial_ran    = trial_valid_r || joint_valid_r || bound_valid_r;
+  assign trial_ran    = trial_valid_r || joint_valid_r;
   assign trial_accept = trial_ran && (first_r || improved);
-
-  // A bound trial with a step holds its one level in bound_level_r, so that the trial level in
-  // force is chosen by flops and no bound mux follows the step adder.
-  level_t [NUM_THREADS-1:0] trial_level;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      trial_level[t] = bound_move_r ? bound_level_r : trial_level_r[t];
-    end
-  end
 
   // a joint step turned a thread at a bound
   always_comb begin
@@ -208,17 +182,11 @@ module gw_capctl
     joint_grace_after_eval    = joint_grace_r;
     joint_dir_after_eval      = joint_dir_r;
     joint_reversed_after_eval = joint_reversed_r;
-    bound_grace_after_eval    = bound_grace_r;
-    bound_dir_after_eval      = bound_dir_r;
-    bound_reversed_after_eval = bound_reversed_r;
 
     // accepted levels and thread trial
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (trial_accept && trial_moved_r[t]) begin
-        level_after_eval[t] = trial_level[t];
-      end
-      if (trial_accept && bound_move_r && trial_moved_r[t]) begin
-        dir_after_eval[t] = (bound_dir_r == DIR_UP) ? DIR_DOWN : DIR_UP;
+        level_after_eval[t] = trial_level_r[t];
       end
       if (trial_valid_r && trial_thread_r == thread_t'(t)) begin
         reversed_after_eval[t] = !trial_accept && !reversed_r[t];
@@ -241,55 +209,41 @@ module gw_capctl
         joint_grace_after_eval = i_cfg.grace;
       end
     end
-
-    // bound trial, the direction turns whether accepted or not
-    if (bound_valid_r) begin
-      bound_reversed_after_eval = !trial_accept && !bound_reversed_r;
-      bound_dir_after_eval      = (bound_dir_r == DIR_UP) ? DIR_DOWN : DIR_UP;
-      if (!trial_accept && bound_reversed_r) begin
-        bound_grace_after_eval = i_cfg.grace;
-      end
-    end
   end
 
-  // Next trial, the first candidate from the turn pointer that is out of grace and has a thread to
-  // move. Which candidates come ahead of which depends on turn_r alone, so the pick is an AND-OR of
-  // the candidate flags and does not lengthen with the number of candidates.
-  logic  [NUM_CAND-1:0]               candidate;
-  logic  [NUM_CAND-1:0][NUM_CAND-1:0] ahead;
-  logic  [NUM_CAND-1:0]               blocked;
-  logic  [NUM_CAND-1:0]               picked;
-  logic                               pick_valid;
-  cand_t                              pick;
-  logic                               pick_joint;
-  logic                               pick_bound;
-  logic  [NUM_CAND-1:0]               passed;
+  // next trial: first candidate from the turn pointer that is out of grace and has a thread to move
+  logic  [NUM_CAND-1:0] candidate;
+  logic                 pick_valid;
+  cand_t                pick;
+  logic                 pick_joint;
+  logic  [NUM_CAND-1:0] passed;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       candidate[t] = !i_park_active[t] && (grace_after_eval[t] == '0);
     end
     candidate[JOINT] = !all_parked && (joint_grace_after_eval == '0);
-    candidate[BOUND] = !all_parked && (bound_grace_after_eval == '0);
-
-    // candidate a is tried ahead of c
-    for (int c = 0; c < NUM_CAND; c++) begin
-      for (int a = 0; a < NUM_CAND; a++) begin
-        ahead[c][a] = (a < c) ? turn_r <= cand_t'(a) || turn_r > cand_t'(c) :
-                      (a > c) && turn_r <= cand_t'(a) && turn_r > cand_t'(c);
+    pick_valid       = 1'b0;
+    pick             = '0;
+    passed           = '0;
+    for (int offset = 0; offset < NUM_CAND; offset++) begin
+      logic  [CAND_W:0] position;
+      cand_t            index;
+      position = {1'b0, turn_r} + (CAND_W + 1)'(offset);
+      if (position >= (CAND_W + 1)'(NUM_CAND)) begin
+        position = position - (CAND_W + 1)'(NUM_CAND);
+      end
+      index = cand_t'(position);
+      if (!pick_valid) begin
+        if (candidate[index]) begin
+          pick_valid = 1'b1;
+          pick       = index;
+        end else begin
+          passed[index] = 1'b1;
+        end
       end
     end
-
-    pick = '0;
-    for (int c = 0; c < NUM_CAND; c++) begin
-      blocked[c] = |(candidate & ahead[c]);
-      picked[c]  = candidate[c] && !blocked[c];
-      passed[c]  = !candidate[c] && !blocked[c];
-      pick |= picked[c] ? cand_t'(c) : '0;
-    end
-    pick_valid = |candidate;
-    pick_joint = picked[JOINT];
-    pick_bound = picked[BOUND];
+    pick_joint = pick_valid && pick == cand_t'(JOINT);
   end
 
   // Every thread has its own trial step, so no level mux by the picked candidate sits in front of
@@ -321,17 +275,11 @@ module gw_capctl
     joint_dir_nxt      = joint_dir_r;
     joint_grace_nxt    = joint_grace_r;
     joint_reversed_nxt = joint_reversed_r;
-    bound_dir_nxt      = bound_dir_r;
-    bound_grace_nxt    = bound_grace_r;
-    bound_reversed_nxt = bound_reversed_r;
     stored_nxt         = stored_r;
     first_nxt          = first_r;
     trial_valid_nxt    = trial_valid_r;
     trial_thread_nxt   = trial_thread_r;
     joint_valid_nxt    = joint_valid_r;
-    bound_valid_nxt    = bound_valid_r;
-    bound_move_nxt     = bound_move_r;
-    bound_level_nxt    = bound_level_r;
     trial_moved_nxt    = trial_moved_r;
     trial_level_nxt    = trial_level_r;
     trial_dir_nxt      = trial_dir_r;
@@ -347,11 +295,6 @@ module gw_capctl
       joint_dir_nxt      = DIR_UP;
       joint_grace_nxt    = '0;
       joint_reversed_nxt = 1'b0;
-      bound_valid_nxt    = 1'b0;
-      bound_move_nxt     = 1'b0;
-      bound_dir_nxt      = DIR_UP;
-      bound_grace_nxt    = '0;
-      bound_reversed_nxt = 1'b0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         level_nxt[t]    = i_cfg.init_level;
         dir_nxt[t]      = DIR_UP;
@@ -383,8 +326,6 @@ module gw_capctl
           reversed_nxt       = reversed_after_eval;
           joint_dir_nxt      = joint_dir_after_eval;
           joint_reversed_nxt = joint_reversed_after_eval;
-          bound_dir_nxt      = bound_dir_after_eval;
-          bound_reversed_nxt = bound_reversed_after_eval;
           if (trial_accept || !trial_ran) begin
             stored_nxt = epoch_total;
             first_nxt  = 1'b0;
@@ -401,25 +342,17 @@ module gw_capctl
           if (passed[JOINT] && !all_parked && joint_grace_after_eval != '0) begin
             joint_grace_nxt = joint_grace_after_eval - 1'b1;
           end
-          bound_grace_nxt = bound_grace_after_eval;
-          if (passed[BOUND] && !all_parked && bound_grace_after_eval != '0) begin
-            bound_grace_nxt = bound_grace_after_eval - 1'b1;
-          end
 
-          // with STEP 0 a bound trial runs trial_level_r, which holds the accepted levels
-          trial_valid_nxt  = pick_valid && !pick_joint && !pick_bound;
+          trial_valid_nxt  = pick_valid && !pick_joint;
           trial_thread_nxt = thread_t'(pick);
           joint_valid_nxt  = pick_joint;
-          bound_valid_nxt  = pick_bound;
-          bound_move_nxt   = pick_bound && i_cfg.step != '0;
-          bound_level_nxt  = (bound_dir_after_eval == DIR_UP) ? bound_high : bound_low;
           for (int t = 0; t < NUM_THREADS; t++) begin
-            trial_moved_nxt[t] = (pick_joint || pick_bound) ? !i_park_active[t] : picked[t];
+            trial_moved_nxt[t] = pick_joint ? !i_park_active[t] : trial_valid_nxt && pick == cand_t'(t);
             trial_level_nxt[t] = trial_step[t][LEVEL_W-1:0];
-            trial_dir_nxt[t]   = dir_e'(trial_step[t][LEVEL_W]);
+            trial_dir_nxt[t] = dir_e'(trial_step[t][LEVEL_W]);
           end
           if (pick_valid) begin
-            turn_nxt = pick_bound ? '0 : pick + 1'b1;
+            turn_nxt = pick_joint ? '0 : pick + 1'b1;
           end
         end
 
@@ -436,17 +369,11 @@ module gw_capctl
       joint_dir_r      <= DIR_UP;
       joint_grace_r    <= '0;
       joint_reversed_r <= 1'b0;
-      bound_dir_r      <= DIR_UP;
-      bound_grace_r    <= '0;
-      bound_reversed_r <= 1'b0;
       stored_r         <= '0;
       first_r          <= 1'b1;
       trial_valid_r    <= 1'b0;
       trial_thread_r   <= '0;
       joint_valid_r    <= 1'b0;
-      bound_valid_r    <= 1'b0;
-      bound_move_r     <= 1'b0;
-      bound_level_r    <= '0;
       trial_moved_r    <= '0;
       turn_r           <= '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -468,17 +395,11 @@ module gw_capctl
       joint_dir_r      <= joint_dir_nxt;
       joint_grace_r    <= joint_grace_nxt;
       joint_reversed_r <= joint_reversed_nxt;
-      bound_dir_r      <= bound_dir_nxt;
-      bound_grace_r    <= bound_grace_nxt;
-      bound_reversed_r <= bound_reversed_nxt;
       stored_r         <= stored_nxt;
       first_r          <= first_nxt;
       trial_valid_r    <= trial_valid_nxt;
       trial_thread_r   <= trial_thread_nxt;
       joint_valid_r    <= joint_valid_nxt;
-      bound_valid_r    <= bound_valid_nxt;
-      bound_move_r     <= bound_move_nxt;
-      bound_level_r    <= bound_level_nxt;
       trial_moved_r    <= trial_moved_nxt;
       trial_level_r    <= trial_level_nxt;
       trial_dir_r      <= trial_dir_nxt;
@@ -495,7 +416,7 @@ module gw_capctl
         CAP_MODE_FIXED:  level_now[t] = i_cfg.fixed_level[t];
         CAP_MODE_GLOBAL: level_now[t] = level_r[0];
         default: begin
-          level_now[t] = trial_moved_r[t] ? trial_level[t] : level_r[t];
+          level_now[t] = trial_moved_r[t] ? trial_level_r[t] : level_r[t];
         end
       endcase
     end
@@ -549,23 +470,14 @@ module gw_capctl
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trial_valid_r && joint_valid_r));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bound_valid_r |-> !trial_valid_r && !joint_valid_r);
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bound_move_r |-> bound_valid_r);
-
-  // the small build uses every code of turn_r
-  if (NUM_CAND < 2 ** CAND_W) begin : g_turn
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_r < cand_t'(NUM_CAND));
-  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_r < cand_t'(NUM_CAND));
 
   // a thread trial moves its own thread alone
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     trial_valid_r |-> trial_moved_r == NUM_THREADS'(1) << trial_thread_r);
 
-  // a joint or bound trial moves some thread, and no trial moves a thread parked when picked
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (joint_valid_r || bound_valid_r) |-> trial_moved_r != '0);
+  // a joint trial moves some thread, and a trial never moves a thread parked when it was picked
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) joint_valid_r |-> trial_moved_r != '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_end |=> (trial_moved_r & $past(
       i_park_active
@@ -579,8 +491,6 @@ module gw_capctl
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) joint_valid_r |-> joint_grace_r == '0);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bound_valid_r |-> bound_grace_r == '0);
-
   // the reversed flag and grace never both set
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_reversed
     assert property (@(posedge i_clk) disable iff (!i_rst_n) reversed_r[t] |-> grace_r[t] == '0);
@@ -588,18 +498,6 @@ module gw_capctl
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     joint_reversed_r |-> joint_grace_r == '0);
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bound_reversed_r |-> bound_grace_r == '0);
-
-  // a bound trial with a step runs every thread it moves on the bound chosen at the epoch end
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_bound_trial
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bound_move_r && trial_moved_r[t] |-> level_now[t] == bound_level_r);
-  end
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    epoch_end && bound_move_nxt |-> bound_level_nxt == bound_low || bound_level_nxt == bound_high);
 
   // caps never exceed the structure size
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_cap_size

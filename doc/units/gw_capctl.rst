@@ -58,34 +58,27 @@ Per-thread mode
 ---------------
 
 Per-thread mode makes one trial per epoch. A trial runs one epoch with one
-thread moved by a step (a thread trial), with every unparked thread moved by
-a step together (a joint trial), or with every unparked thread moved onto one
-bound (a bound trial), and is kept when the epoch's count is an improvement.
-The joint trial lets the threads travel together when they all gain from the
-same move. A single thread's step changes the count by less than the count
-varies from one epoch to the next, so thread trials alone find such a move
-only after many epochs. The bound trial lets the levels leave a local best
-level. When the count falls from LEVEL_INIT in both directions before it
-rises towards a bound (a mix whose best level is LOW, for example), steps of
-STEP are never accepted towards that bound.
+thread moved by a step (a thread trial) or with every unparked thread moved by
+a step together (a joint trial), and is kept when the epoch's count is an
+improvement. The joint trial lets the threads travel together when they all
+gain from the same move. A single thread's step changes the count by less
+than the count varies from one epoch to the next, so thread trials alone find
+such a move only after many epochs.
 
-There are six candidates, taken round-robin in the order thread 0, 1, 2, 3,
-the joint candidate and the bound candidate. Each thread keeps an accepted
-level, a direction, a grace count and a reversed flag. The joint and the bound
-candidate each keep a direction, a grace count and a reversed flag of their
-own, and no level. The first epoch after reset or a mode change runs the
-accepted levels alone and stores the count. At the end of each later epoch:
+There are five candidates, taken round-robin in the order thread 0, 1, 2, 3
+and the joint candidate. Each thread keeps an accepted level, a direction, a
+grace count and a reversed flag. The joint candidate keeps a direction, a
+grace count and a reversed flag of its own, and no level. The first epoch
+after reset or a mode change runs the accepted levels alone and stores the
+count. At the end of each later epoch:
 
 1. If a trial ran and the count is an improvement, the trial is accepted and
    the count is stored. A thread trial leaves the thread at its trial level
-   with the direction that its step gave. A joint or bound trial leaves every
-   thread it moved at its trial level, and the threads keep their own
-   directions, except that a thread left on a bound by a bound trial takes
-   the direction of that bound (up after a trial at LOW, down after one at
-   HIGH, also when LOW equals HIGH). The joint direction turns if the step
-   turned the direction of any thread it moved, which happens only at a
-   bound. The bound direction always turns, so that the next bound trial
-   goes to the other bound. The candidate's reversed flag is cleared.
+   with the direction that its step gave. A joint trial leaves every thread
+   it moved at its trial level, and the threads keep their own directions.
+   The joint direction turns if the step turned the direction of any thread
+   it moved, which happens only at a bound. The candidate's reversed flag is
+   cleared.
 2. If a trial ran and was not accepted, every thread returns to its accepted
    level and the candidate's direction reverses. If the candidate's reversed
    flag was clear, it is set and no grace starts, so the next trial of the
@@ -94,39 +87,29 @@ accepted levels alone and stores the count. At the end of each later epoch:
    count becomes GRACE.
 3. If no trial ran, the count is stored.
 4. The next trial is chosen from the candidate after the last one tried. A
-   thread is passed over if it is parked or in grace. The joint and the bound
-   candidate are passed over if they are in grace or every thread is parked.
-   Every candidate in grace that is passed over has its grace count
-   decremented, because it has sat out one of its turns, except a parked
-   thread, and the joint and bound candidates while every thread is parked.
+   thread is passed over if it is parked or in grace. The joint candidate is
+   passed over if it is in grace or every thread is parked. Every candidate in
+   grace that is passed over has its grace count decremented, because it has
+   sat out one of its turns, except a parked thread, and the joint candidate
+   while every thread is parked.
 5. A thread trial runs the chosen thread one step from its accepted level in
    its own direction. A joint trial runs every unparked thread one step from
    its accepted level in the joint direction, each step clamped and turned at
-   the bounds as above. A bound trial runs every unparked thread at HIGH when
-   the bound direction is up and at LOW when it is down (after LOW and HIGH
-   are ordered). A parked thread keeps its accepted level.
+   the bounds as above. A parked thread keeps its accepted level.
 
-The levels of a trial are fixed when it is chosen, so a write of STEP, LOW
-or HIGH during the trial does not move them. A bound trial whose threads are
-already on that bound runs the accepted levels and is judged like any other
-trial. With STEP 0 every trial, the bound trial included, leaves the levels
-where they are, and an accepted bound trial leaves the directions of the
-threads unchanged. After reset the first candidate considered is thread 0. A
-mode change does not move the round-robin pointer. In the small build (two
-threads) the candidates are thread 0, thread 1, the joint and the bound
-candidate.
+After reset the first candidate considered is thread 0. A mode change does
+not move the round-robin pointer.
 
 Mode changes
 ------------
 
 A write of MODE takes effect at the end of the current epoch, or in the next
 cycle when EPOCH is 0. The new mode starts with every level at LEVEL_INIT,
-every direction up (the joint and bound directions too), no grace, every
-reversed flag clear and a first epoch. MODE 3 is per-thread mode.
+every direction up (the joint direction too), no grace, every reversed flag
+clear and a first epoch. MODE 3 is per-thread mode.
 
 Assertions
 ----------
 
 The unit asserts that a global step stays within the bounds, that trials run
-only in per-thread mode, one at a time, that a bound trial with a step runs
-every thread it moves on a bound and that no cap exceeds its structure size.
+only in per-thread mode and that no cap exceeds its structure size.

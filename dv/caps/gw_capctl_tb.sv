@@ -610,11 +610,7 @@ module gw_capctl_tb;
       run_epoch(70);
       expect_levels(56, 48, 56, 48, "thread 3 turned, joint trial");
       run_epoch(70);
-      expect_levels(64, 64, 64, 64, "joint turned, bound trial to HIGH");
-      run_epoch(70);
-      expect_levels(56, 40, 48, 40, "bound turned, thread 0 on trial");
-      check(model.bound_reversed && !model.bound_up && model.bound_grace == 0,
-            "bound candidate reversed without grace");
+      expect_levels(56, 40, 48, 40, "joint turned, thread 0 on trial");
       run_epoch(69);
       expect_levels(48, 32, 48, 40, "worse count turns thread 0, thread 1 tries downward");
 
@@ -628,12 +624,8 @@ module gw_capctl_tb;
       expect_levels(40, 32, 48, 24, "reversed thread 3 accepted, joint tries downward");
       check(!model.reversed[3] && model.accepted[3] == 32, "acceptance clears the reversed flag");
       run_epoch(80);
-      expect_levels(8, 8, 8, 8, "joint fails both ways, bound trial to LOW");
+      expect_levels(40, 40, 56, 32, "joint fails both ways, thread 0 tries downward");
       check(model.joint_grace == 2 && !model.joint_reversed, "joint candidate in grace");
-      run_epoch(80);
-      expect_levels(40, 40, 56, 32, "bound fails both ways, thread 0 tries downward");
-      check(model.bound_grace == 2 && !model.bound_reversed && model.bound_up,
-            "bound candidate in grace");
       run_epoch(80);
       expect_levels(48, 40, 64, 32, "thread 0 in grace, thread 1 passed over, thread 2 on trial");
       check(model.grace[0] == 2 && model.grace[1] == 1, "grace of thread 1 decremented");
@@ -642,10 +634,8 @@ module gw_capctl_tb;
       run_epoch(80);
       expect_levels(48, 40, 48, 32, "joint, 0 and 1 passed over, thread 2 tries downward");
       check(model.reversed[3] && model.grace[3] == 0, "thread 3 turned without grace");
-      check(
-          model.joint_grace == 1 && model.bound_grace == 1 && model.grace[0] == 1 &&
-            model.grace[1] == 0,
-          "passed-over candidates decremented");
+      check(model.joint_grace == 1 && model.grace[0] == 1 && model.grace[1] == 0,
+            "passed-over candidates decremented");
       run_epoch(80);
       expect_levels(48, 40, 56, 40, "thread 3 tried again after its acceptance");
 
@@ -654,8 +644,8 @@ module gw_capctl_tb;
       run_epoch(80);
       expect_levels(48, 40, 56, 32, "every thread parked, no trial");
       check(
-          model.joint_grace == 1 && model.bound_grace == 1 && model.grace[0] == 1 &&
-            model.grace[2] == 2 && model.grace[3] == 2,
+          model.joint_grace == 1 && model.grace[0] == 1 && model.grace[2] == 2 &&
+            model.grace[3] == 2,
           "grace kept while every thread is parked");
       run_epoch(20);
       expect_levels(48, 40, 56, 32, "no trial, count 20 stored");
@@ -663,17 +653,14 @@ module gw_capctl_tb;
       run_epoch(21);
       expect_levels(48, 48, 56, 32,
                     "joint passed over in grace, thread 0 parked, thread 1 on trial");
-      check(model.joint_grace == 0 && model.bound_grace == 0 && model.grace[0] == 1,
-            "joint and bound grace decremented, parked thread kept");
+      check(model.joint_grace == 0 && model.grace[0] == 1,
+            "joint grace decremented, parked thread kept");
       run_epoch(22);
       expect_levels(48, 56, 64, 40,
-                    "22 above the stored 21 accepted, joint trial without thread 0");
+                    "21 above the stored 20 accepted, joint trial without thread 0");
       run_epoch(23);
-      expect_levels(48, 64, 64, 64,
-                    "joint accepted and turned at HIGH, bound trial without thread 0");
+      expect_levels(48, 64, 64, 40, "joint accepted and turned at HIGH, thread 1 on trial");
       check(!model.joint_up && model.up[2], "joint direction down, thread 2 keeps its own");
-      run_epoch(23);
-      expect_levels(48, 64, 64, 40, "bound turned, thread 1 on trial");
       park = '0;
       run_epoch(23);
       expect_levels(40, 48, 56, 32, "2 and 3 passed over, joint tries downward");
@@ -704,21 +691,17 @@ module gw_capctl_tb;
       run_epoch(100);
       for (int t = 0; t < NUM_THREADS; t++) run_epoch(100);
       expect_levels(56, 56, 56, 56, "every thread turned once, joint trial");
-      check(model.trial && model.trial_candidate == CAND_JOINT, "joint candidate on trial");
+      check(model.trial && model.trial_candidate == NUM_THREADS, "joint candidate on trial");
       run_epoch(110);
-      expect_levels(64, 64, 64, 64, "joint accepted, bound trial to HIGH");
+      expect_levels(48, 56, 56, 56, "joint accepted, thread 0 tries downward");
       check(model.joint_up && !model.joint_reversed, "joint direction held");
-      run_epoch(110);
-      expect_levels(48, 56, 56, 56, "bound turned, thread 0 tries downward");
       for (int t = 0; t < NUM_THREADS; t++) run_epoch(110);
       expect_levels(64, 64, 64, 64, "every thread in grace, joint trial reaches HIGH");
 
       // turn at HIGH, with every thread passed over in grace
       run_epoch(120);
-      expect_levels(8, 8, 8, 8, "joint accepted at HIGH, bound trial to LOW");
+      expect_levels(56, 56, 56, 56, "joint accepted at HIGH, joint again downward");
       check(!model.joint_up, "joint direction turned at HIGH");
-      run_epoch(120);
-      expect_levels(56, 56, 56, 56, "bound in grace, joint again downward");
       for (int t = 0; t < NUM_THREADS; t++)
       check(model.up[t] && model.grace[t] == 1 && model.accepted[t] == 64, $sformatf(
             "thread %0d keeps its direction and was passed over", t));
@@ -732,21 +715,18 @@ module gw_capctl_tb;
       for (int t = 0; t < NUM_THREADS; t++) run_epoch(130);
       expect_levels(64, 64, 64, 64, "joint tries upward");
       run_epoch(130);
-      expect_levels(64, 64, 64, 64, "joint fails both ways, bound trial to HIGH");
+      expect_levels(48, 56, 56, 56, "joint fails both ways, thread 0 on trial");
       check(model.joint_grace == 2 && !model.joint_reversed && !model.joint_up,
             "joint grace GRACE");
-      run_epoch(130);
-      expect_levels(48, 56, 56, 56, "bound turned, thread 0 on trial");
       for (int t = 0; t < NUM_THREADS; t++) run_epoch(130);
-      expect_levels(8, 8, 8, 8, "every thread in grace, bound trial to LOW");
-      check(model.joint_grace == 1, "joint passed over and decremented");
-      run_epoch(130);
       expect_levels(56, 56, 56, 56, "every candidate in grace, no trial");
-      check(!model.trial && model.joint_grace == 0 && model.bound_grace == 1,
-            "joint grace at zero, bound passed over");
+      check(!model.trial && model.joint_grace == 1, "joint passed over and decremented");
       run_epoch(50);
+      expect_levels(56, 56, 56, 56, "every candidate passed over again");
+      check(!model.trial && model.joint_grace == 0, "joint grace at zero");
+      run_epoch(40);
       expect_levels(48, 48, 48, 48, "joint first after its grace, downward");
-      run_epoch(60);
+      run_epoch(50);
       expect_levels(56, 48, 48, 48, "thread 0 goes its own way after joint acceptances");
 
       // turn at LOW, with thread 3 parked
@@ -756,9 +736,7 @@ module gw_capctl_tb;
       run_epoch(100);
       for (int t = 0; t < NUM_THREADS; t++) run_epoch(100);
       run_epoch(100);
-      expect_levels(64, 64, 64, 64, "joint turned, bound trial to HIGH");
-      run_epoch(100);
-      expect_levels(32, 40, 40, 40, "bound turned, thread 0 tries down to LOW");
+      expect_levels(32, 40, 40, 40, "joint turned, thread 0 tries down to LOW");
       run_epoch(100);
       run_epoch(100);
       park = 4'b1000;
@@ -766,12 +744,9 @@ module gw_capctl_tb;
       expect_levels(32, 32, 32, 40, "joint trial down to LOW, parked thread 3 keeps its level");
       check(!model.on_trial[3] && model.on_trial[2], "thread 3 not on trial");
       run_epoch(120);
-      expect_levels(32, 32, 32, 40, "joint accepted at LOW, bound trial with 0 to 2 on LOW");
+      expect_levels(40, 40, 40, 40, "joint accepted at LOW, joint again upward without thread 3");
       check(model.joint_up && !model.joint_reversed && model.accepted[3] == 40,
             "joint direction turned at LOW");
-      check(model.on_trial[0] && !model.on_trial[3], "bound trial without thread 3");
-      run_epoch(120);
-      expect_levels(40, 40, 40, 40, "bound in grace, joint again upward without thread 3");
       park = '0;
       run_epoch(120);
       expect_levels(32, 32, 32, 32, "joint turned, 0 to 2 passed over, thread 3 tries downward");
@@ -789,161 +764,6 @@ module gw_capctl_tb;
     end
     check(model.joint_accepts > 0 && model.joint_turns > 0 && model.joint_grace_skips > 0,
           "joint accepts, turns and grace seen");
-    end_test();
-  endtask
-
-  // thread 0, the threads between and the last thread, on the unit and on the model
-  task automatic expect_ends(int first, int middle, int last, string what);
-    idle(1);
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      int expected;
-      expected = (t == 0) ? first : (t == NUM_THREADS - 1) ? last : middle;
-      check(int'(level[t]) == expected, $sformatf(
-            "%s: o_level[%0d] expected %0d seen %0d", what, t, expected, level[t]));
-      check(model.out_level[t] == expected, $sformatf(
-            "%s: model level %0d expected %0d seen %0d", what, t, expected, model.out_level[t]));
-    end
-  endtask
-
-  task automatic expect_directions(logic [NUM_THREADS-1:0] going_up, string what);
-    for (int t = 0; t < NUM_THREADS; t++)
-      check(model.up[t] == going_up[t], $sformatf(
-            "%s: thread %0d direction expected %0d seen %0d", what, t, going_up[t], model.up[t]));
-  endtask
-
-  // first epoch, then every unparked thread and the joint candidate refused once
-  task automatic refuse_to_bound(int count);
-    run_epoch(count);
-    for (int c = 0; c <= NUM_THREADS - $countones(park); c++) run_epoch(count);
-    check(model.trial && model.trial_candidate == CAND_BOUND, "bound candidate on trial");
-  endtask
-
-  function automatic csr_cfg_t bound_cfg(int low, int high, int step, int init);
-    csr_cfg_t c;
-    c = default_cfg();
-    c.low = level_t'(low);
-    c.high = level_t'(high);
-    c.step = level_t'(step);
-    c.init_level = level_t'(init);
-    c.grace = 8'd2;
-    c.epoch = 64;
-    return c;
-  endfunction
-
-  task automatic test_bound_trials();
-    begin_test("bound trials");
-
-    // accepted at HIGH and then at LOW, thread 0 going its own way in between
-    fresh(bound_cfg(16, 64, 8, 40), MODE_THREAD);
-    model.bound_accepts = 0;
-    run_epoch(100);
-    run_epoch(110);
-    for (int t = 1; t < NUM_THREADS; t++) run_epoch(110);
-    run_epoch(110);
-    expect_ends(64, 64, 64,
-                "thread 0 accepted upward, the others and joint refused, bound to HIGH");
-    expect_directions(NUM_THREADS'(1), "before the bound trial");
-    run_epoch(120);
-    expect_ends(56, 64, 64, "bound accepted at HIGH, thread 0 steps down");
-    expect_directions('0, "every thread turned down at HIGH");
-    check(!model.bound_up && !model.bound_reversed && model.bound_accepts == 1,
-          "bound direction turned to LOW");
-    run_epoch(130);
-    for (int t = 1; t <= NUM_THREADS; t++) run_epoch(130);
-    expect_ends(16, 16, 16, "thread 0 accepted downward, the others refused twice, bound to LOW");
-    expect_directions(~NUM_THREADS'(1), "before the bound trial to LOW");
-    run_epoch(140);
-    expect_ends(24, 16, 16, "bound accepted at LOW, thread 0 steps up");
-    expect_directions('1, "every thread turned up at LOW");
-    check(model.bound_up && model.bound_accepts == 2, "bound direction turned to HIGH");
-
-    // refused at HIGH and at LOW, then grace held while every thread is parked
-    fresh(bound_cfg(16, 64, 8, 40), MODE_THREAD);
-    refuse_to_bound(100);
-    expect_ends(64, 64, 64, "bound trial to HIGH");
-    run_epoch(100);
-    expect_ends(32, 40, 40, "bound refused, thread 0 on trial");
-    check(model.bound_reversed && !model.bound_up && model.bound_grace == 0,
-          "bound turned without grace");
-    for (int c = 0; c <= NUM_THREADS; c++) run_epoch(100);
-    expect_ends(16, 16, 16, "bound trial to LOW");
-    park = '1;
-    run_epoch(100);
-    expect_ends(40, 40, 40, "bound refused twice, every thread parked, no trial");
-    check(!model.trial && model.bound_grace == 2 && !model.bound_reversed && model.bound_up,
-          "bound grace GRACE");
-    run_epoch(100);
-    check(!model.trial && model.bound_grace == 2 && model.joint_grace == 2,
-          "bound and joint grace kept while every thread is parked");
-    park = '0;
-    run_epoch(100);
-    check(!model.trial && model.bound_grace == 1 && model.joint_grace == 1,
-          "bound and joint passed over and decremented");
-    run_epoch(100);
-    check(!model.trial && model.bound_grace == 0, "bound grace at zero");
-    run_epoch(100);
-    expect_ends(48, 40, 40, "thread 0 first after the grace");
-
-    // the last thread parked, then a bound trial with every thread already on HIGH
-    fresh(bound_cfg(16, 64, 8, 40), MODE_THREAD);
-    park[NUM_THREADS-1] = 1'b1;
-    refuse_to_bound(100);
-    expect_ends(64, 64, 40, "bound trial to HIGH without the parked thread");
-    check(!model.on_trial[NUM_THREADS-1], "parked thread not on trial");
-    run_epoch(110);
-    check(
-        model.accepted[NUM_THREADS-1] == 40 && model.up[NUM_THREADS-1] && model.accepted[0] == 64 &&
-          !model.up[0],
-        "parked thread keeps its level and direction");
-    park = '0;
-    fresh(bound_cfg(16, 64, 8, 64), MODE_THREAD);
-    model.bound_accepts = 0;
-    refuse_to_bound(100);
-    expect_ends(64, 64, 64, "bound trial with every thread already on HIGH");
-    run_epoch(110);
-    expect_ends(56, 64, 64, "bound accepted without a level change, thread 0 steps down");
-    check(!model.bound_up && model.bound_accepts == 1, "bound direction turned");
-
-    // LOW above HIGH
-    fresh(bound_cfg(64, 16, 8, 40), MODE_THREAD);
-    refuse_to_bound(100);
-    expect_ends(64, 64, 64, "swapped bounds, bound trial to 64");
-    run_epoch(100);
-    for (int c = 0; c <= NUM_THREADS; c++) run_epoch(100);
-    expect_ends(16, 16, 16, "swapped bounds, bound trial to 16");
-    run_epoch(110);
-    expect_ends(64, 64, 64, "accepted at 16, every other candidate in grace, bound again to 64");
-    expect_directions('1, "directions up at 16");
-
-    // STEP 0
-    fresh(bound_cfg(16, 64, 0, 40), MODE_THREAD);
-    refuse_to_bound(100);
-    expect_ends(40, 40, 40, "STEP 0, bound trial holds the levels");
-    run_epoch(110);
-    check(!model.bound_up, "STEP 0, bound direction turned on acceptance");
-    for (int c = 0; c <= NUM_THREADS; c++) run_epoch(110);
-    check(model.trial && model.trial_candidate == CAND_BOUND, "STEP 0, bound trial downward");
-    expect_ends(40, 40, 40, "STEP 0, bound trial downward holds the levels");
-
-    // mode change with the bound direction down
-    fresh(bound_cfg(16, 64, 8, 40), MODE_THREAD);
-    refuse_to_bound(100);
-    run_epoch(110);
-    check(!model.bound_up && model.last_tried == 0, "bound accepted, thread 0 on trial");
-    idle(3);
-    cfg.mode = CAP_MODE_GLOBAL;
-    run_epoch(120);
-    expect_ends(40, 40, 40, "global mode starts at LEVEL_INIT");
-    cfg.mode = CAP_MODE_THREAD;
-    run_epoch(10);
-    expect_directions('1, "directions reset");
-    check(
-        model.bound_up && !model.bound_reversed && model.bound_grace == 0 && model.last_tried == 0,
-        "bound direction up after the mode change, pointer kept");
-    run_epoch(100);
-    expect_one(1, 48, "thread 1 first after the mode change");
-    for (int c = 1; c <= NUM_THREADS; c++) run_epoch(100);
-    expect_ends(64, 64, 64, "bound trial to HIGH after the mode change");
     end_test();
   endtask
 
@@ -966,13 +786,11 @@ module gw_capctl_tb;
       run_epoch(60);
       expect_levels(48, 56, 48, 48, "joint trial");
       run_epoch(60);
-      expect_levels(64, 64, 64, 64, "bound trial");
-      run_epoch(60);
       run_epoch(60);
       expect_levels(40, 56, 40, 40, "thread 0 in grace, thread 1 on trial");
       check(
           model.grace[0] == 2 && model.reversed[2] && model.reversed[3] && model.joint_reversed &&
-            !model.joint_up && model.bound_reversed && !model.bound_up && model.last_tried == 1,
+            !model.joint_up && model.last_tried == 1,
           "flags set before the mode change");
 
       // through global mode and back
@@ -987,9 +805,9 @@ module gw_capctl_tb;
       check(model.up[t] && !model.reversed[t] && model.grace[t] == 0, $sformatf(
             "thread %0d flags cleared", t));
       check(
-          model.joint_up && !model.joint_reversed && model.joint_grace == 0 && model.bound_up &&
-            !model.bound_reversed && model.bound_grace == 0 && model.last_tried == 1,
-          "joint and bound flags cleared, pointer kept");
+          model.joint_up && !model.joint_reversed && model.joint_grace == 0 &&
+            model.last_tried == 1,
+          "joint flags cleared, pointer kept");
       run_epoch(50);
       expect_levels(40, 40, 48, 40, "thread 2 first after the restart, upward");
       run_epoch(50);
@@ -997,9 +815,7 @@ module gw_capctl_tb;
       run_epoch(50);
       expect_levels(48, 48, 48, 48, "joint upward");
       run_epoch(50);
-      expect_levels(64, 64, 64, 64, "joint turned without grace, bound trial");
-      run_epoch(50);
-      expect_levels(48, 40, 40, 40, "bound turned, thread 0 out of grace");
+      expect_levels(48, 40, 40, 40, "joint turned without grace, thread 0 out of grace");
       run_epoch(50);
       run_epoch(50);
       expect_levels(40, 40, 32, 40, "thread 2 tries downward");
@@ -1007,11 +823,8 @@ module gw_capctl_tb;
       run_epoch(50);
       expect_levels(32, 32, 32, 32, "joint moves threads in grace");
       run_epoch(50);
-      expect_levels(8, 8, 8, 8, "joint in grace, bound trial to LOW");
+      expect_levels(32, 40, 40, 40, "joint in grace, thread 0 tries downward");
       check(model.joint_grace == 2, "joint grace GRACE");
-      run_epoch(50);
-      expect_levels(32, 40, 40, 40, "bound in grace, thread 0 tries downward");
-      check(model.joint_grace == 2 && model.bound_grace == 2, "joint and bound grace GRACE");
     end else begin
       for (int e = 0; e < 12; e++) run_epoch(20 + 5 * (e % 2));
       cfg.mode = CAP_MODE_GLOBAL;
@@ -1219,9 +1032,7 @@ module gw_capctl_tb;
         ) : ""
     );
     $display("[capctl]   joint up %0d grace %0d reversed %0d%s", m.joint_up, m.joint_grace,
-             m.joint_reversed, (m.trial && m.trial_candidate == CAND_JOINT) ? " on trial" : "");
-    $display("[capctl]   bound up %0d grace %0d reversed %0d%s", m.bound_up, m.bound_grace,
-             m.bound_reversed, (m.trial && m.trial_candidate == CAND_BOUND) ? " on trial" : "");
+             m.joint_reversed, (m.trial && m.trial_candidate == NUM_THREADS) ? " on trial" : "");
   endfunction
 
   function automatic void describe();
@@ -1251,9 +1062,6 @@ module gw_capctl_tb;
     model.turns = 0;
     model.graces = 0;
     model.joint_grace_skips = 0;
-    model.bound_trials = 0;
-    model.bound_accepts = 0;
-    model.bound_grace_skips = 0;
     divergences = 0;
     keep_previous = 1'b1;
     for (int run = 0; run < runs; run++) begin
@@ -1305,13 +1113,10 @@ module gw_capctl_tb;
         "[capctl] random: %0d turns, %0d graces, %0d joint trials, %0d joint accepts, %0d joint turns at a bound, %0d joint grace skips",
         model.turns, model.graces, model.joint_trials, model.joint_accepts, model.joint_turns,
         model.joint_grace_skips);
-    $display("[capctl] random: %0d bound trials, %0d bound accepts, %0d bound grace skips",
-             model.bound_trials, model.bound_accepts, model.bound_grace_skips);
     check(
         model.accepts > 50 && model.reverts > 50 && model.empty_epochs > 10 && model.restarts > 10 &&
         model.turns > 50 && model.graces > 50 && model.joint_accepts > 10 &&
-        model.joint_turns > 0 && model.joint_grace_skips > 0 && model.bound_accepts > 10 &&
-        model.bound_grace_skips > 0,
+        model.joint_turns > 0 && model.joint_grace_skips > 0,
         "random run reached every outcome");
     end_test();
   endtask
@@ -1381,7 +1186,6 @@ module gw_capctl_tb;
       test_dr15();
       test_thread_trials();
       test_joint_trials();
-      test_bound_trials();
       test_thread_restart();
       test_invalid();
       test_mode_change();

@@ -5,11 +5,6 @@ package gw_caps_ref_pkg;
   localparam int MODE_GLOBAL = 1;
   localparam int MODE_THREAD = 2;
 
-  // per-thread candidates: the threads, then the joint and the bound candidate
-  localparam int CAND_JOINT = NUM_THREADS;
-  localparam int CAND_BOUND = NUM_THREADS + 1;
-  localparam int CANDIDATES = NUM_THREADS + 2;
-
   // structure sizes as the microarchitecture document gives them
   localparam int REF_SIZE[NUM_RES] = '{
       INT_PREGS - 1 - NUM_THREADS * (ARCH_REGS - 1),
@@ -72,7 +67,7 @@ package gw_caps_ref_pkg;
     bit global_up;
     int global_grace;
 
-    // per-thread mode
+    // per-thread mode, candidate NUM_THREADS is the joint candidate
     int accepted[NUM_THREADS];
     bit up[NUM_THREADS];
     int grace[NUM_THREADS];
@@ -80,9 +75,6 @@ package gw_caps_ref_pkg;
     bit joint_up;
     int joint_grace;
     bit joint_reversed;
-    bit bound_up;
-    int bound_grace;
-    bit bound_reversed;
     bit trial;
     int trial_candidate;
     bit on_trial[NUM_THREADS];
@@ -107,9 +99,6 @@ package gw_caps_ref_pkg;
     int turns;
     int graces;
     int joint_grace_skips;
-    int bound_trials;
-    int bound_accepts;
-    int bound_grace_skips;
     int empty_epochs;
     int restarts;
 
@@ -132,9 +121,6 @@ package gw_caps_ref_pkg;
       joint_up = 1'b1;
       joint_grace = 0;
       joint_reversed = 1'b0;
-      bound_up = 1'b1;
-      bound_grace = 0;
-      bound_reversed = 1'b0;
       trial = 1'b0;
       trial_candidate = 0;
     endfunction
@@ -142,7 +128,7 @@ package gw_caps_ref_pkg;
     // the round-robin position is kept over mode changes and starts at thread 0 after reset
     function void reset(csr_cfg_t cfg);
       start(ref_mode(cfg.mode), cfg);
-      last_tried = CANDIDATES - 1;
+      last_tried = NUM_THREADS;
       counter = 0;
       count = 0;
       epoch_ended = 1'b0;
@@ -225,141 +211,97 @@ package gw_caps_ref_pkg;
       end
     endfunction
 
-    function void order_bounds(csr_cfg_t cfg, output int low, output int high);
-      low  = (cfg.low > cfg.high) ? int'(cfg.high) : int'(cfg.low);
-      high = (cfg.low > cfg.high) ? int'(cfg.low) : int'(cfg.high);
-    endfunction
-
     function void evaluate_thread(longint unsigned total, csr_cfg_t cfg,
                                   logic [NUM_THREADS-1:0] park);
-      if (!trial) begin
+      bit joint;
+      joint = trial_candidate == NUM_THREADS;
+
+      // outcome of the trial
+      if (trial && improved(total, cfg)) begin
+        stored = total;
+        accepts++;
+        if (joint) begin
+          bit turned;
+          turned = 1'b0;
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            if (!on_trial[t]) continue;
+            accepted[t] = trial_level[t];
+            if (trial_up[t] != joint_up) turned = 1'b1;
+          end
+          if (turned) begin
+            joint_up = !joint_up;
+            joint_turns++;
+          end
+          joint_accepts++;
+          joint_reversed = 1'b0;
+        end else begin
+          accepted[trial_candidate] = trial_level[trial_candidate];
+          up[trial_candidate] = trial_up[trial_candidate];
+          reversed[trial_candidate] = 1'b0;
+        end
+      end else if (trial) begin
+        reverts++;
+        if (joint) begin
+          joint_up = !joint_up;
+          if (joint_reversed) begin
+            joint_grace = int'(cfg.grace);
+            graces++;
+          end else begin
+            turns++;
+          end
+          joint_reversed = !joint_reversed;
+        end else begin
+          up[trial_candidate] = !up[trial_candidate];
+          if (reversed[trial_candidate]) begin
+            grace[trial_candidate] = int'(cfg.grace);
+            graces++;
+          end else begin
+            turns++;
+          end
+          reversed[trial_candidate] = !reversed[trial_candidate];
+        end
+      end else begin
         stored = total;
         empty_epochs++;
-      end else if (improved(total, cfg)) begin
-        stored = total;
-        accept_trial();
-      end else begin
-        refuse_trial(cfg);
       end
       trial = 1'b0;
       for (int t = 0; t < NUM_THREADS; t++) on_trial[t] = 1'b0;
-      pick_trial(park);
-      if (trial) place_trial(cfg, park);
-    endfunction
 
-    function void accept_trial();
-      bit turned;
-      accepts++;
-      if (trial_candidate < NUM_THREADS) begin
-        accepted[trial_candidate] = trial_level[trial_candidate];
-        up[trial_candidate] = trial_up[trial_candidate];
-        reversed[trial_candidate] = 1'b0;
-        return;
-      end
-
-      // threads keep their directions, except on the bound a bound trial left them on
-      turned = 1'b0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (!on_trial[t]) continue;
-        accepted[t] = trial_level[t];
-        if (trial_candidate == CAND_BOUND) up[t] = trial_up[t];
-        else if (trial_up[t] != joint_up) turned = 1'b1;
-      end
-      if (trial_candidate == CAND_JOINT) begin
-        joint_accepts++;
-        if (turned) begin
-          joint_up = !joint_up;
-          joint_turns++;
-        end
-        joint_reversed = 1'b0;
-      end else begin
-        bound_accepts++;
-        bound_up = !bound_up;
-        bound_reversed = 1'b0;
-      end
-    endfunction
-
-    // a first refusal turns the candidate, a second one in a row also starts its grace
-    function void refuse_trial(csr_cfg_t cfg);
-      bit was_reversed;
-      reverts++;
-      case (trial_candidate)
-        CAND_JOINT: begin
-          was_reversed = joint_reversed;
-          joint_up = !joint_up;
-          joint_reversed = !joint_reversed;
-          if (was_reversed) joint_grace = int'(cfg.grace);
-        end
-        CAND_BOUND: begin
-          was_reversed = bound_reversed;
-          bound_up = !bound_up;
-          bound_reversed = !bound_reversed;
-          if (was_reversed) bound_grace = int'(cfg.grace);
-        end
-        default: begin
-          was_reversed = reversed[trial_candidate];
-          up[trial_candidate] = !up[trial_candidate];
-          reversed[trial_candidate] = !reversed[trial_candidate];
-          if (was_reversed) grace[trial_candidate] = int'(cfg.grace);
-        end
-      endcase
-      if (was_reversed) graces++;
-      else turns++;
-    endfunction
-
-    // the search starts after the last candidate tried and ends with it
-    function void pick_trial(logic [NUM_THREADS-1:0] park);
-      int candidate;
-      candidate = last_tried;
-      for (int visited = 0; visited < CANDIDATES; visited++) begin
-        candidate = (candidate + 1) % CANDIDATES;
-        if (candidate < NUM_THREADS) begin
-          if (park[candidate]) continue;
-          if (grace[candidate] > 0) begin
-            grace[candidate]--;
+      // next trial, round-robin after the last candidate tried
+      for (int k = 1; k <= NUM_THREADS + 1; k++) begin
+        int c;
+        c = (last_tried + k) % (NUM_THREADS + 1);
+        if (c < NUM_THREADS) begin
+          if (park[c]) continue;
+          if (grace[c] > 0) begin
+            grace[c]--;
             continue;
           end
-        end else if (&park) begin
-          continue;
-        end else if (candidate == CAND_JOINT && joint_grace > 0) begin
-          joint_grace--;
-          joint_grace_skips++;
-          continue;
-        end else if (candidate == CAND_BOUND && bound_grace > 0) begin
-          bound_grace--;
-          bound_grace_skips++;
-          continue;
+        end else begin
+          if (&park) continue;
+          if (joint_grace > 0) begin
+            joint_grace--;
+            joint_grace_skips++;
+            continue;
+          end
         end
         trial = 1'b1;
-        trial_candidate = candidate;
-        last_tried = candidate;
-        return;
+        trial_candidate = c;
+        last_tried = c;
+        break;
       end
-    endfunction
 
-    function void place_trial(csr_cfg_t cfg, logic [NUM_THREADS-1:0] park);
-      int low;
-      int high;
-      if (trial_candidate < NUM_THREADS) begin
+      // trial levels
+      if (trial && trial_candidate < NUM_THREADS) begin
         on_trial[trial_candidate] = 1'b1;
         step(accepted[trial_candidate], up[trial_candidate], cfg, trial_level[trial_candidate],
              trial_up[trial_candidate]);
-        return;
-      end
-      if (trial_candidate == CAND_JOINT) joint_trials++;
-      else bound_trials++;
-      order_bounds(cfg, low, high);
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (park[t]) continue;
-        on_trial[t] = 1'b1;
-        if (trial_candidate == CAND_JOINT) begin
+      end else if (trial) begin
+        joint_trials++;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (park[t]) continue;
+          on_trial[t] = 1'b1;
           step(accepted[t], joint_up, cfg, trial_level[t], trial_up[t]);
-        end else if (cfg.step == 0) begin
-          trial_level[t] = accepted[t];
-          trial_up[t] = up[t];
-        end else begin
-          trial_level[t] = bound_up ? high : low;
-          trial_up[t] = !bound_up;
         end
       end
     endfunction

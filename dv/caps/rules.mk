@@ -41,7 +41,7 @@ $(CAPS_OUT)/gw_regs_test: dv/caps/gw_regs_test.cc sw/include/gw_regs.h
 	@mkdir -p $(@D)
 	$(CAPS_CXX) -std=c++17 -O2 -Wall -Wextra -Werror -Isw/include -o $@ $<
 
-# the small build runs one seed, its levels are 5 bits
+# the small build runs the reset and random tests only, its levels are 5 bits
 test-capctl: $(CAPS_OUT)/capctl_full/Vgw_capctl_tb $(CAPS_OUT)/capctl_small/Vgw_capctl_tb
 	@failed=0; \
 	for seed in $(CAPS_SEEDS); do \

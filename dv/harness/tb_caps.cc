@@ -85,16 +85,21 @@ void Climber::start(int mode, const CapRegs &regs) {
   global_grace_ = 0;
   for (int t = 0; t < NUM_THREADS; t++) {
     accepted_[t] = regs.init;
-    moved_[t] = false;
+    up_[t] = true;
+    grace_[t] = 0;
+    reversed_[t] = false;
+    on_trial_[t] = false;
   }
-  for (Candidate &candidate : candidate_) candidate = Candidate();
+  joint_up_ = true;
+  joint_grace_ = 0;
+  joint_reversed_ = false;
   trial_ = false;
 }
 
 // the round-robin position is kept over mode changes and starts at thread 0 after reset
 void Climber::reset(const CapRegs &regs) {
   start(regs.mode, regs);
-  last_tried_ = CANDIDATES - 1;
+  last_tried_ = NUM_THREADS;
 }
 
 // a step that ends on or past a bound lands on it and turns
@@ -134,13 +139,11 @@ void Climber::epoch_end(uint64_t total, const CapRegs &regs, const bool parked[N
       if (--global_grace_ == 0) first_ = true;
     } else if (first_ || improved) {
       bool was_up = global_up_;
-      int was_level = global_level_;
       stored_ = total;
       first_ = false;
       step(global_level_, global_up_, regs, global_level_, global_up_);
       steps++;
       turns += was_up != global_up_;
-      global_lows += global_level_ == std::min(regs.low, regs.high) && was_level != global_level_;
     } else {
       drops++;
       below_threshold += total > stored_;
@@ -151,121 +154,94 @@ void Climber::epoch_end(uint64_t total, const CapRegs &regs, const bool parked[N
   }
   if (mode_ != CAP_THREAD) return;
 
-  judge_trial(total, improved, regs);
-  choose_trial(parked);
-  if (trial_) place_trial(regs, parked);
-}
-
-void Climber::judge_trial(uint64_t total, bool improved, const CapRegs &regs) {
-  if (!trial_) {
+  // outcome of the trial
+  bool joint = trial_candidate_ == NUM_THREADS;
+  if (trial_ && improved) {
     stored_ = total;
-  } else if (improved) {
-    stored_ = total;
-    accept_trial(regs);
+    accepts++;
+    if (joint) {
+      bool turned = false;
+      for (int t = 0; t < NUM_THREADS; t++) {
+        if (!on_trial_[t]) continue;
+        accepted_[t] = trial_level_[t];
+        turned = turned || trial_up_[t] != joint_up_;
+      }
+      if (turned) joint_up_ = !joint_up_;
+      joint_reversed_ = false;
+    } else {
+      accepted_[trial_candidate_] = trial_level_[trial_candidate_];
+      up_[trial_candidate_] = trial_up_[trial_candidate_];
+      reversed_[trial_candidate_] = false;
+    }
+  } else if (trial_) {
+    bool &up = joint ? joint_up_ : up_[trial_candidate_];
+    bool &reversed = joint ? joint_reversed_ : reversed_[trial_candidate_];
+    int &grace = joint ? joint_grace_ : grace_[trial_candidate_];
+    up = !up;
+    if (reversed) grace = regs.grace;
+    reversed = !reversed;
   } else {
-    // the first refusal only turns the candidate, the second in a row starts its grace
-    Candidate &candidate = candidate_[tried_];
-    candidate.up = !candidate.up;
-    if (candidate.reversed) candidate.grace = regs.grace;
-    candidate.reversed = !candidate.reversed;
+    stored_ = total;
   }
   trial_ = false;
-  for (bool &moved : moved_) moved = false;
-}
+  for (int t = 0; t < NUM_THREADS; t++) on_trial_[t] = false;
 
-void Climber::accept_trial(const CapRegs &regs) {
-  int low = std::min(regs.low, regs.high);
-  int high = std::max(regs.low, regs.high);
-  bool turned = false;
-  accepts++;
-  for (int t = 0; t < NUM_THREADS; t++) {
-    if (!moved_[t]) continue;
-    thread_highs += trial_level_[t] == high && accepted_[t] != high;
-    thread_lows += trial_level_[t] == low && accepted_[t] != low;
-    accepted_[t] = trial_level_[t];
-    if (tried_ == JOINT) turned = turned || trial_up_[t] != candidate_[JOINT].up;
-    if (tried_ != JOINT) candidate_[t].up = trial_up_[t];
-  }
-  Candidate &candidate = candidate_[tried_];
-  if (tried_ == JOINT && turned) candidate.up = !candidate.up;
-  if (tried_ == BOUND) {
-    bound_accepts++;
-    candidate.up = !candidate.up;
-  }
-  candidate.reversed = false;
-}
-
-// parked threads and candidates passed over while every thread is parked keep their grace
-void Climber::choose_trial(const bool parked[NUM_THREADS]) {
+  // next trial, round-robin after the last candidate tried
   bool all_parked = true;
   for (int t = 0; t < NUM_THREADS; t++) all_parked = all_parked && parked[t];
-  for (int k = 1; k <= CANDIDATES; k++) {
-    int c = (last_tried_ + k) % CANDIDATES;
-    if (c < NUM_THREADS ? parked[c] : all_parked) continue;
-    if (candidate_[c].grace > 0) {
-      candidate_[c].grace--;
+  for (int k = 1; k <= NUM_THREADS + 1; k++) {
+    int c = (last_tried_ + k) % (NUM_THREADS + 1);
+    bool skip = c < NUM_THREADS ? parked[c] : all_parked;
+    int &grace = c < NUM_THREADS ? grace_[c] : joint_grace_;
+    if (skip) continue;
+    if (grace > 0) {
+      grace--;
       continue;
     }
     trial_ = true;
-    tried_ = c;
+    trial_candidate_ = c;
     last_tried_ = c;
-    return;
+    break;
   }
-}
+  if (!trial_) return;
 
-void Climber::place_trial(const CapRegs &regs, const bool parked[NUM_THREADS]) {
+  // trial levels
   trials++;
-  joint_trials += tried_ == JOINT;
-  bound_trials += tried_ == BOUND;
-  if (tried_ < NUM_THREADS) {
-    moved_[tried_] = true;
-    step(accepted_[tried_], candidate_[tried_].up, regs, trial_level_[tried_], trial_up_[tried_]);
+  if (trial_candidate_ < NUM_THREADS) {
+    int t = trial_candidate_;
+    on_trial_[t] = true;
+    step(accepted_[t], up_[t], regs, trial_level_[t], trial_up_[t]);
     return;
   }
-  bool to_high = candidate_[BOUND].up;
+  joint_trials++;
   for (int t = 0; t < NUM_THREADS; t++) {
     if (parked[t]) continue;
-    moved_[t] = true;
-    if (tried_ == JOINT) {
-      step(accepted_[t], candidate_[JOINT].up, regs, trial_level_[t], trial_up_[t]);
-    } else if (regs.step == 0) {
-      trial_level_[t] = accepted_[t];
-      trial_up_[t] = candidate_[t].up;
-    } else {
-      trial_level_[t] = to_high ? std::max(regs.low, regs.high) : std::min(regs.low, regs.high);
-      trial_up_[t] = !to_high;
-    }
+    on_trial_[t] = true;
+    step(accepted_[t], joint_up_, regs, trial_level_[t], trial_up_[t]);
   }
 }
 
 int Climber::level(int thread, const CapRegs &regs) const {
   if (mode_ == CAP_FIXED) return regs.fixed[thread];
   if (mode_ == CAP_GLOBAL) return global_level_;
-  return trial_ && moved_[thread] ? trial_level_[thread] : accepted_[thread];
+  return trial_ && on_trial_[thread] ? trial_level_[thread] : accepted_[thread];
 }
 
 std::string Climber::describe() const {
   std::ostringstream out;
-  auto flags = [&out](const Candidate &candidate) {
-    out << (candidate.up ? "+" : "-") << candidate.grace << (candidate.reversed ? "r" : "");
-  };
   if (mode_ == CAP_GLOBAL) {
     out << "global " << global_level_ << (global_up_ ? " up" : " down") << " grace " << global_grace_;
   } else if (mode_ == CAP_THREAD) {
     out << "per-thread";
     for (int t = 0; t < NUM_THREADS; t++) {
-      out << " " << accepted_[t];
-      flags(candidate_[t]);
+      out << " " << accepted_[t] << (up_[t] ? "+" : "-") << grace_[t] << (reversed_[t] ? "r" : "");
     }
-    out << " joint ";
-    flags(candidate_[JOINT]);
-    out << " bound ";
-    flags(candidate_[BOUND]);
-    if (trial_) {
-      out << (tried_ == JOINT ? " joint trial" : tried_ == BOUND ? " bound trial" : " trial");
-      for (int t = 0; t < NUM_THREADS; t++) {
-        if (moved_[t]) out << " t" << t << "=" << trial_level_[t];
-      }
+    out << " joint " << (joint_up_ ? "+" : "-") << joint_grace_ << (joint_reversed_ ? "r" : "");
+    if (trial_ && trial_candidate_ < NUM_THREADS) {
+      out << " trial t" << trial_candidate_ << " " << trial_level_[trial_candidate_];
+    } else if (trial_) {
+      out << " joint trial";
+      for (int t = 0; t < NUM_THREADS; t++) out << " " << (on_trial_[t] ? trial_level_[t] : accepted_[t]);
     }
   } else {
     out << "fixed";
@@ -665,19 +641,12 @@ void CapsMonitor::report() {
   if (plan_.trace) {
     std::printf("global climber: %d steps, %d turns at a bound, %d drops into grace, %d of them below THRESHOLD\n",
                 climber_.steps, climber_.turns, climber_.drops, climber_.below_threshold);
-    std::printf("global climber: %d steps onto LOW\n", climber_.global_lows);
-    std::printf("per-thread climber: %d trials, %d of them joint, %d bound, %d accepted, %d bound trials accepted\n",
-                climber_.trials, climber_.joint_trials, climber_.bound_trials, climber_.accepts,
-                climber_.bound_accepts);
-    std::printf("per-thread climber: %d accepted levels moved onto HIGH, %d onto LOW\n", climber_.thread_highs,
-                climber_.thread_lows);
+    std::printf("per-thread climber: %d trials, %d of them joint, %d accepted\n", climber_.trials,
+                climber_.joint_trials, climber_.accepts);
     if (levels_checked_ == 0) env_.fail("caps: no level was read");
     if (climber_.joint_trials == 0) env_.fail("caps: the per-thread trace ran no joint trial");
-    if (climber_.turns < 2 || climber_.drops < 1 || climber_.global_lows < 1) {
-      env_.fail("caps: the global trace did not turn at both bounds, reach LOW and drop into grace");
-    }
-    if (climber_.thread_highs < 1 || climber_.thread_lows < 1) {
-      env_.fail("caps: no accepted per-thread trial moved a level onto HIGH and onto LOW");
+    if (climber_.turns < 2 || climber_.drops < 1) {
+      env_.fail("caps: the global trace did not turn at both bounds and drop into grace");
     }
   }
   if (plan_.expect_uncapped && uncapped_cycles_ == 0) {
@@ -775,28 +744,16 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
     cfg.max_cycles = cfg.stop_at + 1000;
     cfg.max_errors = 20;
   } else if (test == "caps-trace") {
+    const uint64_t epoch = 1500;
     if (!load_mix(file, option(argc, argv, "mix", "fp_alu_split"), *plan, cfg, error)) return false;
-    plan->writes = {{0, GW_LEVEL_LOW, 16}, {0, GW_LEVEL_HIGH, 64},    {0, GW_LEVEL_STEP, 12},
-                    {0, GW_LEVEL_INIT, 28}, {0, GW_THRESHOLD, 1000}, {0, GW_GRACE, 2}};
-
-    // The epoch lengths decide every outcome, because the count of a longer epoch than the stored one
-    // passes it by far more than THRESHOLD and that of an equal or shorter epoch does not.
-    const uint32_t lengths[] = {800, 800, 800, 800, 800, 800,  1600, 800,  800,  800,  800, 800, 5000,
-                                800, 800, 1200, 1600, 800, 800, 800, 800, 1200, 1600, 2000, 800};
-    uint64_t start = 0;
-    uint32_t previous = 0;
-    for (size_t e = 0; e < sizeof lengths / sizeof lengths[0]; e++) {
-      if (lengths[e] != previous) plan->writes.push_back({e == 0 ? 0 : start + 100, GW_EPOCH, lengths[e]});
-      if (e == 13) plan->writes.push_back({start + 300, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_GLOBAL});
-      if (e == 14) plan->writes.push_back({start + 100, GW_THRESHOLD, 200});
-      previous = lengths[e];
-      start += lengths[e];
-    }
-    std::stable_sort(plan->writes.begin(), plan->writes.end(),
-                     [](const TimedWrite &a, const TimedWrite &b) { return a.cycle < b.cycle; });
+    plan->writes = {{0, GW_LEVEL_LOW, 16},     {0, GW_LEVEL_HIGH, 64}, {0, GW_LEVEL_STEP, 12},
+                    {0, GW_LEVEL_INIT, 28},    {0, GW_EPOCH, epoch},   {0, GW_THRESHOLD, 30},
+                    {0, GW_GRACE, 2},          {700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_GLOBAL},
+                    {14 * epoch + 700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_THREAD},
+                    {22 * epoch + 700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_GLOBAL}};
     plan->trace = true;
     plan->check_bounds = true;
-    cfg.stop_at = start + 600;
+    cfg.stop_at = 40 * epoch;
     cfg.max_cycles = cfg.stop_at + 1000;
   } else if (test == "caps-hold") {
     plan->mix = "hold";

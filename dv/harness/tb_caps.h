@@ -52,35 +52,15 @@ class Climber {
   int turns = 0;
   int drops = 0;
   int below_threshold = 0;
-  int global_lows = 0;
 
   // what the per-thread trials have gone through
   int trials = 0;
   int joint_trials = 0;
-  int bound_trials = 0;
   int accepts = 0;
-  int bound_accepts = 0;
-  int thread_highs = 0;
-  int thread_lows = 0;
 
  private:
-  // per-thread candidates: the threads, then the joint and the bound candidate
-  static constexpr int JOINT = NUM_THREADS;
-  static constexpr int BOUND = NUM_THREADS + 1;
-  static constexpr int CANDIDATES = NUM_THREADS + 2;
-
-  struct Candidate {
-    bool up = true;
-    int grace = 0;
-    bool reversed = false;
-  };
-
   void start(int mode, const CapRegs &regs);
   void step(int level, bool up, const CapRegs &regs, int &new_level, bool &new_up) const;
-  void judge_trial(uint64_t total, bool improved, const CapRegs &regs);
-  void accept_trial(const CapRegs &regs);
-  void choose_trial(const bool parked[NUM_THREADS]);
-  void place_trial(const CapRegs &regs, const bool parked[NUM_THREADS]);
 
   int mode_ = CAP_THREAD;
   bool first_ = true;
@@ -89,14 +69,20 @@ class Climber {
   bool global_up_ = true;
   int global_grace_ = 0;
 
+  // per-thread mode, candidate NUM_THREADS is the joint candidate
   int accepted_[NUM_THREADS] = {};
-  Candidate candidate_[CANDIDATES];
+  bool up_[NUM_THREADS] = {};
+  int grace_[NUM_THREADS] = {};
+  bool reversed_[NUM_THREADS] = {};
+  bool joint_up_ = true;
+  int joint_grace_ = 0;
+  bool joint_reversed_ = false;
   bool trial_ = false;
-  int tried_ = 0;
-  bool moved_[NUM_THREADS] = {};
+  int trial_candidate_ = 0;
+  bool on_trial_[NUM_THREADS] = {};
   int trial_level_[NUM_THREADS] = {};
   bool trial_up_[NUM_THREADS] = {};
-  int last_tried_ = CANDIDATES - 1;
+  int last_tried_ = NUM_THREADS;
 };
 
 struct TimedWrite {
