@@ -14,7 +14,11 @@ VVP        ?= vvp
 PNR_UNITS ?= gw_flush gw_replay gw_csr gw_capctl gw_freelist gw_acct gw_tsel \
              gw_rat gw_busy gw_rob gw_sched
 
-ORFS = ulimit -v $(SYN_MEM_KB) && nice -n 10 $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+# The flow runs serially inside each call. Its copy rules list the SDCs that
+# floorplan and global route write on the side as prerequisites with no rule
+# of their own, so under the job server of a parallel make the flow stops at
+# once in a fresh WORK_HOME.
+ORFS = ulimit -v $(SYN_MEM_KB) && nice -n 10 $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
        DESIGN_CONFIG=$(GW_ROOT)/syn/config.mk GW_ROOT=$(GW_ROOT) NUM_CORES=$(SYN_CORES)
 TIME = /usr/bin/time -f "$@: %e s, %M KB peak"
 
