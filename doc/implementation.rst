@@ -2809,73 +2809,51 @@ budgets`_).
 The counts include the submodules of each unit. gw_sched is the largest unit
 at about 32,000 gates and fits the 40,000-cell limit of a layout run.
 
-.. list-table:: Layout results, small build (``make pnr-unit-UNIT``, then ``make pnr-check PNR_UNITS=UNIT``)
+Every unit is laid out with ``make pnr-unit-UNIT`` and checked with ``make -o
+pnr-unit-UNIT pnr-check PNR_UNITS=UNIT``. The ``-o`` marks the flow target as
+made, because the flow synthesizes a unit again whenever a file of the build
+list or the SDC is newer than its results. Slacks are measured after
+extraction from the routed wires, with propagated clocks. Cells after route
+include clock buffers, hold buffers and tap cells, and exclude fillers. Run
+time is the wall time of the whole flow at two threads, with up to four unit
+layouts, a placement of the whole engine and several C++ compiles sharing the
+eight cores of the machine (a load of about 20). Peak memory is that of the
+largest step.
+
+The flow is called with ``-j1`` from ``syn/rules.mk``. Its copy rules for the
+SDCs of floorplan and global route name files that a step writes on the side
+and that have no rule of their own. Under a parallel make such as ``make -j3
+pnr-units`` every run in a fresh run directory therefore stopped at once, with
+no rule to make ``2_1_floorplan.sdc``. The units are still laid out in
+parallel, one serial flow call each.
+
+.. list-table:: gw_csr, commit 86c31cd (``make pnr-unit-gw_csr``, ``make -o pnr-unit-gw_csr pnr-check PNR_UNITS=gw_csr``)
    :header-rows: 1
 
-   * - Unit
-     - Commit
-     - Cells after synthesis
-     - Cells after route
-     - Cell area after route (um2)
-     - Run time (s)
-     - Peak memory (GB)
-     - Unrouted nets
-     - DRC violations
-     - Setup WC / BC (ps)
-     - Hold WC / BC (ps)
-   * - gw_flush
-     - bc10937
-     - 1,546
-     - 2,036
-     - 250.9
-     - 1,962
-     - 1.2
-     - 0
-     - 0
-     - 89.1 / 251.0
-     - 100.7 / 50.4
-   * - gw_replay
-     - bc10937
-     - 2,464
-     - 2,479
-     - 323.3
-     - 3,556
-     - 1.6
-     - 0
-     - 0
-     - 119.9 / 490.6
-     - 104.1 / 51.5
-   * - gw_csr
-     - e7a1d08
+   * - Item
+     - Result
+   * - Cells after synthesis
      - 3,866
+   * - Cells after route
      - 4,214
-     - 569.2
-     - 4,202
-     - 3.4
+   * - Cell area after route
+     - 569.2 um2
+   * - Setup slack, WC / BC
+     - 293.0 / 725.1 ps
+   * - Hold slack, WC / BC
+     - 110.2 / 54.2 ps
+   * - Router DRC violations
      - 0
-     - 0
-     - 293.0 / 725.1
-     - 110.2 / 54.2
+   * - Unrouted nets
+     - 0 of 4,397
+   * - Run time, peak memory
+     - 4,371 s, 3.4 GB
+   * - ``make pnr-check``
+     - pass
 
-Every unit in the table passes ``make pnr-check``. gw_flush, gw_replay and
-gw_csr were laid out on commits bc10937 and e7a1d08, whose RTL of these units
-and SDC are those of the merged commit 1e608bb. gw_flush was checked on
-e7a1d08, gw_replay and gw_csr on 1e608bb with the flow targets marked as made
-(``make -o pnr-unit-UNIT pnr-check``), because the flow synthesizes a unit
-again when any file of the build list is newer than its results. The worst
-setup path of each unit runs through it from port to port, and is therefore
-charged the wire allowance twice: ``i_rob_head_valid`` to ``o_flush`` in
-gw_flush (89.1 ps at WC), ``i_flush`` to ``o_cancel_mask`` in gw_replay
-(119.9 ps) and ``i_paddr`` to ``o_prdata`` in gw_csr (293.0 ps, between two
-ports of the engine). The worst slacks are smaller than those of the earlier
-runs with the quarter-cycle budgets for that reason, although most inputs
-now arrive earlier than a quarter cycle and most outputs are due later.
-
-Slacks are measured after extraction from the routed wires, with propagated
-clocks. Cells after route include clock buffers, hold buffers and tap cells,
-and exclude fillers. Run time is the wall time of the whole flow at one thread
-on a machine shared with other flow runs (a load of about 20 on eight cores),
-and peak memory is that of the largest step.
+gw_csr passes every check. Its worst setup path at WC runs from ``i_paddr``
+to ``o_prdata``, between two ports of the engine, and its worst hold path at BC
+is the stall counter (``stall_count_r``).
 
 Whole engine placed
 -------------------
@@ -3228,15 +3206,16 @@ The following were not run, or did not finish, in the time available:
   synthesis.
 * Full-build timing of gw_flush and gw_rob after the timing changes. The heavy-job slots of the shared machine stayed
   taken, and the unit synthesis of gw_rob alone took 47 minutes.
-* Detailed route and the checks of gw_acct, which was stopped in detailed route on
-  commit 1e608bb. After global route its worst setup slack at WC was
-  +30.8 ps, on ``o_r1`` (``make pnr-unit-gw_acct``, ``5_global_route.rpt``).
-* Detailed route and the checks of gw_capctl on commit 1e608bb, which was in
-  global route when it was stopped. After clock tree synthesis its worst
-  setup slack at WC was +429.6 ps (``4_cts_final.rpt``).
-* Layout with the port budgets of gw_freelist, gw_tsel,
-  gw_rat, gw_busy, gw_rob and gw_sched. At one thread per run on the shared
-  machine the three smallest units took 33 to 70 minutes each.
+* Layout of gw_capctl on the present RTL.
+* Layout of gw_sched, gw_rob, gw_busy, gw_freelist, gw_acct, gw_tsel,
+  gw_flush and gw_replay on commit 86c31cd, whose runs had not finished. After global route
+  the worst setup slack at WC was +150.6 ps in gw_sched (``i_clear_mask`` to
+  ``o_load_sel``) and +33.5 ps in gw_rob (``o_head_seq`` to ``o_head_valid``)
+  (``5_global_route.rpt``).
+* Detailed route of gw_rat on commit 86c31cd. The out-of-memory killer of the
+  kernel stopped it at 3.5 GB, a fifth of the way through its first pass,
+  while other runs held the rest of the 24 GB. After global route its worst
+  setup slack at WC was +438.7 ps (``i_flush`` to ``o_ds``).
 * Routing of the small build as one block, because at about 121,000 cells it
   is three times the 40,000-cell limit. It is placed and timed
   (`Whole engine placed`_), on the RTL of commit 7f12961 only. A placement on
