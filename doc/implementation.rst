@@ -2855,6 +2855,34 @@ gw_csr passes every check. Its worst setup path at WC runs from ``i_paddr``
 to ``o_prdata``, between two ports of the engine, and its worst hold path at BC
 is the stall counter (``stall_count_r``).
 
+.. list-table:: gw_replay, commit 86c31cd (``make pnr-unit-gw_replay``, ``make -o pnr-unit-gw_replay pnr-check PNR_UNITS=gw_replay``)
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Cells after synthesis
+     - 2,464
+   * - Cells after route
+     - 2,479
+   * - Cell area after route
+     - 323.3 um2
+   * - Setup slack, WC / BC
+     - 119.9 / 490.6 ps
+   * - Hold slack, WC / BC
+     - 104.1 / 51.5 ps
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0 of 2,538
+   * - Run time, peak memory
+     - 1,777 s, 1.7 GB
+   * - ``make pnr-check``
+     - pass
+
+gw_replay passes every check. Its worst setup path at WC runs through the unit
+from ``i_flush`` to ``o_cancel_mask`` and is charged the wire allowance twice.
+Its worst hold path at BC is a bit of the shadow register (``shadow_r``).
+
 Whole engine placed
 -------------------
 
@@ -3207,8 +3235,8 @@ The following were not run, or did not finish, in the time available:
 * Full-build timing of gw_flush and gw_rob after the timing changes. The heavy-job slots of the shared machine stayed
   taken, and the unit synthesis of gw_rob alone took 47 minutes.
 * Layout of gw_capctl on the present RTL.
-* Layout of gw_sched, gw_rob, gw_busy, gw_freelist, gw_acct, gw_tsel,
-  gw_flush and gw_replay on commit 86c31cd, whose runs had not finished. After global route
+* Layout of gw_sched, gw_rob, gw_busy, gw_freelist, gw_acct, gw_tsel and
+  gw_flush on commit 86c31cd, whose runs had not finished. After global route
   the worst setup slack at WC was +150.6 ps in gw_sched (``i_clear_mask`` to
   ``o_load_sel``) and +33.5 ps in gw_rob (``o_head_seq`` to ``o_head_valid``)
   (``5_global_route.rpt``).

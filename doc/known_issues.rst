@@ -300,14 +300,15 @@ Implementation
        grant has +654.5 ps into the free-pool counts. Wire delay is not yet
        counted.
    * - Layout of every unit (``make pnr``)
-     - Not complete. On commit 86c31cd gw_csr passes every check of ``make
-       pnr-check`` (worst setup +293.0 ps at WC). The detailed route of gw_rat
-       was stopped by the kernel's out-of-memory killer while other runs held
-       the machine's memory (+438.7 ps at WC after global route). The runs of
-       gw_sched, gw_rob, gw_busy, gw_freelist, gw_acct, gw_tsel, gw_flush and
-       gw_replay had not finished, and gw_capctl has not been laid out on the
-       present RTL. gw_rob had +33.5 ps at WC after global route, on a path
-       from a flop to ``o_head_valid``. See :doc:`implementation`.
+     - Not complete. On commit 86c31cd gw_csr and gw_replay pass every check
+       of ``make pnr-check`` (worst setup +293.0 and +119.9 ps at WC). The
+       detailed route of gw_rat was stopped by the kernel's out-of-memory
+       killer while other runs held the machine's memory (+438.7 ps at WC
+       after global route). The runs of gw_sched, gw_rob, gw_busy,
+       gw_freelist, gw_acct, gw_tsel and gw_flush had not finished, and
+       gw_capctl has not been laid out on the present RTL. gw_rob had
+       +33.5 ps at WC after global route, on a path from a flop to
+       ``o_head_valid``. See :doc:`implementation`.
    * - Port budgets (``make port-budgets``)
      - Derived from the engine of commit 7f12961. The RTL of gw_acct_share,
        gw_capctl, gw_rob, gw_sched and gw_tsel changed in commit 1e608bb, and
