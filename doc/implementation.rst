@@ -3238,8 +3238,13 @@ The following were not run, or did not finish, in the time available:
 * Layout of gw_sched, gw_rob, gw_busy, gw_freelist, gw_acct, gw_tsel and
   gw_flush on commit 86c31cd, whose runs had not finished. After global route
   the worst setup slack at WC was +150.6 ps in gw_sched (``i_clear_mask`` to
-  ``o_load_sel``) and +33.5 ps in gw_rob (``o_head_seq`` to ``o_head_valid``)
-  (``5_global_route.rpt``).
+  ``o_load_sel``), +33.5 ps in gw_rob (from the flop ``o_head_seq`` to
+  ``o_head_valid``) and +9.0 ps in gw_busy (``i_cancel_mask`` to
+  ``o_src_poison``, eight logic levels through the unit) (``5_global_route.rpt``).
+  The launch clock of the gw_rob path reaches its flop 185 ps after the
+  clock edge, through the clock tree of the unit, while the output budget is
+  required against the ideal edge. An output driven from a flop is therefore
+  charged the insertion delay of the unit's clock tree.
 * Detailed route of gw_rat on commit 86c31cd. The out-of-memory killer of the
   kernel stopped it at 3.5 GB, a fifth of the way through its first pass,
   while other runs held the rest of the 24 GB. After global route its worst

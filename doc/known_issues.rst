@@ -306,9 +306,18 @@ Implementation
        killer while other runs held the machine's memory (+438.7 ps at WC
        after global route). The runs of gw_sched, gw_rob, gw_busy,
        gw_freelist, gw_acct, gw_tsel and gw_flush had not finished, and
-       gw_capctl has not been laid out on the present RTL. gw_rob had
-       +33.5 ps at WC after global route, on a path from a flop to
-       ``o_head_valid``. See :doc:`implementation`.
+       gw_capctl has not been laid out on the present RTL. After global
+       route gw_busy had +9.0 ps at WC (``i_cancel_mask`` to
+       ``o_src_poison``) and gw_rob +33.5 ps (a flop to ``o_head_valid``).
+       See :doc:`implementation`.
+   * - Output budgets against the ideal clock (``syn/constraint.sdc``)
+     - Weakness. The output budgets of a unit are required against the ideal
+       clock edge, while its own flops are clocked through its clock tree, so
+       a path from a flop to an output is charged the unit's insertion delay
+       (185 ps in gw_rob after global route). An input budget leaves out the
+       insertion delay of the driving unit while the capturing flop is
+       clocked late, which is optimistic by about as much. The budgets have
+       not been corrected for either.
    * - Port budgets (``make port-budgets``)
      - Derived from the engine of commit 7f12961. The RTL of gw_acct_share,
        gw_capctl, gw_rob, gw_sched and gw_tsel changed in commit 1e608bb, and
