@@ -3247,8 +3247,10 @@ The following were not run, or did not finish, in the time available:
   charged the insertion delay of the unit's clock tree.
 * Detailed route of gw_rat on commit 86c31cd. The out-of-memory killer of the
   kernel stopped it at 3.5 GB, a fifth of the way through its first pass,
-  while other runs held the rest of the 24 GB. After global route its worst
-  setup slack at WC was +438.7 ps (``i_flush`` to ``o_ds``).
+  while other runs held the rest of the 24 GB. Started again from the global
+  route, with its out-of-memory score raised so that the other layouts were
+  kept, it was stopped the same way after 18 minutes at 1.6 GB. After global
+  route its worst setup slack at WC was +438.7 ps (``i_flush`` to ``o_ds``).
 * Routing of the small build as one block, because at about 121,000 cells it
   is three times the 40,000-cell limit. It is placed and timed
   (`Whole engine placed`_), on the RTL of commit 7f12961 only. A placement on

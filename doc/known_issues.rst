@@ -302,9 +302,9 @@ Implementation
    * - Layout of every unit (``make pnr``)
      - Not complete. On commit 86c31cd gw_csr and gw_replay pass every check
        of ``make pnr-check`` (worst setup +293.0 and +119.9 ps at WC). The
-       detailed route of gw_rat was stopped by the kernel's out-of-memory
-       killer while other runs held the machine's memory (+438.7 ps at WC
-       after global route). The runs of gw_sched, gw_rob, gw_busy,
+       detailed route of gw_rat was stopped twice by the kernel's
+       out-of-memory killer while other runs held the machine's memory
+       (+438.7 ps at WC after global route). The runs of gw_sched, gw_rob, gw_busy,
        gw_freelist, gw_acct, gw_tsel and gw_flush had not finished, and
        gw_capctl has not been laid out on the present RTL. After global
        route gw_busy had +9.0 ps at WC (``i_cancel_mask`` to

@@ -121,7 +121,7 @@ measured it, on the full build.
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` |
 | Mutants (30 rows, deliberate test bugs) | all 30 rows run on commit 0dc3e6e: 27 killed, M19 and M31 survived and are proved equivalent by eqy, M01 survived and is waived by reasoning (`bash .ci/run`, 3,130 s for the part) | `make mutants-ci`, `make mutant-eqy` |
 | Whole small engine placed (global placement and resizing), timed with placement parasitics | 120,981 cells, 8,471 flops, 14,700 um2; setup met, +20.7 ps at WC and +899.1 ps at BC; hold met, +73.9 and +36.7 ps (RTL and SDC of commit 7f12961) | `make small-place` |
-| Unit layouts of the small build to detailed route, port budgets from the whole small engine | 2 of 11 units pass every check on commit 86c31cd (gw_csr, gw_replay; no unrouted net, no DRC violation, setup and hold met at WC and BC); the detailed route of gw_rat was stopped by the out-of-memory killer, seven units had not finished and gw_capctl was not laid out; see the known issues | `make pnr-units`, `make pnr-check` |
+| Unit layouts of the small build to detailed route, port budgets from the whole small engine | 2 of 11 units pass every check on commit 86c31cd (gw_csr, gw_replay; no unrouted net, no DRC violation, setup and hold met at WC and BC); the detailed route of gw_rat was stopped twice by the out-of-memory killer, seven units had not finished and gw_capctl was not laid out; see the known issues | `make pnr-units`, `make pnr-check` |
 | Top-level runs on the synthesized small-build netlist | 12 of 12 pass, the register ownership check off (commit 665b9e4) | `make gate-top` |
 | Reset from X on the synthesized small-build netlist | pass, 195 checks, 0 errors, on the RTL of commit 7f12961 with the rename-queue head reset of gw_tsel (the other RTL changes of the present tree not in that netlist) | `make gate-reset` |
 | Full-build synthesis and timing before placement | 1,141,777 cells, 64,720 flops, 129,708 um2; setup met, +58.4 ps at WC and +1061.8 ps at BC; hold met; units synthesized one by one, the longest (gw_sched) in 63 minutes | `make synth` |
