@@ -2883,6 +2883,9 @@ gw_replay passes every check. Its worst setup path at WC runs through the unit
 from ``i_flush`` to ``o_cancel_mask`` and is charged the wire allowance twice.
 Its worst hold path at BC is a bit of the shadow register (``shadow_r``).
 
+The layouts of the other units did not finish, and their state is given under
+`Not run`_.
+
 Whole engine placed
 -------------------
 
