@@ -298,16 +298,24 @@ Implementation
        grant has +625.5 ps into the free-pool counts. Wire delay is not
        counted.
    * - Layout of every unit (``make pnr``)
-     - Not complete. gw_flush, gw_replay and gw_csr pass every check of
-       ``make pnr-check`` with the port budgets (worst setup 89.1, 119.9 and
-       293.0 ps at WC), on RTL that is unchanged in commit 1e608bb. gw_acct (commit
-       1e608bb) was stopped in detailed route. After global route it had
-       +30.8 ps of setup slack at WC on ``o_r1``, where the quarter-cycle
-       budgets had left -463 ps on an earlier RTL. gw_capctl was stopped in
-       global route (+429.6 ps after clock tree synthesis). gw_freelist,
-       gw_tsel, gw_rat, gw_busy, gw_rob and gw_sched have not been laid out
-       with the port budgets. Runs at one thread on the
-       shared machine took 33 to 70 minutes for the three smallest units.
+     - Not complete. On commit 86c31cd gw_csr and gw_replay pass every check
+       of ``make pnr-check`` (worst setup +293.0 and +119.9 ps at WC). The
+       detailed route of gw_rat was stopped twice by the kernel's
+       out-of-memory killer while other runs held the machine's memory
+       (+438.7 ps at WC after global route). The runs of gw_sched, gw_rob, gw_busy,
+       gw_freelist, gw_acct, gw_tsel and gw_flush had not finished, and
+       gw_capctl has not been laid out on the present RTL. After global
+       route gw_busy had +9.0 ps at WC (``i_cancel_mask`` to
+       ``o_src_poison``) and gw_rob +33.5 ps (a flop to ``o_head_valid``).
+       See :doc:`implementation`.
+   * - Output budgets against the ideal clock (``syn/constraint.sdc``)
+     - Weakness. The output budgets of a unit are required against the ideal
+       clock edge, while its own flops are clocked through its clock tree, so
+       a path from a flop to an output is charged the unit's insertion delay
+       (185 ps in gw_rob after global route). An input budget leaves out the
+       insertion delay of the driving unit while the capturing flop is
+       clocked late, which is optimistic by about as much. The budgets have
+       not been corrected for either.
    * - Port budgets (``make port-budgets``)
      - ``syn/constraint.sdc`` holds the budgets of the engine of commit
        7f12961. Derived again on the RTL of commit fd66d05, 39 of 187 port
