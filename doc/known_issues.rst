@@ -75,8 +75,12 @@ Targets and measurements
        reversed flag (a first rejection only turns the candidate, a second
        starts a grace period). The same sweep with the earlier rules (``make
        measure-caps`` on commit 7f12961) also gave 5 of 10 on the worst
-       seed, and 6 on seed 1. No further change of the controller was made.
-       Every ``LEVEL`` read agreed with the reference climber.
+       seed, and 6 on seed 1. A second change, a bound trial that runs every
+       thread at HIGH or at LOW, gave 2 of 10 on the worst seed (``make
+       measure-caps`` on commit 520bdca, 2, 3 and 2 on seeds 1 to 3) and was
+       taken out again, because a refused bound trial also spoils the epoch
+       and the trial after it (see :doc:`verification_caps`). Every
+       ``LEVEL`` read agreed with the reference climber.
    * - Isolation with per-thread mode acting, FP neighbors (``make
        measure-isolation``)
      - Missed at 0.804 (thread 3, seed 1) and 0.807 (thread 1, seed 2) on

@@ -867,6 +867,25 @@ of 10 on seeds 1 to 3. The joint trial and the reversed flags bring
 ``l2_pair`` within 3% on seeds 1 and 2, and on seed 3 the same five mixes
 miss as before.
 
+A second change of the per-thread rules was measured and not kept. It added a
+sixth candidate after the joint one, a bound trial that runs every unparked
+thread at HIGH or at LOW, with the direction, reversed flag and grace of the
+other candidates, so that the levels could leave a local best level such as
+LEVEL_INIT in ``div_queue``. The same sweep (``make measure-caps`` on commit
+520bdca, per-thread runs only, the fixed and global totals above reused)
+gave 2, 3 and 2 of 10 on seeds 1 to 3. Only ``l2_chains`` and
+``chain_mixed`` stayed within 3% on every seed, ``div_hogs`` on seed 2 alone,
+and ``fp_alu_split`` fell to 0.961 to 0.963. The mixes with their best level
+at LOW did not gain (``div_queue`` 0.844 to 0.933, ``fdiv_queue`` 0.845 to
+0.885, ``div_pair`` 0.828 to 0.944). A refused bound trial also costs the
+epoch after it, because the threads that ran at HIGH still hold the shared
+structures when their levels return. In ``chain_serial`` on seed 1 the bound
+trials at HIGH in epochs 5 and 22 count 1,264 and 1,439 against a stored
+1,550 and 1,599, and the thread trials that follow them count 218 and 225, so
+those trials are refused as well. The rules were returned to the joint
+trial and reversed flag described in :doc:`units/gw_capctl`, which give the
+5 of 10 above.
+
 On ``l2_chains``, ``chain_serial``, ``div_hogs`` and ``chain_mixed``
 per-thread mode commits more than any fixed level on every seed (1.016 to
 1.370 of the best), because it gives each thread a level of its own. In

@@ -107,7 +107,7 @@ measured it, on the full build.
 | Rename slots lost by other threads during a mispredict | 0 | 0 on seeds 1 to 3, four and two threads (42 window cycles with a free slot) | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) |
 | Neighbors' commits with thread 0 in a 300-cycle miss chain, ALU neighbors | at least 85% | 99.4%, seed 1 | `make test-top-measure` (measure-isolation) |
 | The same with ALU, L2-hit, FP and two neighbors, 32,000-cycle windows in which 32 epochs of 1,024 cycles end, per-thread and global mode | at least 85% | per-thread mode lowest 0.998 (ALU), 0.929 (L2), 0.804 (FP, missed), 0.989 (two); global mode 0.997, 0.982, 0.998, 0.998; seeds 1 to 3 (commit 7b66bc8) | `make measure-isolation` |
-| Per-thread mode within 3% of the best fixed cap, every level from 8 to 128 in STEP 8, 100 epochs of 512 cycles with THRESHOLD 5, reset LOW, HIGH, LEVEL_INIT and GRACE | 8 of 10 mixes | 5 of 10 mixes on the worst seed (missed; 7 of 10 on seed 1, 6 on seed 2, 5 on seed 3; misses on div_queue, fdiv_queue and l2_alone on every seed, div_pair on seeds 2 and 3, l2_pair on seed 3), per-thread and global mode on commit 7b66bc8, fixed levels on commit 7f12961 | `make measure-caps` |
+| Per-thread mode within 3% of the best fixed cap, every level from 8 to 128 in STEP 8, 100 epochs of 512 cycles with THRESHOLD 5, reset LOW, HIGH, LEVEL_INIT and GRACE | 8 of 10 mixes | 5 of 10 mixes on the worst seed (missed; 7 of 10 on seed 1, 6 on seed 2, 5 on seed 3; misses on div_queue, fdiv_queue and l2_alone on every seed, div_pair on seeds 2 and 3, l2_pair on seed 3), per-thread and global mode on commit 7b66bc8, fixed levels on commit 7f12961; a bound trial added to the rules gave 2 of 10 on commit 520bdca and was taken out | `make measure-caps` |
 | Line and branch coverage of `rtl/`, test-plan cover points | 90% | lines 100.0% (2,320 points) and branches 100.0% (486 points) of `rtl/` on commit 3530338, with the exclusions of `dv/coverage/exclusions.txt`. Cover points: 129 of 135 hit in the top-level runs of commit 0dc3e6e, the other 6 listed in `dv/coverage/known_missed.txt` with the test that should hit each; the coverage report of the present tree was not completed | `make coverage` |
 
 | Check | Result | Make target |
