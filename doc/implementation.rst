@@ -1428,12 +1428,10 @@ Of the listed groups, three leave the unit less of the cycle:
 ``o_flush_pend`` of gw_flush (59 ps), and ``o_eligible`` (74 ps) and
 ``i_cap_fail`` (96 ps) of gw_tsel. The other 36 gain. The flush of gw_flush
 reaches its receivers 67 ps earlier, and the load selection of gw_sched
-reaches gw_replay up to 285 ps earlier. The netlist holds gw_capctl of commit fd66d05, without
-the bound candidate of per-thread mode, so the ports of gw_capctl and those
+reaches gw_replay up to 285 ps earlier. The ports of gw_capctl and those
 that face it (``o_cfg`` and ``i_level`` of gw_csr, ``i_cap`` and
-``i_miss_cap`` of gw_acct) can change again with it. On this netlist they
-differ from ``syn/constraint.sdc`` by at most 41 ps, except ``o_cfg`` of
-gw_csr (129 ps less).
+``i_miss_cap`` of gw_acct) differ from ``syn/constraint.sdc`` by at most
+41 ps, except ``o_cfg`` of gw_csr (129 ps less).
 
 Make targets
 ------------
@@ -1817,8 +1815,7 @@ the assembled netlist with OpenSTA. The figures below are of the RTL of commit
 fd66d05. The unit netlists were made with ``make synth-unit-UNIT`` from a tree
 whose RTL differs from that commit only in one assertion of gw_rob, which
 synthesis does not read, and the assembled netlist was timed with ``make
-synth-sta``. gw_capctl is that of commit fd66d05, without the bound candidate
-of per-thread mode (:doc:`units/gw_capctl`).
+synth-sta``.
 
 .. list-table:: Whole engine before placement, RTL of commit fd66d05 (``make synth``)
    :header-rows: 1
@@ -2807,7 +2804,6 @@ parasitics estimated from the placement (``estimate_parasitics
 -placement``). Clocks are still ideal, and the reset is buffered and timed
 with the quarter-cycle input delay of the engine port. The figures below are
 of the RTL and SDC of commit fd66d05, the same netlist as in `Small build`_.
-gw_capctl is without the bound candidate of per-thread mode.
 
 .. list-table:: Whole small engine after placement, RTL of commit fd66d05 (``make small-place``, ``make small-place-sta``)
    :header-rows: 1
@@ -3214,8 +3210,6 @@ The following were not run, or did not finish, in the time available:
 * The port budgets of the present RTL in ``syn/constraint.sdc``. They are
   derived (`Budgets of the present RTL`_) but not copied into the SDC,
   because a change to the SDC lays out every unit again.
-* Synthesis and timing of either build with the bound candidate of
-  gw_capctl. No netlist of this document contains it.
 * The reset check on a routed netlist. The small build is not laid out as a
   whole, so the check runs on its synthesized netlist. ``make pnr-check``
   writes the routed netlist of each unit (``5_route.v``), and that of

@@ -326,8 +326,7 @@ Implementation
        groups differ by more than 50 ps. Three of them leave the unit less
        of the cycle (``o_flush_pend`` of gw_flush by 59 ps, ``o_eligible``
        and ``i_cap_fail`` of gw_tsel by 74 and 96 ps), and the other 36 gain
-       up to 285 ps. The new budgets are not in the SDC. The bound candidate
-       of gw_capctl is not in that netlist. The minimum delays are the
+       up to 285 ps. The new budgets are not in the SDC. The minimum delays are the
        clock-tree defaults, not derived, because the engine is timed with
        ideal clocks. A path through a unit is charged the 100 ps wire
        allowance twice.
@@ -342,7 +341,12 @@ Implementation
        of gw_rob into the trial level of gw_capctl (-11.1 ps). From a
        flop the worst slack is +195.4 ps, setup at BC +873.3 ps, and hold is
        met (+73.9 and +36.7 ps). Parasitics are estimated from the placement
-       and clocks are ideal. See :doc:`implementation`.
+       and clocks are ideal. No change was made for this group yet. The
+       gating is needed only on the engine's own ports (``o_flush_valid``,
+       ``o_trap_valid``, ``o_parked``, ``o_cmt_valid``), so the fix is to
+       take ``i_rst_n`` off the copies that other units read. ``make
+       gate-reset`` and the reset assertions must then show that every port
+       is still low in the first cycle of reset. See :doc:`implementation`.
    * - Corner libraries of the XOR cells
      - Weakness. OpenSTA reports 28 arcs of the XOR2, XNOR2 and HAxp5 cells of
        the FF library (``SIMPLE_RVT_FF_nldm_250407``) that do not match the SS
@@ -354,8 +358,7 @@ Implementation
      - Both pass on the synthesized small build of the RTL of commit
        fd66d05: ``make gate-reset`` with 195 checks and no error, ``make
        gate-top`` with 12 of 12 runs, each ending on the same cycle as on the
-       RTL. The bound candidate of gw_capctl is not in that netlist. Both run
-       on the synthesized netlist, because the small build is not routed as
+       RTL, and the RTL of main is the same. Both run on the synthesized netlist, because the small build is not routed as
        a whole.
    * - Checks off in the gate-level runs (``make gate-top``)
      - Synthesis ties the committed-ownership vectors of gw_rat to zero, so
