@@ -2790,6 +2790,35 @@ gw_replay passes every check. Its worst setup path at WC runs through the unit
 from ``i_flush`` to ``o_cancel_mask`` and is charged the wire allowance twice.
 Its worst hold path at BC is a bit of the shadow register (``shadow_r``).
 
+.. list-table:: gw_flush, commit cebc706 (``make pnr-unit-gw_flush``, ``make -o pnr-unit-gw_flush pnr-check PNR_UNITS=gw_flush``)
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Cells after synthesis
+     - 1,546
+   * - Cells after route
+     - 2,036
+   * - Cell area after route
+     - 250.9 um2
+   * - Setup slack, WC / BC
+     - 89.1 / 251.0 ps
+   * - Hold slack, WC / BC
+     - 100.7 / 50.4 ps
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0 of 2,428
+   * - Run time, peak memory
+     - 1,291 s, 1.7 GB
+   * - ``make pnr-check``
+     - pass
+
+gw_flush passes every check. Its worst setup path at WC runs through the unit
+from ``i_rob_head_valid`` to ``o_flush``, and its worst hold path at BC ends
+at the park register ``park_seen_r``. Commit cebc706 has the RTL, the
+configuration and the SDC of commit fd66d05.
+
 The layouts of the other units did not finish, and their state is given under
 `Not run`_.
 
@@ -3188,8 +3217,11 @@ Not run
 The following were not run, or did not finish, in the time available:
 
 * Layout of gw_capctl on the present RTL.
-* Layout of gw_sched, gw_rob, gw_busy, gw_freelist, gw_acct, gw_tsel and
-  gw_flush on commit 86c31cd, whose runs had not finished. After global route
+* Layout of gw_sched, gw_rob, gw_busy, gw_freelist, gw_acct and gw_tsel on
+  commit 86c31cd. gw_sched ended the first pass of detailed route with 9,573
+  violations and gw_rob was in its second pass after 2.8 hours of flow, when
+  both were stopped to give the memory to other runs. gw_busy was stopped in
+  its first pass, and gw_freelist, gw_acct and gw_tsel did not start. After global route
   the worst setup slack at WC was +150.6 ps in gw_sched (``i_clear_mask`` to
   ``o_load_sel``), +33.5 ps in gw_rob (from the flop ``o_head_seq`` to
   ``o_head_valid``) and +9.0 ps in gw_busy (``i_cancel_mask`` to
