@@ -101,29 +101,18 @@ Targets and measurements
        112, with the totals from 96 (80) up to 128 within 1.3% (0.5%) of
        each other.
    * - Coverage (90% of lines and branches, test-plan cover points)
-     - Lines and branches are at 100% of ``rtl/`` (commit 3530338), but 6
-       of the 135 cover points are hit by no run of ``make test`` and are
-       listed in ``dv/coverage/known_missed.txt`` with the test that should
-       hit each: the per-thread level at HIGH and at LOW at an epoch end, a
-       cap lowered below the holdings of threads 1 to 3, and a trap and a
-       park in one cycle on thread 3. ``dr05-trap-park-t3`` (``make
-       test-top-directed``, commit bdb6727) now hits the last one. The
-       other five stay listed. ``caps-thread-bounds`` moves every thread's
-       level in force onto both bounds but refuses every trial, while the
-       cover points read the accepted level. ``corner-cap-lower-t1`` to
-       ``-t3`` now land the lowered cap in a cycle with a group of the
-       thread in R1 while it holds more checkpoints than the new cap (6, 7
-       and 6 of 24 rounds by the test's own count, commit 9ed91b0), which
-       is the condition of those points, but no coverage build has counted
-       them since, so they stay listed. The
-       global level reaching LOW at an epoch end is no longer hit either,
-       because ``caps-trace`` now leaves per-thread mode only at epoch 22 so
-       that a joint trial runs, and its global level then turns only at HIGH.
-       It is listed too. In the coverage files of the top-level runs of
-       commit 0dc3e6e (``bash .ci/run``, stopped before its coverage part),
-       129 of the 135 cover points are hit and the six unhit ones are those
-       listed.
-       ``make coverage-report`` over every run was not repeated. Verilator 5.052 counts no arm that ends
+     - Lines and branches are at 100% of ``rtl/``, and 132 of the 135 cover
+       points are hit (``bash .ci/run`` on commit ce16fa1, its coverage part).
+       The three unhit points are listed in ``dv/coverage/known_missed.txt``
+       with the test that should hit each: the per-thread level at HIGH and
+       at LOW at an epoch end, and the global level reaching LOW at an epoch
+       end. ``caps-thread-bounds`` moves every thread's level in force onto
+       both bounds but refuses every trial, while the cover points read the
+       accepted level. ``caps-trace`` leaves per-thread mode only at epoch 22
+       so that a joint trial runs, and its global level then turns only at
+       HIGH. The cap lowered below the holdings of threads 1 to 3 is now hit
+       by ``corner-cap-lower-t1`` to ``-t3``.
+       Verilator 5.052 counts no arm that ends
        in a ``return``, so those arms are excluded and never measured, and
        an exclusion covers a whole source line, so a reached arm on an
        excluded line is dropped too.
@@ -199,18 +188,12 @@ Tests and checks
        proofs of M19 and M31 are on the small build only, and M31 on the full
        build was stopped after 48 of 715 partitions.
    * - CI time (``bash .ci/run``)
-     - Above the half hour that the requirements aim at. The CI run of
-       commit 792d974 took 52 minutes (3,143 s). On this machine, on a clean
-       clone with an empty HOME and so an empty ccache, the full coverage
-       model takes about 42 minutes to build and the ``gw_sched`` testbench
-       with coverage and its runs about 37 minutes, and the mutant part
-       builds one model per row. No change to shorten them was made.
-       A local run of commit 0dc3e6e, on a clean clone with an empty HOME
-       on this machine while it also ran synthesis and layout, had passed 16
-       of its 18 parts after 68 minutes (the full coverage model built in
-       2,973 s, the 30 mutant rows in 3,130 s) and was stopped with
-       ``test-rename`` and ``test-sched`` still running and ``coverage`` not
-       started.
+     - Above the half hour that the requirements aim at. A local run of
+       commit ce16fa1, on a clean clone with an empty HOME and so an empty
+       ccache, passed all 19 parts in 75 minutes (4,507 s) on this machine
+       while layouts ran beside it. The full coverage model took 2,759 s to
+       build, the 30 mutant rows 3,459 s and ``test-sched`` 1,744 s. No change
+       to shorten them was made.
    * - Reorder buffer changes (per-bank commit reads, destination written
        at R1)
      - Tested only at the top level (``make test``). ``gw_rob`` has no unit

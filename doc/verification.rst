@@ -655,15 +655,16 @@ merges the points of a generate loop into one counter, so every per-thread
 point is written out per thread, through one instance of ``gw_thread_cover``
 for each thread, and every trap cause has a point of its own.
 
-Over every run of ``make test`` on both builds (``make coverage``, commit
-3530338) 129 of the 135 points were hit. The six points that no run hits are
-listed in ``dv/coverage/known_missed.txt`` with the test that should hit
-each: the per-thread level at HIGH and at LOW at an epoch end (no run of
-``make test`` has per-thread mode with short epochs), a cap lowered below
-the holdings of threads 1, 2 and 3 (``corner-cap-lower`` lowers the cap of
-thread 0 only), and a trap and a park in one cycle on thread 3. The table
+Over every run of ``make test`` on both builds (the coverage part of ``bash
+.ci/run``, commit ce16fa1) 132 of the 135 points were hit. The three points
+that no run hits are listed in ``dv/coverage/known_missed.txt`` with the test
+that should hit each: the per-thread level at HIGH and at LOW at an epoch end
+(``caps-thread-bounds`` refuses every trial) and the global level reaching
+LOW at an epoch end (``caps-trace`` leaves global mode at HIGH). An earlier
+run (``make coverage``, commit 3530338) also missed a cap lowered below the
+holdings of threads 1 to 3 and a trap and a park in one cycle on thread 3. The table
 below gives the hit counts of the small build alone, from its twelve runs on
-commit edf8221 (the same RTL), which reached 78 of its 91 points. The full
+commit edf8221 (the RTL of commit 3530338), which reached 78 of its 91 points. The full
 build's counts of every point are printed by ``make coverage-report``.
 
 .. list-table:: Cover points (small build, ``make test-top-small`` with ``COVERAGE=1`` on commit edf8221)

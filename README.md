@@ -108,7 +108,7 @@ measured it, on the full build.
 | Neighbors' commits with thread 0 in a 300-cycle miss chain, ALU neighbors | at least 85% | 99.4%, seed 1 | `make test-top-measure` (measure-isolation) |
 | The same with ALU, L2-hit, FP and two neighbors, 32,000-cycle windows in which 32 epochs of 1,024 cycles end, per-thread and global mode | at least 85% | per-thread mode lowest 0.998 (ALU), 0.929 (L2), 0.804 (FP, missed), 0.989 (two); global mode 0.997, 0.982, 0.998, 0.998; seeds 1 to 3 (commit 7b66bc8) | `make measure-isolation` |
 | Per-thread mode within 3% of the best fixed cap, every level from 8 to 128 in STEP 8, 100 epochs of 512 cycles with THRESHOLD 5, reset LOW, HIGH, LEVEL_INIT and GRACE | 8 of 10 mixes | 5 of 10 mixes on the worst seed (missed; 7 of 10 on seed 1, 6 on seed 2, 5 on seed 3; misses on div_queue, fdiv_queue and l2_alone on every seed, div_pair on seeds 2 and 3, l2_pair on seed 3), per-thread and global mode on commit 7b66bc8, fixed levels on commit 7f12961; a bound trial added to the rules gave 2 of 10 on commit 520bdca and was taken out | `make measure-caps` |
-| Line and branch coverage of `rtl/`, test-plan cover points | 90% | lines 100.0% (2,320 points) and branches 100.0% (486 points) of `rtl/` on commit 3530338, with the exclusions of `dv/coverage/exclusions.txt`. Cover points: 129 of 135 hit in the top-level runs of commit 0dc3e6e, the other 6 listed in `dv/coverage/known_missed.txt` with the test that should hit each; the coverage report of the present tree was not completed | `make coverage` |
+| Line and branch coverage of `rtl/`, test-plan cover points | 90% | lines 100.0% (2,320 points) and branches 100.0% (486 points) of `rtl/` on commit 3530338, with the exclusions of `dv/coverage/exclusions.txt`. Cover points: 132 of 135 hit in the coverage part of `bash .ci/run` on commit ce16fa1, the other 3 listed in `dv/coverage/known_missed.txt` with the test that should hit each | `make coverage` |
 
 | Check | Result | Make target |
 | --- | --- | --- |
@@ -116,17 +116,17 @@ measured it, on the full build.
 | Murphi, cycle model | 322,980 states, no error | `make model` |
 | Formal proofs, small build | register ownership bounded to 6 steps with 6 of 6 cover points; picker progress and checkpoint holding proved unbounded by k-induction (k = 1); reorder buffer chains to 5 steps, live poison to 6; all pass, about 6 minutes with two jobs on a loaded machine (commit e1685d1). Ownership unbounded: not closed (`make formal-owner-prove`, `make formal-owner-steps`) | `make formal` |
 | Top-level random runs, every-cycle invariant checks on | 22 runs, 1,055,584 cycles over 22 seeds, all pass | `make test-top-random` |
-| Directed top-level tests | 11 of 11 pass | `make test-top-directed` |
+| Directed top-level tests | 17 of 17 pass (commit ce16fa1) | `make test-top-directed` |
 | Cap controller at the top: global trace over 40 epochs, miss hold after MISS_DELAY, uncapped thread, isolation on seed 1 | pass | `make test-top-caps` |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` |
-| Mutants (30 rows, deliberate test bugs) | all 30 rows run on commit 0dc3e6e: 27 killed, M19 and M31 survived and are proved equivalent by eqy, M01 survived and is waived by reasoning (`bash .ci/run`, 3,130 s for the part) | `make mutants-ci`, `make mutant-eqy` |
+| Mutants (30 rows, deliberate test bugs) | all 30 rows run on commit ce16fa1: 27 killed, M19 and M31 survived and are proved equivalent by eqy, M01 survived and is waived by reasoning (`bash .ci/run`, 3,459 s for the part) | `make mutants-ci`, `make mutant-eqy` |
 | Whole small engine placed (global placement and resizing), timed with placement parasitics | 120,567 cells, 8,497 flops, 14,654 um2; setup missed at WC, -38.2 ps on 60 endpoints, every one on a path from the reset port (+195.4 ps from a flop, see the known issues); +873.3 ps at BC; hold met, +73.9 and +36.7 ps (RTL and SDC of commit fd66d05) | `make small-place` |
 | Unit layouts of the small build to detailed route, port budgets from the whole small engine | 3 of 11 units pass every check with the RTL and SDC of commit fd66d05 (gw_csr, gw_replay, gw_flush; no unrouted net, no DRC violation, setup and hold met at WC and BC); the detailed route of gw_rat was stopped twice by the out-of-memory killer, gw_sched, gw_rob and gw_busy were stopped in detailed route, the other four not finished; see the known issues | `make pnr-units`, `make pnr-check` |
 | Top-level runs on the synthesized small-build netlist | 12 of 12 pass, 93,779 cycles, each run ending on the same cycle as on the RTL, the register ownership check off (RTL of commit fd66d05) | `make gate-top` |
 | Reset from X on the synthesized small-build netlist | pass, 195 checks, 0 errors (RTL of commit fd66d05) | `make gate-reset` |
 | Full-build synthesis and timing before placement | 1,073,917 cells, 60,674 flops, 122,708 um2; setup met, +110.5 ps at WC and +1061.8 ps at BC; hold met, +73.8 and +36.7 ps; units synthesized one by one, the longest (gw_sched) in 115 minutes (RTL of commit fd66d05) | `make synth` |
 | Soak, 100 seeds of one million cycles | 100 runs, 100,029,399 cycles, 0 failures on the RTL of commit 8a5dd54 (seeds 1020 to 1035 and 1051 to 1086 run on commit 665b9e4 with the same RTL). On the present RTL only seeds 1001 to 1008 ran (8,002,419 cycles, all pass) before the soak was stopped; see the known issues | `make soak` |
-| CI wall time | 52 minutes (3,143 s) for the CI run of commit 792d974, which passed with every part, the 30 mutant rows included. A local run of the present tree on a clean clone with an empty HOME on the shared machine is in the known issues | `bash .ci/run` |
+| CI wall time | 75 minutes (4,507 s, 19 of 19 parts pass) for a local run of commit ce16fa1 on a clean clone with an empty HOME, on the shared machine while layouts ran. The landed CI run of the previous release took 4,441 s | `bash .ci/run` |
 
 `make pnr` lays out the small build unit by unit (each unit a layout top, one
 config and SDC), because the small build maps to about 130,000 cells. The
