@@ -126,7 +126,7 @@ measured it, on the full build.
 | Reset from X on the synthesized small-build netlist | pass, 195 checks, 0 errors (RTL of commit fd66d05) | `make gate-reset` |
 | Full-build synthesis and timing before placement | 1,073,917 cells, 60,674 flops, 122,708 um2; setup met, +110.5 ps at WC and +1061.8 ps at BC; hold met, +73.8 and +36.7 ps; units synthesized one by one, the longest (gw_sched) in 115 minutes (RTL of commit fd66d05) | `make synth` |
 | Soak, 100 seeds of one million cycles | 100 runs, 100,029,399 cycles, 0 failures on the RTL of commit 8a5dd54 (seeds 1020 to 1035 and 1051 to 1086 run on commit 665b9e4 with the same RTL). On the present RTL only seeds 1001 to 1008 ran (8,002,419 cycles, all pass) before the soak was stopped; see the known issues | `make soak` |
-| CI wall time | 75 minutes (4,507 s, 19 of 19 parts pass) for a local run of commit ce16fa1 on a clean clone with an empty HOME, on the shared machine while layouts ran. The landed CI run of the previous release took 4,441 s | `bash .ci/run` |
+| CI wall time | 75 minutes (4,507 s, 19 of 19 parts pass) for a local run of commit ce16fa1 on a clean clone with an empty HOME, on the shared machine while layouts ran. The CI run of commit fd66d05 took 4,441 s | `bash .ci/run` |
 
 `make pnr` lays out the small build unit by unit (each unit a layout top, one
 config and SDC), because the small build maps to about 130,000 cells. The
