@@ -285,16 +285,17 @@ Implementation
        grant has +625.5 ps into the free-pool counts. Wire delay is not
        counted.
    * - Layout of every unit (``make pnr``)
-     - Not complete. gw_csr, gw_replay (commit 86c31cd) and gw_flush (commit
-       cebc706), all with the RTL and SDC of commit fd66d05, pass every check
-       of ``make pnr-check`` (worst setup +293.0, +119.9 and +89.1 ps at WC).
+     - Not complete. gw_csr, gw_replay (commit 86c31cd), gw_flush and
+       gw_capctl (commit cebc706), all with the RTL and SDC of commit fd66d05,
+       pass every check of ``make pnr-check`` (worst setup +293.0, +119.9,
+       +89.1 and +483.7 ps at WC).
        The detailed route of gw_rat was stopped twice by the kernel's
        out-of-memory killer while other runs held the machine's memory
        (+438.7 ps at WC after global route). gw_sched (9,573 violations after
        the first pass of detailed route), gw_rob (in its second pass) and
        gw_busy (in its first pass) were stopped after up to 2.8 hours to free
-       the machine, gw_freelist, gw_acct and gw_tsel were not started, and
-       the layout of gw_capctl had not finished. After global route gw_busy
+       the machine, and gw_freelist, gw_acct and gw_tsel were not started.
+       After global route gw_busy
        had +9.0 ps at WC (``i_cancel_mask`` to ``o_src_poison``), gw_rob
        +33.5 ps (a flop to ``o_head_valid``) and gw_sched +150.6 ps.
        See :doc:`implementation`.

@@ -121,7 +121,7 @@ measured it, on the full build.
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` |
 | Mutants (30 rows, deliberate test bugs) | all 30 rows run on commit ce16fa1: 27 killed, M19 and M31 survived and are proved equivalent by eqy, M01 survived and is waived by reasoning (`bash .ci/run`, 3,459 s for the part) | `make mutants-ci`, `make mutant-eqy` |
 | Whole small engine placed (global placement and resizing), timed with placement parasitics | 120,567 cells, 8,497 flops, 14,654 um2; setup missed at WC, -38.2 ps on 60 endpoints, every one on a path from the reset port (+195.4 ps from a flop, see the known issues); +873.3 ps at BC; hold met, +73.9 and +36.7 ps (RTL and SDC of commit fd66d05) | `make small-place` |
-| Unit layouts of the small build to detailed route, port budgets from the whole small engine | 3 of 11 units pass every check with the RTL and SDC of commit fd66d05 (gw_csr, gw_replay, gw_flush; no unrouted net, no DRC violation, setup and hold met at WC and BC); the detailed route of gw_rat was stopped twice by the out-of-memory killer, gw_sched, gw_rob and gw_busy were stopped in detailed route, the other four not finished; see the known issues | `make pnr-units`, `make pnr-check` |
+| Unit layouts of the small build to detailed route, port budgets from the whole small engine | 4 of 11 units pass every check with the RTL and SDC of commit fd66d05 (gw_csr, gw_replay, gw_flush, gw_capctl; no unrouted net, no DRC violation, setup and hold met at WC and BC); the detailed route of gw_rat was stopped twice by the out-of-memory killer, gw_sched, gw_rob and gw_busy were stopped in detailed route, gw_freelist, gw_acct and gw_tsel not started; see the known issues | `make pnr-units`, `make pnr-check` |
 | Top-level runs on the synthesized small-build netlist | 12 of 12 pass, 93,779 cycles, each run ending on the same cycle as on the RTL, the register ownership check off (RTL of commit fd66d05) | `make gate-top` |
 | Reset from X on the synthesized small-build netlist | pass, 195 checks, 0 errors (RTL of commit fd66d05) | `make gate-reset` |
 | Full-build synthesis and timing before placement | 1,073,917 cells, 60,674 flops, 122,708 um2; setup met, +110.5 ps at WC and +1061.8 ps at BC; hold met, +73.8 and +36.7 ps; units synthesized one by one, the longest (gw_sched) in 115 minutes (RTL of commit fd66d05) | `make synth` |
