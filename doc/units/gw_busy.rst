@@ -11,20 +11,14 @@ a bypass from the buses of the same cycle.
 State
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Per
-     - Content
-   * - ``ready_r[f][r]``
-     - register
-     - the value can be read by a micro-op selected from the next cycle on
-       (reset to 1)
-   * - ``poison_r[f][r]``
-     - register
-     - shadow slot bits the value was woken with, read only while the
-       register is ready (reset to 0)
+==================  ========  =======================================================================
+Register            Per       Content
+==================  ========  =======================================================================
+``ready_r[f][r]``   register  the value can be read by a micro-op selected from the next cycle on
+                              (reset to 1)
+``poison_r[f][r]``  register  shadow slot bits the value was woken with, read only while the register
+                              is ready (reset to 0)
+==================  ========  =======================================================================
 
 File ``f`` is 0 for the integer file and 1 for the FP file. Every register is
 ready with no poison after reset. The architecturally mapped registers must
@@ -38,31 +32,22 @@ Table update
 The table is written at the end of every cycle in the order below. A later
 step overrides an earlier one on the same register.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Condition
-     - Effect
-   * - cancel
-     - the register's poison has a bit in ``i_cancel_mask``
-     - not ready, no poison
-   * - clear
-     - every register
-     - the bits of ``i_clear_mask`` are removed from its poison
-   * - scheduled bus
-     - ``i_wake_valid[b]`` and ``i_wake_poison[b]`` has no bit in
-       ``i_cancel_mask``
-     - ready, poison ``i_wake_poison[b]`` without the bits of ``i_clear_mask``
-   * - late bus
-     - ``i_late_valid[k]`` and ``i_late[k].tag_valid``
-     - ready, no poison
-   * - allocation
-     - ``i_r1[s].valid`` with ``int_dst`` or ``fp_dst``
-     - not ready, no poison, for ``i_r1[s].preg`` of that file
-   * - zero register
-     - integer register 0
-     - ready, no poison
+=============  ==========================================  ========================================
+Step           Condition                                   Effect
+=============  ==========================================  ========================================
+cancel         the register's poison has a bit in          not ready, no poison
+               ``i_cancel_mask``
+clear          every register                              the bits of ``i_clear_mask`` are removed
+                                                           from its poison
+scheduled bus  ``i_wake_valid[b]`` and                     ready, poison ``i_wake_poison[b]``
+               ``i_wake_poison[b]`` has no bit in          without the bits of ``i_clear_mask``
+               ``i_cancel_mask``
+late bus       ``i_late_valid[k]`` and                     ready, no poison
+               ``i_late[k].tag_valid``
+allocation     ``i_r1[s].valid`` with ``int_dst`` or       not ready, no poison, for
+               ``fp_dst``                                  ``i_r1[s].preg`` of that file
+zero register  integer register 0                          ready, no poison
+=============  ==========================================  ========================================
 
 A scheduled broadcast whose poison meets the cycle's cancel mask sets nothing,
 so a register never becomes ready on a value that was cancelled at the same
@@ -125,115 +110,37 @@ scheduler's entry write.
 Assertions
 ----------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Assertion
-     - Checks
-   * - ``a_not_ready_no_poison``
-     - a register that is not ready holds no poison
-   * - ``a_masks_disjoint``
-     - no slot is both cleared and cancelled in one cycle
-   * - ``a_alloc_not_zero``, ``a_alloc_one_file``, ``a_alloc_in_file``
-     - an allocation names one file and a register other than integer 0 that
-       exists in that file
-   * - ``a_alloc_distinct``
-     - two slots of a group never allocate the same register
-   * - ``a_wake_not_allocated``, ``a_late_not_allocated``
-     - no bus carries the tag of a register allocated in the same cycle
-   * - ``a_wake_in_file``, ``a_source_in_file``
-     - bus and source tags name existing registers
-   * - ``a_source2_fp``
-     - a valid source 2 names an FP register
-   * - ``a_wake_distinct``
-     - two live scheduled buses never carry the same tag in one cycle
-   * - ``a_poison_live``
-     - every poison bit of a register that is not free names a slot held by
-       a live load (``i_slot_live``)
-   * - ``a_lookup_poison_live``
-     - every poison bit of a dispatch lookup names a slot held by a live load
+===============================================================  ===================================
+Assertion                                                        Checks
+===============================================================  ===================================
+``a_not_ready_no_poison``                                        a register that is not ready holds
+                                                                 no poison
+``a_masks_disjoint``                                             no slot is both cleared and
+                                                                 cancelled in one cycle
+``a_alloc_not_zero``, ``a_alloc_one_file``, ``a_alloc_in_file``  an allocation names one file and a
+                                                                 register other than integer 0 that
+                                                                 exists in that file
+``a_alloc_distinct``                                             two slots of a group never allocate
+                                                                 the same register
+``a_wake_not_allocated``, ``a_late_not_allocated``               no bus carries the tag of a
+                                                                 register allocated in the same
+                                                                 cycle
+``a_wake_in_file``, ``a_source_in_file``                         bus and source tags name existing
+                                                                 registers
+``a_source2_fp``                                                 a valid source 2 names an FP
+                                                                 register
+``a_wake_distinct``                                              two live scheduled buses never
+                                                                 carry the same tag in one cycle
+``a_poison_live``                                                every poison bit of a register that
+                                                                 is not free names a slot held by a
+                                                                 live load (``i_slot_live``)
+``a_lookup_poison_live``                                         every poison bit of a dispatch
+                                                                 lookup names a slot held by a live
+                                                                 load
+===============================================================  ===================================
 
 A free register can keep the bits of a load that was killed by a flush,
 because the status of a dead slot clears nothing. Allocation clears them, so
 ``a_poison_live`` checks only registers that are not free.
 ``i_slot_live``, ``i_int_free`` and ``i_fp_free`` are used by these assertions
 only.
-
-Size
-----
-
-The table is sized by its ports. Each of the 448 registers keeps a ready bit
-and ``NUM_SLOTS`` poison bits, because a value woken on a load's speculative
-wakeup must carry the bits of every load it depends on until their statuses
-arrive.
-
-.. list-table:: Parts of ``gw_busy``, full build, commit 58bbbbd
-   :header-rows: 1
-
-   * - Part
-     - Fine gates
-     - Sized by
-   * - Table update
-     - 88,954
-     - 447 registers (integer register 0 has none), each merging the hits of
-       12 writers into 11 bits and checking its poison against the cancel
-       and clear masks
-   * - Dispatch lookups
-     - 51,605
-     - 8 reads of sources 0 and 1, each a 448:1 multiplexer of 11 bits, and
-       4 reads of source 2, each a 192:1 multiplexer, with the bypass of the
-       8 buses
-   * - Writer decode
-     - 1,572
-     - 12 writers, each two one-hot halves per file
-   * - Flops
-     - 4,917
-     - 447 ready bits and 4,470 poison bits
-
-The parts were counted on commit 58bbbbd, whose allocation write left the
-poison flops. With the poison cleared at allocation again, the unit has
-147,591 fine gates including flops on commit 8a5dd54. It had
-158,939 before source 2 was limited to the FP table, and 249,074 with the
-chained writes. The figures come from
-``make unit-sizes UNIT_BUILD=full SIZE_UNITS=gw_busy`` and ``make
-unit-structures-gw_busy UNIT_BUILD=full``, which count Yosys gates before
-technology mapping. Of the update, 58,557 gates are the poison merge of the
-scheduled buses with its late gating, 10 bits of a 6-way AND-OR per register.
-
-Each lookup is a tree of 447 two-input stages per bit. ABC maps such a stage to
-about two ASAP7 cells, so after mapping the lookups are expected to be the
-larger part. They are left as multiplexer trees, because a one-hot form of one
-lookup, mapped alone with the flow's ABC area script, gave more cells than the
-tree. Sources 0 and 1 can name either file, so their lookups cover both.
-
-The table update was first written as twelve indexed assignments in turn,
-which Yosys builds as chained 448-entry multiplexer layers. A generic-gate
-count after ``abc -g`` favors that form, because a 2-to-1 multiplexer is one
-generic cell. The ASAP7 libraries of the flow have no multiplexer cell, so
-each one maps to about two cells, and the decoded form is the smaller after
-mapping.
-
-.. list-table:: ``gw_busy`` alone, full build, ASAP7 before placement
-   :header-rows: 1
-
-   * - Table update
-     - Cells
-     - Area
-     - Worst setup, WC / BC
-     - Worst hold, WC / BC
-   * - indexed writes in turn
-     - 199,361
-     - 20,690 um2
-     - 731.1 ps / 1022.4 ps
-     - 162.8 ps / 81.4 ps
-   * - decoded writes merged per register
-     - 183,730
-     - 20,159 um2
-     - 716.3 ps / 1014.9 ps
-     - 112.9 ps / 55.7 ps
-
-Cells and area come from ``make synth-unit-gw_busy`` and timing from ``make
-synth-unit-sta-gw_busy``, with the ports under the SDC budgets. No path fails
-at either corner. The worst setup path in both rows is the dispatch lookup
-from ``i_ds`` to ``o_src_poison``. The synthesis run of the decoded form took
-19 minutes and 1.6 GB, against 55 minutes and 4.1 GB.

@@ -10,38 +10,24 @@ the flush cycle, as ``o_flush`` and ``o_restore`` command.
 State
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Per
-     - Content
-   * - ``mispredict_r``
-     - resolution port
-     - a mispredicted resolution: thread, sequence number, checkpoint and
-       target (valid reset to 0)
-   * - ``match_r``
-     - resolution port
-     - the checkpoint named by the resolution was owned by its thread and held
-       its sequence number in the registration cycle (reset to 0)
-   * - ``beaten_r``
-     - pair of resolution ports
-     - the other resolution of the pair is of the same thread and older, or
-       of the same sequence number on a lower port (reset to 0)
-   * - ``trap_r``
-     - thread
-     - ``i_trap_req`` of the previous cycle (reset to 0)
-   * - ``park_r``, ``park_seen_r``
-     - thread
-     - ``i_park`` delayed by one and by two cycles (reset to 0)
-   * - ``park_defer_r``
-     - thread
-     - a park flush that lost to a trap and is applied in the next cycle
-       (reset to 0)
-   * - ``parking_r``, ``parked_r``
-     - thread
-     - the thread has been flushed for a park and is draining, or has drained
-       (reset to 0)
+===========================  ==========  ==========================================================
+Register                     Per         Content
+===========================  ==========  ==========================================================
+``mispredict_r``             resolution  a mispredicted resolution: thread, sequence number,
+                             port        checkpoint and target (valid reset to 0)
+``match_r``                  resolution  the checkpoint named by the resolution was owned by its
+                             port        thread and held its sequence number in the registration
+                                         cycle (reset to 0)
+``beaten_r``                 pair of     the other resolution of the pair is of the same thread and
+                             resolution  older, or of the same sequence number on a lower port
+                             ports       (reset to 0)
+``trap_r``                   thread      ``i_trap_req`` of the previous cycle (reset to 0)
+``park_r``, ``park_seen_r``  thread      ``i_park`` delayed by one and by two cycles (reset to 0)
+``park_defer_r``             thread      a park flush that lost to a trap and is applied in the
+                                         next cycle (reset to 0)
+``parking_r``, ``parked_r``  thread      the thread has been flushed for a park and is draining, or
+                                         has drained (reset to 0)
+===========================  ==========  ==========================================================
 
 Correct resolutions are not registered. ``gw_acct`` frees their checkpoints.
 
@@ -73,22 +59,18 @@ written again only after a free, and a free reaches the checkpoint
 pre-selection one cycle later. The outcome is therefore the same as a check of
 the whole table in the flush cycle, which ``a_live_as_table`` asserts.
 
-.. list-table:: Outputs in the flush cycle
-   :header-rows: 1
+.. table:: Outputs in the flush cycle
 
-   * - Event
-     - ``o_flush[t]``
-     - ``o_flush_port[t]``
-   * - trap
-     - full, ``seq`` of the oldest uncommitted micro-op
-     - TRAP, ``seq`` and ``ftag`` of the trap request, redirect 1, target 0
-   * - park
-     - full, ``seq`` of the oldest uncommitted micro-op
-     - PARK, the same ``seq``, redirect and ``ftag`` as below, target 0
-   * - mispredict
-     - not full, ``seq`` of the branch, ``ckpt``
-     - MISPREDICT, ``seq`` of the branch, ``ftag`` from ``i_ckpt_ftag[ckpt]``,
-       redirect 1, the resolved target
+   ==========  ===========================  ==========================================================
+   Event       ``o_flush[t]``               ``o_flush_port[t]``
+   ==========  ===========================  ==========================================================
+   trap        full, ``seq`` of the oldest  TRAP, ``seq`` and ``ftag`` of the trap request, redirect
+               uncommitted micro-op         1, target 0
+   park        full, ``seq`` of the oldest  PARK, the same ``seq``, redirect and ``ftag`` as below,
+               uncommitted micro-op         target 0
+   mispredict  not full, ``seq`` of the     MISPREDICT, ``seq`` of the branch, ``ftag`` from
+               branch, ``ckpt``             ``i_ckpt_ftag[ckpt]``, redirect 1, the resolved target
+   ==========  ===========================  ==========================================================
 
 The oldest uncommitted micro-op is ``i_rob_head_seq`` when
 ``i_rob_head_valid`` is set, and ``i_seq_next`` otherwise. Because commit
@@ -132,41 +114,18 @@ first.
 Assertions
 ----------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Name
-     - Property
-   * - ``a_one_event``
-     - At most one of trap, park and mispredict is applied per thread.
-   * - ``a_pend_covers_flush``
-     - ``o_flush_pend[t]`` is set in every cycle in which ``o_flush[t]`` is
-       valid.
-   * - ``a_trap_is_full``
-     - A trap output comes with a full flush of its thread.
-   * - ``a_live_as_table``
-     - A mispredict is live exactly when its checkpoint, as it stands in the
-       flush cycle, is valid, owned by its thread and holds its sequence
-       number.
-   * - ``a_restore_live``
-     - A restore names a valid checkpoint owned by its thread.
-   * - ``a_restore_flushes``
-     - A restore matches the mispredict flush of its thread.
-   * - ``a_restore_threads_differ``
-     - Two restores in one cycle name different threads.
-   * - ``a_parked_while_requested``
-     - ``o_parked[t]`` implies ``o_park_active[t]``.
-
-Area
-----
-
-Cell counts are generic Yosys cells of the unit synthesized alone at full
-size, from the repository root::
-
-  yosys -p "read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full \
-    FILES --top UNIT; synth -top UNIT; stat"
-
-where ``FILES`` are the files of ``rtl/gw_full.f`` without ``gw_top.sv``. The
-unit has 5,188 cells and 308 flops, most of them in the registered events
-(two mispredicts with their 64-bit targets and four traps) and in the
-checkpoint lookups that validate the mispredicts.
+============================  ======================================================================
+Name                          Property
+============================  ======================================================================
+``a_one_event``               At most one of trap, park and mispredict is applied per thread.
+``a_pend_covers_flush``       ``o_flush_pend[t]`` is set in every cycle in which ``o_flush[t]`` is
+                              valid.
+``a_trap_is_full``            A trap output comes with a full flush of its thread.
+``a_live_as_table``           A mispredict is live exactly when its checkpoint, as it stands in the
+                              flush cycle, is valid, owned by its thread and holds its sequence
+                              number.
+``a_restore_live``            A restore names a valid checkpoint owned by its thread.
+``a_restore_flushes``         A restore matches the mispredict flush of its thread.
+``a_restore_threads_differ``  Two restores in one cycle name different threads.
+``a_parked_while_requested``  ``o_parked[t]`` implies ``o_park_active[t]``.
+============================  ======================================================================

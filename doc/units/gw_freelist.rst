@@ -15,24 +15,18 @@ follow (``int_dst`` or ``fp_dst`` in R1, ``dst_fp`` on commit).
 State
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Per
-     - Content
-   * - ``free_r``
-     - file
-     - free registers, driven on ``o_int_free`` and ``o_fp_free``
-   * - ``inflight_r``
-     - file and thread
-     - registers allocated by the thread and not yet committed
-   * - ``mask_r``
-     - file and checkpoint
-     - registers allocated by the owner after the checkpoint's branch
-   * - ``pre_valid_r``, ``pre_r``
-     - file and entry
-     - pre-selected registers, driven on ``o_*_pre_valid`` and ``o_*_pre``
+==========================  ===============  ======================================================
+Register                    Per              Content
+==========================  ===============  ======================================================
+``free_r``                  file             free registers, driven on ``o_int_free`` and
+                                             ``o_fp_free``
+``inflight_r``              file and thread  registers allocated by the thread and not yet
+                                             committed
+``mask_r``                  file and         registers allocated by the owner after the
+                            checkpoint       checkpoint's branch
+``pre_valid_r``, ``pre_r``  file and entry   pre-selected registers, driven on ``o_*_pre_valid``
+                                             and ``o_*_pre``
+==========================  ===============  ======================================================
 
 After reset the integer registers from 1 + ``NUM_THREADS`` (``ARCH_REGS`` - 1)
 up and the FP registers from ``NUM_THREADS`` ``ARCH_REGS`` up are free. The
@@ -126,22 +120,18 @@ Recovery of thread t is applied at the end of the cycle in which
 ``i_flush[t].valid`` is set. Up to one event per thread can be applied in the
 same cycle.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Event
-     - Free vector
-     - In-flight mask of t
-     - Allocation masks
-   * - mispredict of checkpoint k
-     - mask k is freed
-     - mask k is removed
-     - mask k is removed from every mask, including k
-   * - full flush
-     - the in-flight mask of t is freed, except the registers committed in
-       the same cycle
-     - cleared
-     - the freed registers are removed from every mask
+==========================  =====================================  =========  =====================
+Event                       Free vector                            In-flight  Allocation masks
+                                                                   mask of
+                                                                   t
+==========================  =====================================  =========  =====================
+mispredict of checkpoint k  mask k is freed                        mask k is  mask k is removed
+                                                                   removed    from every mask,
+                                                                              including k
+full flush                  the in-flight mask of t is freed,      cleared    the freed registers
+                            except the registers committed in the             are removed from
+                            same cycle                                        every mask
+==========================  =====================================  =========  =====================
 
 The restored registers must leave every other allocation mask, because they
 can be allocated to another thread in the next cycle and an older restore
@@ -158,92 +148,24 @@ assertion flags such a slot.
 Assertions
 ----------
 
-.. list-table::
-   :header-rows: 1
+=======================  ===========================================================================
+Name                     Property
+=======================  ===========================================================================
+``a_owner_unique``       every register is exactly one of free, committed-mapped (``i_int_mapped``
+                         or ``i_fp_mapped``) or in the in-flight mask of one thread
+``a_inflight_disjoint``  the in-flight masks of different threads are disjoint
+``a_take_free``          every allocated register is free, within the file and taken by one slot
+                         only, and the offer entry that its slot names is valid and holds it (so no
+                         more registers are taken than are pre-selected, DR-12)
+``a_release_once``       no released register is free, and no register is released twice in one
+                         cycle by commit, restore or full flush
+``a_pre_prefix``         the valid pre-selected registers form a prefix and are distinct and free
+``a_pre_supply``         the number of valid pre-selected registers is the smaller of four and the
+                         number of free registers
+``a_r1_not_flushed``     no valid R1 slot belongs to a thread flushed in the same cycle
+``a_start_free_ckpt``    a checkpoint taken in R1 is not live
+``a_zero_fixed``         integer register 0 is never allocated or released
+=======================  ===========================================================================
 
-   * - Name
-     - Property
-   * - ``a_owner_unique``
-     - every register is exactly one of free, committed-mapped
-       (``i_int_mapped`` or ``i_fp_mapped``) or in the in-flight mask of one
-       thread
-   * - ``a_inflight_disjoint``
-     - the in-flight masks of different threads are disjoint
-   * - ``a_take_free``
-     - every allocated register is free, within the file and taken by one
-       slot only, and the offer entry that its slot names is valid and holds
-       it (so no more registers are taken than are pre-selected, DR-12)
-   * - ``a_release_once``
-     - no released register is free, and no register is released twice in
-       one cycle by commit, restore or full flush
-   * - ``a_pre_prefix``
-     - the valid pre-selected registers form a prefix and are distinct and
-       free
-   * - ``a_pre_supply``
-     - the number of valid pre-selected registers is the smaller of four and
-       the number of free registers
-   * - ``a_r1_not_flushed``
-     - no valid R1 slot belongs to a thread flushed in the same cycle
-   * - ``a_start_free_ckpt``
-     - a checkpoint taken in R1 is not live
-   * - ``a_zero_fixed``
-     - integer register 0 is never allocated or released
-
-Formal check
-------------
-
-``formal/gw_owner.sby`` checks every assertion of ``gw_rat`` and
-``gw_freelist`` on the small build (2 threads, 24 registers per file, 4
-checkpoints). The wrapper ``formal/gw_owner.sv`` drives both units with free
-inputs that are made legal by construction. Rename shares of up to two threads
-take registers from the pre-selected lists and free checkpoints. A window of
-up to eight dispatched micro-ops per thread is filled from ``o_ds`` and
-committed in order, up to four per cycle from two threads. Branches in the
-window that hold their checkpoint can resolve correctly or mispredict, and a
-full flush can happen at any time, also in a cycle with commits of the same
-thread. A branch with a live checkpoint does not commit.
-
-The check is a bounded model check from reset (task ``bmc``, depth 6, so
-steps 0 to 5 with reset in step 0). Because the concurrent assertions sample
-at the clock edge, this depth covers allocation, pre-selection, the R2 and DS
-stages and checkpoint mask starts, but not yet the effect of a commit or a
-restore, which first shows in step 6. Depth 7 did not finish within ten
-minutes with ABC ``bmc3``, nor step 6 with ``smtbmc`` on yices or bitwuzla. A
-restore that leaves its mask in the in-flight mask is found at step 6 within
-20 seconds, so the wrapper can reach these failures. No unbounded proof is
-claimed: PDR did not converge within six minutes, and k-induction would need
-invariants that tie the wrapper's window to the maps.
-
-The ``cover`` task reaches a mispredict with a commit of the same thread, a
-full flush with a commit of the same thread, two mispredicts in one cycle, all
-checkpoints held, and partly and fully empty pre-selection lists.
-
-Size
-----
-
-The integer file was synthesized alone at full size with the generic Yosys
-``synth`` script, under ``nice``:
-
-.. code-block:: sh
-
-   yosys -p "read_slang -D SYNTHESIS --ignore-assertions \
-     -I rtl/cfg/full rtl/gw_pkg.sv rtl/gw_freelist_file.sv \
-     --top gw_freelist_file; synth -top gw_freelist_file; stat"
-
-.. list-table:: Generic cells of ``gw_freelist_file``, integer file, full build
-   :header-rows: 1
-
-   * - RTL
-     - Cells
-     - Flops
-   * - one register per bank, masks built from per-thread and per-slot
-       vectors
-     - 117,424
-     - 5,410
-   * - two pickers at each end, masks selected by the allocating slot
-     - 84,269
-     - 5,412
-
-The remaining size has not been broken down by structure. The checkpoint
-masks hold 4,096 of the 5,412 flops, and each mask bit can take an allocation
-from any slot, lose a restored or committed register, and be cleared.
+The ownership assertions of ``gw_rat`` and ``gw_freelist`` are also proved on
+the small build by ``make formal`` (:doc:`../verification_formal`).

@@ -17,30 +17,20 @@ read port per restore (``RESTORES_PER_CYCLE``, two).
 State
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Per
-     - Content
-   * - ``spec_r``
-     - thread
-     - speculative integer and FP maps, ``ARCH_REGS`` entries each
-   * - ``cmt_r``
-     - thread
-     - committed integer and FP maps
-   * - ``r2_valid_r``, ``r2_slot_r``
-     - slot
-     - R2 stage: the ``r1_slot_t`` of the slot (valid reset to 0)
-   * - ``r2_src_preg_r``, ``r2_old_preg_r``
-     - slot
-     - map read results of R1 for the three sources and the destination
-   * - ``ds_valid_r``, ``ds_slot_r``
-     - slot
-     - DS stage, driven on ``o_ds`` (valid reset to 0)
-   * - ``snap_r``
-     - checkpoint
-     - integer and FP maps of the owning thread after its branch
+====================================  ==========  ===================================================
+Register                              Per         Content
+====================================  ==========  ===================================================
+``spec_r``                            thread      speculative integer and FP maps, ``ARCH_REGS``
+                                                  entries each
+``cmt_r``                             thread      committed integer and FP maps
+``r2_valid_r``, ``r2_slot_r``         slot        R2 stage: the ``r1_slot_t`` of the slot (valid
+                                                  reset to 0)
+``r2_src_preg_r``, ``r2_old_preg_r``  slot        map read results of R1 for the three sources and
+                                                  the destination
+``ds_valid_r``, ``ds_slot_r``         slot        DS stage, driven on ``o_ds`` (valid reset to 0)
+``snap_r``                            checkpoint  integer and FP maps of the owning thread after its
+                                                  branch
+====================================  ==========  ===================================================
 
 After reset thread t maps x0 to integer register 0, x1 to x(``ARCH_REGS`` - 1)
 to integer registers 1 + (``ARCH_REGS`` - 1) t upwards, and f0 to
@@ -63,23 +53,17 @@ register supplies the source and the old destination instead of the R1 read.
 The maps are then written at the end of R2, the youngest slot of a thread
 winning for each register. The DS slot is built as follows.
 
-.. list-table::
-   :header-rows: 1
-
-   * - ``ds_slot_t`` field
-     - Value
-   * - ``src_valid[i]``
-     - the decode source valid
-   * - ``src_tag[i]``
-     - ``{fp, register}`` of the source, or 0 (integer register 0) for a
-       source that is not valid or is integer x0
-   * - ``dst_valid``
-     - ``int_dst`` or ``fp_dst`` of the R1 slot
-   * - ``dst_tag``, ``old_preg``
-     - ``{fp_dst, preg}`` and the previous mapping of the destination, both 0
-       without a destination
-   * - other fields
-     - copied from the R1 slot and its decoded micro-op
+=========================  =========================================================================
+``ds_slot_t`` field        Value
+=========================  =========================================================================
+``src_valid[i]``           the decode source valid
+``src_tag[i]``             ``{fp, register}`` of the source, or 0 (integer register 0) for a source
+                           that is not valid or is integer x0
+``dst_valid``              ``int_dst`` or ``fp_dst`` of the R1 slot
+``dst_tag``, ``old_preg``  ``{fp_dst, preg}`` and the previous mapping of the destination, both 0
+                           without a destination
+other fields               copied from the R1 slot and its decoded micro-op
+=========================  =========================================================================
 
 An integer destination of x0 is never written, even if a slot marks it, so
 the x0 entry of every map stays at integer register 0.
@@ -120,16 +104,13 @@ Recovery
 Recovery of thread t is applied at the end of the cycle in which
 ``i_flush[t].valid`` is set.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Event
-     - Speculative maps of t
-   * - mispredict (``full`` clear)
-     - checkpoint ``i_flush[t].ckpt``, read through the ``i_restore`` port
-       whose ``thread`` is t
-   * - full flush (``full`` set)
-     - the committed maps of t including the commit writes of the same cycle
+===========================  =======================================================================
+Event                        Speculative maps of t
+===========================  =======================================================================
+mispredict (``full`` clear)  checkpoint ``i_flush[t].ckpt``, read through the ``i_restore`` port
+                             whose ``thread`` is t
+full flush (``full`` set)    the committed maps of t including the commit writes of the same cycle
+===========================  =======================================================================
 
 In both cases every slot of t in R2 and DS is killed. An R2 slot of t writes
 no map and is not moved into DS. ``o_ds_kill[t]`` reports, in
@@ -144,73 +125,14 @@ an assertion flags such a slot.
 Assertions
 ----------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Name
-     - Property
-   * - ``a_cmt_unique``
-     - no two committed mappings of any threads name the same register,
-       except x0 mappings of integer register 0, and every FP mapping is
-       below ``FP_PREGS``
-   * - ``a_spec_x0``
-     - every speculative map maps x0 to integer register 0
-   * - ``a_r1_not_flushed``
-     - no valid R1 slot belongs to a thread flushed in the same cycle
-   * - ``a_r1_no_x0_dst``
-     - no valid R1 slot sets ``int_dst`` for x0
-   * - ``a_restore_port``
-     - every mispredict has an ``i_restore`` port carrying its thread
-   * - ``a_no_write_clash``
-     - no two snapshot writes of a cycle name the same checkpoint
-       (``gw_rat_ckpt``)
-
-Timing
-------
-
-The R1 read indexes the maps with the thread and register fields of ``i_r1``,
-which come out of the share sizing in ``gw_acct``. The read and the R2 bypass
-compare follow that logic in the same cycle. If this path fails timing, the
-maps can be read per rename-queue head entry from the ``gw_tsel`` flops and
-the results selected by slot.
-
-In R2 the deepest snapshot is slot 3's: a thread read of the maps, then four
-overlays of one slot each, then the four-way write select of the checkpoint
-store. The flush does not enter this path.
-
-Area
-----
-
-Cell counts are generic Yosys cells of the unit synthesized alone at full
-size, from the repository root::
-
-  yosys -p "read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full \
-    FILES --top UNIT; synth -top UNIT; stat"
-
-where ``FILES`` are the files of ``rtl/gw_full.f`` without ``gw_top.sv``. The
-run was made once on the RTL before four checkpoints per cycle and once after.
-
-.. list-table::
-   :header-rows: 1
-
-   * - RTL
-     - Cells
-     - Flops
-   * - two snapshot writes per cycle
-     - 242,282
-     - 13,428
-   * - four snapshot writes, snapshot chain, ownership vectors tied off
-     - 150,149
-     - 13,432
-
-The checkpoint store is the largest structure. It holds 16 entries of two
-maps of 32 registers of 8 bits (8,192 flops). It has a write port per slot,
-because every slot of a group can take a checkpoint, and two read ports,
-because two threads can restore in one cycle. The speculative and committed
-maps hold 2,048 flops each. The R1 map read has 16 read ports (three sources
-and the old destination of four slots), each a 64-entry read in its slot's
-thread, followed by the bypass from the four R2 slots. The R2 snapshots are a
-chain of four overlays on two thread reads, not four thread reads with four
-overlays each. The committed-ownership vectors ``o_int_mapped`` and
-``o_fp_mapped`` are read only by assertions of ``gw_freelist``, so they are
-tied to zero under ``SYNTHESIS`` instead of decoding every committed mapping.
+====================  ==============================================================================
+Name                  Property
+====================  ==============================================================================
+``a_cmt_unique``      no two committed mappings of any threads name the same register, except x0
+                      mappings of integer register 0, and every FP mapping is below ``FP_PREGS``
+``a_spec_x0``         every speculative map maps x0 to integer register 0
+``a_r1_not_flushed``  no valid R1 slot belongs to a thread flushed in the same cycle
+``a_r1_no_x0_dst``    no valid R1 slot sets ``int_dst`` for x0
+``a_restore_port``    every mispredict has an ``i_restore`` port carrying its thread
+``a_no_write_clash``  no two snapshot writes of a cycle name the same checkpoint (``gw_rat_ckpt``)
+====================  ==============================================================================

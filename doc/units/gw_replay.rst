@@ -14,30 +14,19 @@ keeps a slot.
 State
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Per
-     - Content
-   * - ``phase_r``
-     - unit
-     - current phase, driven on ``o_phase`` (reset to 0)
-   * - ``held_r``
-     - slot
-     - a load was selected into the slot and its status is still due (reset to
-       0)
-   * - ``live_r``
-     - slot
-     - the load has been neither cancelled nor killed (reset to 0)
-   * - ``shadow_r``
-     - slot
-     - thread, sequence number, ROB entry, scheduler entry and the poison bits
-       the load was selected with
-   * - ``spec_cancel_r``, ``spec_clear_r``
-     - unit
-     - the cycle's cancel and clear masks, driven on ``o_spec_cancel`` and
-       ``o_spec_clear`` (reset to 0)
+===================================  ========  ==========================================================
+Register                             Per       Content
+===================================  ========  ==========================================================
+``phase_r``                          unit      current phase, driven on ``o_phase`` (reset to 0)
+``held_r``                           slot      a load was selected into the slot and its status is still
+                                               due (reset to 0)
+``live_r``                           slot      the load has been neither cancelled nor killed (reset to
+                                               0)
+``shadow_r``                         slot      thread, sequence number, ROB entry, scheduler entry and
+                                               the poison bits the load was selected with
+``spec_cancel_r``, ``spec_clear_r``  unit      the cycle's cancel and clear masks, driven on
+                                               ``o_spec_cancel`` and ``o_spec_clear`` (reset to 0)
+===================================  ========  ==========================================================
 
 ``shadow_r`` is not reset. Every output taken from it is gated by ``live_r``.
 ``o_slot_live`` is ``held_r & live_r``. It feeds only the poison assertions of
@@ -46,20 +35,15 @@ State
 Timing
 ------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Cycle
-     - Event
-   * - S
-     - ``i_load_sel_valid[p]`` writes slot ``SHADOW_DEPTH * p + o_phase``
-   * - S+1 to S+3
-     - the slot is held, and becomes dead on a cancel or a flush
-   * - S+4
-     - ``i_lsu_valid[p]`` reports the status, the outcome is driven in the
-       same cycle and the slot is freed at the end of it
-   * - S+5
-     - the outcome masks appear on ``o_spec_cancel`` and ``o_spec_clear``
+==========  ========================================================================================
+Cycle       Event
+==========  ========================================================================================
+S           ``i_load_sel_valid[p]`` writes slot ``SHADOW_DEPTH * p + o_phase``
+S+1 to S+3  the slot is held, and becomes dead on a cancel or a flush
+S+4         ``i_lsu_valid[p]`` reports the status, the outcome is driven in the same cycle and the
+            slot is freed at the end of it
+S+5         the outcome masks appear on ``o_spec_cancel`` and ``o_spec_clear``
+==========  ========================================================================================
 
 The slot that reports on port p in a cycle is ``SHADOW_DEPTH * p + ((o_phase +
 1) mod 5)``. ``o_clear_mask`` and ``o_cancel_mask`` are combinational from
@@ -72,25 +56,16 @@ Status outcome
 A status acts only if its slot is live at the time it arrives. Otherwise it is
 ignored and drives nothing.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Status
-     - Mask
-     - Scheduler entry
-     - Reorder buffer
-   * - hit
-     - slot bit on ``o_clear_mask``
-     - ``o_load_release_valid`` and ``o_load_release_entry``
-     -
-   * - miss
-     - slot bit on ``o_cancel_mask``
-     - ``o_load_release_valid`` and ``o_load_release_entry``
-     - ``o_miss`` with thread, ROB entry and sequence number
-   * - conflict
-     - slot bit on ``o_cancel_mask``
-     - ``o_load_retry_valid`` and ``o_load_retry_entry``
-     -
+========  ==================  =================================  =================================
+Status    Mask                Scheduler entry                    Reorder buffer
+========  ==================  =================================  =================================
+hit       slot bit on         ``o_load_release_valid`` and
+          ``o_clear_mask``    ``o_load_release_entry``
+miss      slot bit on         ``o_load_release_valid`` and       ``o_miss`` with thread, ROB entry
+          ``o_cancel_mask``   ``o_load_release_entry``           and sequence number
+conflict  slot bit on         ``o_load_retry_valid`` and
+          ``o_cancel_mask``   ``o_load_retry_entry``
+========  ==================  =================================  =================================
 
 An encoding other than hit or miss is handled as a conflict, so the load is
 issued again. The entry, ROB and sequence fields of these outputs are zero
@@ -127,26 +102,17 @@ later cancel.
 Assertions
 ----------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Assertion
-     - Checks
-   * - ``a_status_when_selected``
-     - ``i_lsu_valid[p]`` is high exactly when a load was selected on port p
-       four cycles before
-   * - ``a_status_legal``
-     - a reported status is hit, miss or conflict
-   * - ``a_slot_free_on_write``
-     - a slot is never written while it is held
-   * - ``a_poison_names_live_slot``
-     - every bit of a selected load's poison names a slot that is held by a
-       live load
-   * - ``a_selected_is_load``
-     - only loads are reported on ``i_load_sel``
-   * - ``a_masks_disjoint``
-     - no slot is both cleared and cancelled in one cycle
-   * - ``a_live_is_held``
-     - a live slot is always held
-   * - ``a_live_entries_distinct``
-     - two live slots never name the same scheduler entry
+============================  ======================================================================
+Assertion                     Checks
+============================  ======================================================================
+``a_status_when_selected``    ``i_lsu_valid[p]`` is high exactly when a load was selected on port p
+                              four cycles before
+``a_status_legal``            a reported status is hit, miss or conflict
+``a_slot_free_on_write``      a slot is never written while it is held
+``a_poison_names_live_slot``  every bit of a selected load's poison names a slot that is held by a
+                              live load
+``a_selected_is_load``        only loads are reported on ``i_load_sel``
+``a_masks_disjoint``          no slot is both cleared and cancelled in one cycle
+``a_live_is_held``            a live slot is always held
+``a_live_entries_distinct``   two live slots never name the same scheduler entry
+============================  ======================================================================

@@ -17,72 +17,58 @@ the commit counts and the trap requests.
 State
 -----
 
-.. list-table::
-   :header-rows: 1
+====================================================  ==========  ====================================
+Register                                              Per         Content
+====================================================  ==========  ====================================
+``valid_r``, ``complete_r``, ``exc_r``, ``missed_r``  entry       valid, complete, exception and
+                                                                  missed bits, one vector each (reset
+                                                                  to 0)
+``fields_r``                                          entry       fetch tag, cause, link row,
+                                                                  destination fields, old register,
+                                                                  load and store flags (not reset)
+``owner_r``, ``seq_r``                                entry       owner thread and sequence number
+                                                                  (not reset)
+``head_seq_r``                                        thread      sequence number of the oldest
+                                                                  micro-op not yet decided (reset to
+                                                                  0)
+``head_r``, ``tail_r``                                thread      rows of the chain's oldest and
+                                                      and bank    youngest entries (reset to 0)
+``ckpt_tail_r``                                       checkpoint  bank tails of the checkpoint's
+                                                      and bank    thread right after its branch (reset
+                                                                  to 0)
+``pre_valid_r``, ``pre_row_r``                        bank        two rows on offer to R1 (reset to
+                                                                  rows 0 and ``ROB_ROWS - 1``, both
+                                                                  valid)
+``commit_r``                                          commit      apply stage, driven on ``o_commit``
+                                                      slot        (reset to 0)
+``rr_r``                                              unit        round-robin pointer of the decide
+                                                                  stage (reset to thread 0)
+====================================================  ==========  ====================================
 
-   * - Register
-     - Per
-     - Content
-   * - ``valid_r``, ``complete_r``, ``exc_r``, ``missed_r``
-     - entry
-     - valid, complete, exception and missed bits, one vector each (reset to 0)
-   * - ``fields_r``
-     - entry
-     - fetch tag, cause, link row, destination fields, old register, load and
-       store flags (not reset)
-   * - ``owner_r``, ``seq_r``
-     - entry
-     - owner thread and sequence number (not reset)
-
+``fields_r`` has exactly ``ROB_ENTRIES`` words. Owner and sequence number are
+held outside it, because the flush reads them for every entry, and Yosys merges
+such reads of one array into a single wide port rounded up to a power of two.
 ``data_r`` is not a register. It puts the owner, the sequence number and
 ``fields_r`` of every entry together for the bound checkers and the formal
 harness, and synthesis removes it.
-   * - ``head_seq_r``
-     - thread
-     - sequence number of the oldest micro-op not yet decided (reset to 0)
-   * - ``head_r``, ``tail_r``
-     - thread and bank
-     - rows of the chain's oldest and youngest entries (reset to 0)
-   * - ``ckpt_tail_r``
-     - checkpoint and bank
-     - bank tails of the checkpoint's thread right after its branch (reset to
-       0)
-   * - ``pre_valid_r``, ``pre_row_r``
-     - bank
-     - two rows on offer to R1 (reset to rows 0 and ``ROB_ROWS - 1``, both
-       valid)
-   * - ``commit_r``
-     - commit slot
-     - apply stage, driven on ``o_commit`` (reset to 0)
-   * - ``rr_r``
-     - unit
-     - round-robin pointer of the decide stage (reset to thread 0)
 
 Timing
 ------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Cycle
-     - Work
-   * - R1
-     - ``i_r1`` slots claim their entries at the end of the cycle. Owner,
-       sequence number, fetch tag, the destination fields and the load and
-       store flags are written, the entry is valid and not complete, and the
-       thread's chain in the bank is appended.
-   * - DS
-     - ``i_ds`` writes the old register, the only field not known in R1. A
-       decode exception marks the entry complete with its exception and
-       cause.
-   * - any
-     - Completions, late reports and miss marks update the entry at the end
-       of the cycle in which they arrive.
-   * - decide
-     - From flops, up to four micro-ops are chosen. Their entries are freed
-       and the heads advance at the end of the cycle.
-   * - apply
-     - ``o_commit`` shows the micro-ops decided in the previous cycle.
+======  ============================================================================================
+Cycle   Work
+======  ============================================================================================
+R1      ``i_r1`` slots claim their entries at the end of the cycle. Owner, sequence number, fetch
+        tag, the destination fields and the load and store flags are written, the entry is valid and
+        not complete, and the thread's chain in the bank is appended.
+DS      ``i_ds`` writes the old register, the only field not known in R1. A decode exception marks
+        the entry complete with its exception and cause.
+any     Completions, late reports and miss marks update the entry at the end of the cycle in which
+        they arrive.
+decide  From flops, up to four micro-ops are chosen. Their entries are freed and the heads advance
+        at the end of the cycle.
+apply   ``o_commit`` shows the micro-ops decided in the previous cycle.
+======  ============================================================================================
 
 A completion that arrives in cycle c can be decided in c+1 and appears on
 ``o_commit`` in c+2. A row freed by a commit or a flush in cycle c can be
@@ -207,97 +193,69 @@ the first.
 Assertions
 ----------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Name
-     - Property
-   * - ``a_claim_free``, ``a_claim_preselected``
-     - An R1 slot claims a free entry that is pre-selected in its bank.
-   * - ``a_claim_bank``, ``a_claim_at_seq_next``
-     - The slot's bank is its sequence number mod 4, and its sequence number
-       is within ``RENAME_WIDTH`` of ``seq_next``.
-   * - ``a_claim_unique``, ``a_append_unique``
-     - Two slots never claim one entry, and two slots of one thread never use
-       one bank.
-   * - ``a_head_holds_oldest``
-     - The head entry of every non-empty chain is valid, owned by the thread,
-       and holds the oldest live sequence number of its bank.
-   * - ``a_ds_holds``
-     - Every valid DS slot names a valid entry of its thread and sequence
-       number.
-   * - ``a_commit_entry``
-     - Every decided entry is valid, owned, complete and free of exception,
-       and holds the expected sequence number.
-   * - ``a_live_bound``
-     - A thread never has more than ``ROB_ENTRIES`` live micro-ops.
-   * - ``a_no_append_in_flush``, ``a_trap_not_pending``
-     - No append and no trap request for a thread in its flush cycle.
-   * - ``a_full_flush_empties``
-     - After a full flush ``seq_next`` equals ``head_seq``.
-   * - ``a_pre_distinct``, ``a_pre_free``
-     - Pre-selected rows are distinct and free.
-   * - ``a_chain_rows``, ``a_ckpt_rows``, ``a_pre_rows``
-     - Head, tail, checkpoint tail and pre-selected rows are below
-       ``ROB_ROWS``.
-   * - ``a_no_commit_in_flush``, ``a_trap_not_committed``, ``a_take_within_live``, ``a_take_prefix``, ``a_two_threads``
-     - In ``gw_rob_commit``: no commit of a thread with ``flush_pend`` or a
-       trap, no more than its live micro-ops, slots as a prefix, and two
-       distinct threads.
-
-Area
-----
-
-Gate counts are Yosys gates of the unit synthesized alone at full size,
-after technology mapping and without ABC (as the implementation flow's
-``SYNTH_ARGS``), from the repository root::
-
-  yosys -p "read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full \
-    FILES --top gw_rob; synth -top gw_rob -noabc; stat"
-
-where ``FILES`` are the files of ``rtl/gw_full.f`` without ``gw_top.sv``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - RTL
-     - Gates
-     - Of them MUX
-     - Flops
-   * - commit reads over all entries, DS ownership check, DS writes of the
-       destination fields
-     - 223,905
-     - 170,141
-     - 13,962
-   * - commit reads per bank, destination fields written at the claim
-     - 199,927
-     - 146,291
-     - 13,962
-
-The entries hold 64 bits each (12,288 flops). Most of the logic is in the
-per-entry write ports, because an entry can be claimed by any of the four R1
-slots, completed by any of the six completion ports and two late buses, and
-written by any DS slot. Every report is matched against the entry's owner and
-sequence number, so a report for a killed or reused entry is dropped. The
-head reads for traps and missed loads read one entry per thread over all 192
-entries, because a thread's oldest micro-op can sit in any bank.
-
-``fields_r`` is built with exactly ``ROB_ENTRIES`` words, 192 in the full
-build and 16 in the small build, as the ``$mem_v2`` cell that Yosys makes
-after ``memory -nomap`` shows. Owner and sequence number are held outside it
-because the flush release reads them for every entry, and Yosys merges reads
-of every word into one wide port and rounds the array up to a power of two,
-which built 256 words before. Every index into the entries stays below
-``ROB_ENTRIES``. Rows come only from the pre-selection, which offers rows
-below ``ROB_ROWS``, so head, tail and checkpoint tail rows and the claimed
-entries stay in range (``a_chain_rows``, ``a_ckpt_rows``, ``a_pre_rows``,
-``a_claim_free``). A DS slot names the entry it holds (``a_ds_holds``), and a
-report takes effect only on an index below ``ROB_ENTRIES``.
-
-The move of owner and sequence number out of the array could not be proved
-with eqy. ``syn/eqy_rev.sh gw_rob 7f12961 small`` gave no result within 600 s,
-because the entry words have no reset and no counterpart of the same name and
-width on the other side, so the induction cannot relate them. The change is
-covered instead by the top-level tests and the bound checkers, which read
-every entry through ``data_r``.
-
+================================================================================================================  ====================
+Name                                                                                                              Property
+================================================================================================================  ====================
+``a_claim_free``, ``a_claim_preselected``                                                                         An R1 slot claims a
+                                                                                                                  free entry that is
+                                                                                                                  pre-selected in its
+                                                                                                                  bank.
+``a_claim_bank``, ``a_claim_at_seq_next``                                                                         The slot's bank is
+                                                                                                                  its sequence number
+                                                                                                                  mod 4, and its
+                                                                                                                  sequence number is
+                                                                                                                  within
+                                                                                                                  ``RENAME_WIDTH`` of
+                                                                                                                  ``seq_next``.
+``a_claim_unique``, ``a_append_unique``                                                                           Two slots never
+                                                                                                                  claim one entry, and
+                                                                                                                  two slots of one
+                                                                                                                  thread never use one
+                                                                                                                  bank.
+``a_head_holds_oldest``                                                                                           The head entry of
+                                                                                                                  every non-empty
+                                                                                                                  chain is valid,
+                                                                                                                  owned by the thread,
+                                                                                                                  and holds the oldest
+                                                                                                                  live sequence number
+                                                                                                                  of its bank.
+``a_ds_holds``                                                                                                    Every valid DS slot
+                                                                                                                  names a valid entry
+                                                                                                                  of its thread and
+                                                                                                                  sequence number.
+``a_commit_entry``                                                                                                Every decided entry
+                                                                                                                  is valid, owned,
+                                                                                                                  complete and free of
+                                                                                                                  exception, and holds
+                                                                                                                  the expected
+                                                                                                                  sequence number.
+``a_live_bound``                                                                                                  A thread never has
+                                                                                                                  more than
+                                                                                                                  ``ROB_ENTRIES`` live
+                                                                                                                  micro-ops.
+``a_no_append_in_flush``, ``a_trap_not_pending``                                                                  No append and no
+                                                                                                                  trap request for a
+                                                                                                                  thread in its flush
+                                                                                                                  cycle.
+``a_full_flush_empties``                                                                                          After a full flush
+                                                                                                                  ``seq_next`` equals
+                                                                                                                  ``head_seq``.
+``a_pre_distinct``, ``a_pre_free``                                                                                Pre-selected rows
+                                                                                                                  are distinct and
+                                                                                                                  free.
+``a_chain_rows``, ``a_ckpt_rows``, ``a_pre_rows``                                                                 Head, tail,
+                                                                                                                  checkpoint tail and
+                                                                                                                  pre-selected rows
+                                                                                                                  are below
+                                                                                                                  ``ROB_ROWS``.
+``a_no_commit_in_flush``, ``a_trap_not_committed``, ``a_take_within_live``, ``a_take_prefix``, ``a_two_threads``  In
+                                                                                                                  ``gw_rob_commit``:
+                                                                                                                  no commit of a
+                                                                                                                  thread with
+                                                                                                                  ``flush_pend`` or a
+                                                                                                                  trap, no more than
+                                                                                                                  its live micro-ops,
+                                                                                                                  slots as a prefix,
+                                                                                                                  and two distinct
+                                                                                                                  threads.
+================================================================================================================  ====================

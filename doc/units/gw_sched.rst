@@ -10,102 +10,57 @@ six buses and the two late buses.
 
 The unit is split into eight modules and a package, one to a file.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Content
-   * - ``gw_sched``
-     - instances of the parts below, the tag bus outputs, ``release_r``,
-       ``kill_r`` and the release and kill counts per thread
-   * - ``gw_sched_write``
-     - free entry choice, port binding with ``bind_count_r``, the settled
-       source state of each slot, and ``entry_r`` and ``port_r``
-   * - ``gw_sched_ready``
-     - source tags as compared, the unit busy and spacing state, and the
-       requests of every port, around an instance of ``gw_sched_wakeup``
-   * - ``gw_sched_select``
-     - the select-cycle broadcast, the bus merge, the entry read-out, the
-       issue register and the load selection report, around instances of
-       ``gw_sched_age`` and ``gw_sched_delay``
-   * - ``gw_sched_release``
-     - ``valid_r``, ``issued_r``, the flush kill, load release and retry,
-       and the release of every entry
-   * - ``gw_sched_age``
-     - the age matrix, the six pickers and the store-to-load check
-   * - ``gw_sched_wakeup``
-     - the ready and poison state of every source and the tag compare
-   * - ``gw_sched_delay``
-     - the fixed-latency delay lines, whose valid bits are also the
-       result-bus reservation
+====================  ==============================================================================
+Module                Content
+====================  ==============================================================================
+``gw_sched``          instances of the parts below, the tag bus outputs, ``release_r``, ``kill_r``
+                      and the release and kill counts per thread
+``gw_sched_write``    free entry choice, port binding with ``bind_count_r``, the settled source
+                      state of each slot, and ``entry_r`` and ``port_r``
+``gw_sched_ready``    source tags as compared, the unit busy and spacing state, and the requests of
+                      every port, around an instance of ``gw_sched_wakeup``
+``gw_sched_select``   the select-cycle broadcast, the bus merge, the entry read-out, the issue
+                      register and the load selection report, around instances of ``gw_sched_age``
+                      and ``gw_sched_delay``
+``gw_sched_release``  ``valid_r``, ``issued_r``, the flush kill, load release and retry, and the
+                      release of every entry
+``gw_sched_age``      the age matrix, the six pickers and the store-to-load check
+``gw_sched_wakeup``   the ready and poison state of every source and the tag compare
+``gw_sched_delay``    the fixed-latency delay lines, whose valid bits are also the result-bus
+                      reservation
+====================  ==============================================================================
 
 ``gw_sched_pkg`` holds the entry type, the delay constants, the class
-properties and the operand rules that several of the modules use. The ports
-of ``gw_sched`` are unchanged by the split. It also keeps, as plain nets, the
-signals read by the coverage bind ``gw_sched_cover``, which is why
-``gw_sched_ready`` and ``gw_sched_release`` have outputs marked for coverage
-only.
-
-``make sched-eqy`` checks with eqy that the split ``gw_sched`` of the small
-build, flattened and with the assertions left out, is equivalent to the
-single-module ``gw_sched`` of commit 7f12961 (``syn/eqy_rev.sh -l 7f12961``
-with ``dv/sched/eqy_match.txt``). The check has not finished. eqy's own partitioning gives 10,472
-partitions, and the first ones took about 90 s each without a result from the
-``sat`` strategy. As one merged partition, the first base case (1.46 million
-variables) was still unsolved after 8 minutes, when the run was stopped by a
-termination signal from outside eqy.
-
-Instead, ``make test-sched`` and ``make test-top-small`` were run on the split
-(commit ae33405) and on commit 7f12961. Every seed log of ``make test-sched``
-was identical apart from Verilator's run-time lines, and the 12 run logs of
-``make test-top-small`` were identical.
+properties and the operand rules that several modules use. ``gw_sched_ready``
+and ``gw_sched_release`` also drive, as plain nets, the signals read by the
+coverage bind ``gw_sched_cover``.
 
 State
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Per
-     - Content
-   * - ``valid_r``
-     - entry
-     - the entry holds a micro-op (reset to 0)
-   * - ``issued_r``
-     - entry
-     - the micro-op was selected and is waiting for release (reset to 0)
-   * - ``entry_r``
-     - entry
-     - thread, ROB entry, sequence number, class, source tags and valid bits,
-       destination tag and valid, checkpoint, payload
-   * - ``port_r``
-     - entry
-     - bound port, one-hot
-   * - ``bind_count_r``
-     - port
-     - waiting entries bound to the port in the previous cycle, plus the
-       slots bound to it in that cycle (reset to 0)
-   * - ``ready_r``, ``poison_r``
-     - source
-     - the source is ready, and the shadow slot bits it was woken with
-       (``ready_r`` reset to 0)
-   * - ``j_older_r``
-     - pair of entries
-     - set when the higher-numbered entry is older, ``SCHED_ENTRIES *
-       (SCHED_ENTRIES - 1) / 2`` flops
-   * - ``stage_r``
-     - port and delay
-     - valid, tag, poison, thread and sequence number of a delayed broadcast
-       (reset to 0)
-   * - ``unit_busy_r``, ``unit_recent_r``
-     - port
-     - ``i_div_busy`` (P2) or ``i_fdiv_busy`` (P5) of the previous cycle, and
-       a DIV or FDIV selected on the port in each of the previous two cycles
-       (reset to 0)
-   * - ``o_iss_valid``, ``o_iss``
-     - port
-     - issue register (valid reset to 0)
+==================================  ========  ========================================================
+Register                            Per       Content
+==================================  ========  ========================================================
+``valid_r``                         entry     the entry holds a micro-op (reset to 0)
+``issued_r``                        entry     the micro-op was selected and is waiting for release
+                                              (reset to 0)
+``entry_r``                         entry     thread, ROB entry, sequence number, class, source tags
+                                              and valid bits, destination tag and valid, checkpoint,
+                                              payload
+``port_r``                          entry     bound port, one-hot
+``bind_count_r``                    port      waiting entries bound to the port in the previous cycle,
+                                              plus the slots bound to it in that cycle (reset to 0)
+``ready_r``, ``poison_r``           source    the source is ready, and the shadow slot bits it was
+                                              woken with (``ready_r`` reset to 0)
+``j_older_r``                       pair of   set when the higher-numbered entry is older,
+                                    entries   ``SCHED_ENTRIES * (SCHED_ENTRIES - 1) / 2`` flops
+``stage_r``                         port and  valid, tag, poison, thread and sequence number of a
+                                    delay     delayed broadcast (reset to 0)
+``unit_busy_r``, ``unit_recent_r``  port      ``i_div_busy`` (P2) or ``i_fdiv_busy`` (P5) of the
+                                              previous cycle, and a DIV or FDIV selected on the port
+                                              in each of the previous two cycles (reset to 0)
+``o_iss_valid``, ``o_iss``          port      issue register (valid reset to 0)
+==================================  ========  ========================================================
 
 A waiting entry is valid and not issued. Entry contents, poison bits and age
 bits are not reset because they are written at dispatch before they are used.
@@ -179,37 +134,16 @@ lower slot is older.
 Broadcast timing
 ----------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Class
-     - Port
-     - Broadcast on the port's bus
-     - Dependent selectable
-   * - ALU, BRANCH
-     - P0, P1, P2
-     - S
-     - S+1
-   * - MUL
-     - P2
-     - S+2
-     - S+3
-   * - LOAD
-     - P3, P4
-     - S+3, speculative
-     - S+4
-   * - FPU
-     - P5
-     - S+3
-     - S+4
-   * - DIV, FDIV
-     - P2, P5
-     - never (late bus 1)
-     - one cycle after the late report
-   * - STORE
-     - P4
-     - never
-     -
+===========  ==========  ===========================  ===============================
+Class        Port        Broadcast on the port's bus  Dependent selectable
+===========  ==========  ===========================  ===============================
+ALU, BRANCH  P0, P1, P2  S                            S+1
+MUL          P2          S+2                          S+3
+LOAD         P3, P4      S+3, speculative             S+4
+FPU          P5          S+3                          S+4
+DIV, FDIV    P2, P5      never (late bus 1)           one cycle after the late report
+STORE        P4          never
+===========  ==========  ===========================  ===============================
 
 S is the select cycle. A micro-op without a destination never broadcasts.
 A port has only the stages its classes need (``PORT_DEPTH``): none on P0 and P1,
@@ -271,25 +205,17 @@ a flush in S is not issued.
 Each port reads out of the selected entry only the fields that its classes
 use, and drives the others as constants.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Read out on
-     - Elsewhere
-   * - ``ckpt``
-     - P0, P1 (only branches take checkpoints)
-     - zero
-   * - ``src_valid[2]``, ``src_tag[2]``
-     - P5 (only FPU and FDIV have source 2), FP bit constant 1
-     - zero
-   * - FP bit of ``dst_tag``
-     - P3, P4, P5
-     - zero
-   * - ``uop_class``
-     - the bits that differ between the port's classes (bit 0 on P0, P1, P4
-       and P5, bits 1 and 0 on P2, none on P3)
-     - the value common to the port's classes
+================================  ===============================================  ================
+Field                             Read out on                                      Elsewhere
+================================  ===============================================  ================
+``ckpt``                          P0, P1 (only branches take checkpoints)          zero
+``src_valid[2]``, ``src_tag[2]``  P5 (only FPU and FDIV have source 2), FP bit     zero
+                                  constant 1
+FP bit of ``dst_tag``             P3, P4, P5                                       zero
+``uop_class``                     the bits that differ between the port's classes  the value common
+                                  (bit 0 on P0, P1, P4 and P5, bits 1 and 0 on     to the port's
+                                  P2, none on P3)                                  classes
+================================  ===============================================  ================
 
 A DIV on P2 (or FDIV on P5) appears on its port only if ``i_div_busy`` (or
 ``i_fdiv_busy``) was low two cycles earlier, and at least three cycles after
@@ -368,141 +294,44 @@ of each port ends at ``bind_count_r`` and is off the dispatch path.
 Assertions
 ----------
 
-.. list-table::
-   :header-rows: 1
+==============================  ====================================================================
+Module                          Property
+==============================  ====================================================================
+gw_sched_write                  Dispatch never writes more slots than there are free entries, and
+                                never over a valid entry.
+gw_sched_ready                  Each port grants at most one entry, which is waiting, ready, bound
+                                to the port and, for DIV and FDIV, not held.
+gw_sched_write                  Every valid entry is bound to exactly one port that its class can
+                                use.
+gw_sched_select                 The age order of valid entries is antisymmetric and agrees with the
+                                sequence order within each thread.
+gw_sched_write                  The entries written in one cycle rise with the slot number.
+gw_sched_write                  Every dispatch slot keeps the operand rules of its class: a
+                                checkpoint only on a branch, source 2 only on FPU and FDIV and
+                                always FP, and no FP destination on ALU, BRANCH, MUL and DIV.
+gw_sched                        Releases plus kills reported for a thread never exceed its entries
+                                that were valid in the previous cycle.
+gw_sched                        The entries counted as released or killed are exactly those that
+                                left the valid set in the previous cycle, and none is counted as
+                                both.
+gw_sched_select                 At most one broadcast per port bus per cycle.
+gw_sched_release                Load release and retry name a valid, issued load entry.
+gw_sched_ready                  ``i_clear_mask`` and ``i_cancel_mask`` never share a bit.
+gw_sched_age                    At most one grant per port, and exactly one when the port has a
+                                request.
+gw_sched_wakeup                 No source ends a cycle ready with a cancelled bit or holding a
+                                cleared bit (this also checks the dispatch inputs from ``gw_busy``),
+                                and no source is written not ready with poison.
+gw_sched_delay                  A delay line is written only into a free stage, with a delay from 1
+                                to the port's depth.
+gw_sched_ready, gw_sched_delay  Every poison bit of a valid entry or a valid delay-line stage names
+                                a slot held by a live load (``a_poison_live``, against
+                                ``i_slot_live`` from ``gw_replay``, which is used by these
+                                assertions only).
+==============================  ====================================================================
 
-   * - Module
-     - Property
-   * - gw_sched_write
-     - Dispatch never writes more slots than there are free entries, and never
-       over a valid entry.
-   * - gw_sched_ready
-     - Each port grants at most one entry, which is waiting, ready, bound to
-       the port and, for DIV and FDIV, not held.
-   * - gw_sched_write
-     - Every valid entry is bound to exactly one port that its class can use.
-   * - gw_sched_select
-     - The age order of valid entries is antisymmetric and agrees with the
-       sequence order within each thread.
-   * - gw_sched_write
-     - The entries written in one cycle rise with the slot number.
-   * - gw_sched_write
-     - Every dispatch slot keeps the operand rules of its class: a
-       checkpoint only on a branch, source 2 only on FPU and FDIV and always
-       FP, and no FP destination on ALU, BRANCH, MUL and DIV.
-   * - gw_sched
-     - Releases plus kills reported for a thread never exceed its entries
-       that were valid in the previous cycle.
-   * - gw_sched
-     - The entries counted as released or killed are exactly those that left
-       the valid set in the previous cycle, and none is counted as both.
-   * - gw_sched_select
-     - At most one broadcast per port bus per cycle.
-   * - gw_sched_release
-     - Load release and retry name a valid, issued load entry.
-   * - gw_sched_ready
-     - ``i_clear_mask`` and ``i_cancel_mask`` never share a bit.
-   * - gw_sched_age
-     - At most one grant per port, and exactly one when the port has a
-       request.
-   * - gw_sched_wakeup
-     - No source ends a cycle ready with a cancelled bit or holding a cleared
-       bit (this also checks the dispatch inputs from ``gw_busy``), and no
-       source is written not ready with poison.
-   * - gw_sched_delay
-     - A delay line is written only into a free stage, with a delay from 1 to
-       the port's depth.
-   * - gw_sched_ready, gw_sched_delay
-     - Every poison bit of a valid entry or a valid delay-line stage names a
-       slot held by a live load (``a_poison_live``, against ``i_slot_live``
-       from ``gw_replay``, which is used by these assertions only).
-
-Size
-----
-
-The scheduler is sized by its 64 entries, its six ports and its eight tag
-buses. The unit alone at full size has 284,584 Yosys fine gates and 11,775
-flop bits before ABC (``make unit-sizes UNIT_BUILD=full SIZE_UNITS=gw_sched``).
-The structures below hold most of them. Their gates are attributed to RTL
-lines by the synthesis flow's structure report (``make
-unit-structures-gw_sched UNIT_BUILD=full``). ABC reduces them, so they show
-shares.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Structure
-     - Size
-     - Fine gates
-     - Reason
-   * - Entry read-out
-     - six 64-entry one-hot reads of the fields each port uses, and the
-       poison
-     - about 60,000
-     - Each port's issue register takes every field that its classes use
-       from the selected entry. The reads are AND-OR trees on the one-hot
-       grant. The report lists 32,384 of these gates on their line. The
-       others are among the gates that it lists without a source line,
-       whose number rose by 27,859 when the read-out was trimmed.
-   * - Wakeup compare
-     - 1,344 tag comparators of 9 bits, and the woken poison
-     - 43,264
-     - Sources 0 and 1 of 64 entries watch all 8 buses, and source 2 watches
-       the 5 buses that can carry an FP tag, all in the one-cycle loop.
-   * - Age matrix and pickers
-     - 2,016 flops, six 64-by-64 grant arrays, the store check
-     - 44,736
-     - One dispatch order is shared by all ports, and each port needs its
-       own oldest-ready grant in the select cycle (24,576). A load must see
-       every older store of its own thread, so each entry selects its
-       thread's 64 store bits (16,128).
-   * - Entry write
-     - 64 entries, each a choice of 4 slots
-     - about 27,000
-     - Free entries are taken from anywhere, so any slot can write any
-       entry. Ready and poison are settled per slot and then chosen like the
-       other fields.
-   * - Source poison
-     - 1,920 flops
-     -
-     - Each source keeps its own bits, because a cancel returns only the
-       sources that hold the cancelled bit to not ready.
-   * - Port counts
-     - 6 population counts of 64 bits, 6 flopped counts
-     -
-     - They feed the port binding one cycle later.
-   * - Delay lines
-     - 11 stages of 32 bits
-     -
-     - One stage per cycle of fixed latency on the ports that have one.
-
-The unit had 328,262 fine gates and 11,923 flop bits before its structures
-were fitted to their use (same commands). Three changes removed 43,678 gates
-and 148 flop bits:
-
-* The pair update of the age matrix no longer compares the dispatch slots of
-  two entries written in the same cycle (18,270 gates), because dispatch
-  writes the entries of a group in slot order.
-* Source 2 no longer compares against P0 to P2, and the buses of P0 to P2
-  drive their FP bit as zero, which took the wakeup compare and woken poison from 51,648
-  to 43,264 gates.
-* Each port reads out only the fields that its classes use, and the FP bit of
-  source 2 is not stored. This accounts for most of the other 17,024 gates
-  and for the flop bits.
-
-Banking the entries by dispatch slot (16 entries per slot) was not done. It
-would remove the choice of slot at every entry, but a slot whose bank is full
-would have to stall while other banks have room. The scheduler credits of
-``gw_acct`` count the 64 entries as one pool, so the stall would need credits
-per bank, taken in R1 before the slot of a micro-op is known, and a thread
-could no longer hold all 64 entries. The store check keeps its select of the
-thread's store bits, because any other form of the thread match costs as much
-per pair of entries.
-
-The delay lines first had three stages on every port. Leaving out the stages
-that no class writes (P0, P1 and the third stage of P2) took ``gw_sched_delay``
-from 3,451 to 2,127 generic cells. These figures come from Yosys generic
-synthesis of the module alone (``read_slang -D SYNTHESIS --ignore-assertions
--I rtl/cfg/full`` with the files of ``rtl/gw_full.f`` and ``--top
-gw_sched_delay``, with ``-G PORT_DEPTH=4064`` for the trimmed lines, then
-``synth -flatten`` and ``stat``).
+The entries are not banked by dispatch slot. Banking would remove the choice of
+slot at every entry, but a slot whose bank is full would stall while other
+banks have room, the credits of ``gw_acct`` would have to be kept per bank
+before the slot of a micro-op is known, and a thread could no longer hold all
+64 entries.

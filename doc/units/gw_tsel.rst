@@ -77,45 +77,26 @@ input port of the same cycle. The hint is held low while ``i_rst_n`` is low.
 Registers
 ---------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Width
-     - Reset
-     - Content
-   * - ``rq_uop_r[t][i]``
-     - ``NUM_THREADS x RQ_DEPTH`` micro-ops
-     - 0 for ``i < RENAME_WIDTH``, otherwise not reset
-     - queue entries, entry 0 is the head
-   * - ``rq_cnt_r[t]``
-     - ``RQ_CNT_W``
-     - 0
-     - valid entries
-   * - ``ready_r[t][s]``
-     - ``RENAME_WIDTH``
-     - ``~i_park[t]``
-     - decode ready before the reset gate
-   * - ``age_r[t]``
-     - ``STARVE_W``
-     - 0
-     - starvation age
-   * - ``starved_r[t]``
-     - 1
-     - 0
-     - age at or above ``starve_limit``
-   * - ``occ_less_r[a][b]``
-     - ``NUM_THREADS x NUM_THREADS``
-     - 0
-     - thread a had fewer scheduler entries than thread b
-   * - ``rr_ptr_r``
-     - ``THREAD_W``
-     - 0
-     - first thread in round-robin order
-   * - ``cap_fail_r[t]``
-     - 1
-     - 0
-     - ``i_cap_fail`` of the previous cycle
+====================  ====================  ==========================  ===========================
+Register              Width                 Reset                       Content
+====================  ====================  ==========================  ===========================
+``rq_uop_r[t][i]``    ``NUM_THREADS x       0 for ``i <                 queue entries, entry 0 is
+                      RQ_DEPTH`` micro-ops  RENAME_WIDTH``, otherwise   the head
+                                            not reset
+``rq_cnt_r[t]``       ``RQ_CNT_W``          0                           valid entries
+``ready_r[t][s]``     ``RENAME_WIDTH``      ``~i_park[t]``              decode ready before the
+                                                                        reset gate
+``age_r[t]``          ``STARVE_W``          0                           starvation age
+``starved_r[t]``      1                     0                           age at or above
+                                                                        ``starve_limit``
+``occ_less_r[a][b]``  ``NUM_THREADS x       0                           thread a had fewer
+                      NUM_THREADS``                                     scheduler entries than
+                                                                        thread b
+``rr_ptr_r``          ``THREAD_W``          0                           first thread in round-robin
+                                                                        order
+``cap_fail_r[t]``     1                     0                           ``i_cap_fail`` of the
+                                                                        previous cycle
+====================  ====================  ==========================  ===========================
 
 The four head entries of each queue are reset although their valid count is
 zero after reset. R1 reads them in every cycle, and in a netlist started from
@@ -126,41 +107,17 @@ reach a head after they are written.
 Assertions
 ----------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Assertion
-     - Checks
-   * - ``a_dec_valid_prefix``
-     - decode valid slots form a prefix (a neighbor contract)
-   * - ``a_dec_ready_prefix``
-     - ready slots form a prefix
-   * - ``a_queue_bound``
-     - the count never exceeds ``RQ_DEPTH``
-   * - ``a_no_overflow``
-     - the transfers of a cycle always fit behind the remaining entries
-   * - ``a_take_bound``
-     - ``i_take`` is zero for a thread that is not eligible and never exceeds
-       the count
-   * - ``a_quiet_in_reset``
-     - ready and the fetch gate are low while reset is asserted
-   * - ``a_parked_not_ready``
-     - ready is low in the cycle after ``i_park`` was high
-   * - ``a_flush_empties``
-     - the queue is empty after a flush cycle
-   * - ``a_order_complete``
-     - every thread appears in ``o_prio_order``
-
-Area
-----
-
-Cell counts are generic Yosys cells of the unit synthesized alone at full
-size, from the repository root::
-
-  yosys -p "read_slang -D SYNTHESIS --ignore-assertions -I rtl/cfg/full \
-    FILES --top UNIT; synth -top UNIT; stat"
-
-where ``FILES`` are the files of ``rtl/gw_full.f`` without ``gw_top.sv``. The
-unit has 28,349 cells. The rename queues hold 32 entries of 87 bits, and
-each thread's four head entries are read out of its eight entries every
-cycle.
+======================  ============================================================================
+Assertion               Checks
+======================  ============================================================================
+``a_dec_valid_prefix``  decode valid slots form a prefix (a neighbor contract)
+``a_dec_ready_prefix``  ready slots form a prefix
+``a_queue_bound``       the count never exceeds ``RQ_DEPTH``
+``a_no_overflow``       the transfers of a cycle always fit behind the remaining entries
+``a_take_bound``        ``i_take`` is zero for a thread that is not eligible and never exceeds the
+                        count
+``a_quiet_in_reset``    ready and the fetch gate are low while reset is asserted
+``a_parked_not_ready``  ready is low in the cycle after ``i_park`` was high
+``a_flush_empties``     the queue is empty after a flush cycle
+``a_order_complete``    every thread appears in ``o_prio_order``
+======================  ============================================================================
