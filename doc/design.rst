@@ -12,64 +12,36 @@ Every size is a parameter of ``gw_pkg``. The package reads a configuration
 header (``rtl/cfg/full/gw_cfg.svh`` or ``rtl/cfg/small/gw_cfg.svh``), which is
 chosen by the file list (``rtl/gw_full.f`` or ``rtl/gw_small.f``).
 
-.. list-table:: Build sizes
-   :header-rows: 1
+.. table:: Build sizes
 
-   * - Parameter
-     - Full build
-     - Small build
-   * - ``NUM_THREADS``
-     - 4
-     - 2
-   * - ``ARCH_REGS`` (per file)
-     - 32
-     - 8
-   * - ``INT_PREGS`` / ``FP_PREGS``
-     - 256 / 192
-     - 24 / 24
-   * - ``ROB_ENTRIES`` (4 banks)
-     - 192
-     - 16
-   * - ``SCHED_ENTRIES``
-     - 64
-     - 8
-   * - ``NUM_CHECKPOINTS``
-     - 16
-     - 4
-   * - ``LQ_ENTRIES`` / ``SQ_ENTRIES``
-     - 64 / 48
-     - 8 / 8
-   * - ``SEQ_W``
-     - 9
-     - 6
+   ===============================  ==========  ===========
+   Parameter                        Full build  Small build
+   ===============================  ==========  ===========
+   ``NUM_THREADS``                  4           2
+   ``ARCH_REGS`` (per file)         32          8
+   ``INT_PREGS`` / ``FP_PREGS``     256 / 192   24 / 24
+   ``ROB_ENTRIES`` (4 banks)        192         16
+   ``SCHED_ENTRIES``                64          8
+   ``NUM_CHECKPOINTS``              16          4
+   ``LQ_ENTRIES`` / ``SQ_ENTRIES``  64 / 48     8 / 8
+   ``SEQ_W``                        9           6
+   ===============================  ==========  ===========
 
 Pipeline
 --------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Units
-     - Work
-   * - queue
-     - gw_tsel
-     - Decode writes each thread's rename queue of 8 entries. Ready is a
-       register computed from the free count and the park input.
-   * - R1
-     - gw_tsel, gw_acct, gw_freelist, gw_rob
-     - Thread order from flops, share sizing against caps and pools, group
-       assembly, resource allocation at the end of the cycle.
-   * - R2
-     - gw_rat
-     - Map read results with bypass, map writes, checkpoint snapshots.
-   * - DS
-     - gw_rat (stage register), gw_rob, gw_sched, gw_busy
-     - Reorder buffer entry completion of the write, scheduler entry write,
-       ready lookup.
-   * - select
-     - gw_sched
-     - One picker per port, issue register, wakeup broadcast.
+======  ==========================  ===============================================================
+Stage   Units                       Work
+======  ==========================  ===============================================================
+queue   gw_tsel                     Decode writes each thread's rename queue of 8 entries. Ready is
+                                    a register computed from the free count and the park input.
+R1      gw_tsel, gw_acct,           Thread order from flops, share sizing against caps and pools,
+        gw_freelist, gw_rob         group assembly, resource allocation at the end of the cycle.
+R2      gw_rat                      Map read results with bypass, map writes, checkpoint snapshots.
+DS      gw_rat (stage register),    Reorder buffer entry completion of the write, scheduler entry
+        gw_rob, gw_sched, gw_busy   write, ready lookup.
+select  gw_sched                    One picker per port, issue register, wakeup broadcast.
+======  ==========================  ===============================================================
 
 A micro-op in R1 in cycle c is in R2 in c+1, in DS in c+2 and can be selected
 in c+3. It appears on its issue port in the cycle after it is selected.
@@ -99,27 +71,28 @@ slots ``0..n1-1`` and the second thread's in ``n1..n1+n2-1`` (``second`` set).
 Each valid ``r1_slot`` carries the decoded fields and the resources allocated
 to it:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Source
-   * - ``seq``
-     - ``seq_next`` of the thread plus the position within its share
-   * - ``int_dst``, ``fp_dst``
-     - destination valid, no decode exception, and for integer not ``x0``
-   * - ``is_load``, ``is_store``, ``needs_sched``, ``takes_ckpt``
-     - class and checkpoint request, all cleared by a decode exception
-       (``needs_sched`` is set for every micro-op without one)
-   * - ``preg``, ``offer``
-     - the k-th integer (or FP) destination of the group takes pre-selected
-       register k of ``gw_freelist``, and ``offer`` is k
-   * - ``rob``
-     - bank ``seq mod 4``, row from ``gw_rob``'s pre-selected row 0 of that
-       bank, or row 1 when the first thread of the group already uses the bank
-   * - ``ckpt``
-     - the k-th checkpoint request of the group takes pre-selected checkpoint k
-       of ``gw_acct``
+==========================================================  ========================================
+Field                                                       Source
+==========================================================  ========================================
+``seq``                                                     ``seq_next`` of the thread plus the
+                                                            position within its share
+``int_dst``, ``fp_dst``                                     destination valid, no decode exception,
+                                                            and for integer not ``x0``
+``is_load``, ``is_store``, ``needs_sched``, ``takes_ckpt``  class and checkpoint request, all
+                                                            cleared by a decode exception
+                                                            (``needs_sched`` is set for every
+                                                            micro-op without one)
+``preg``, ``offer``                                         the k-th integer (or FP) destination of
+                                                            the group takes pre-selected register k
+                                                            of ``gw_freelist``, and ``offer`` is k
+``rob``                                                     bank ``seq mod 4``, row from
+                                                            ``gw_rob``'s pre-selected row 0 of that
+                                                            bank, or row 1 when the first thread of
+                                                            the group already uses the bank
+``ckpt``                                                    the k-th checkpoint request of the group
+                                                            takes pre-selected checkpoint k of
+                                                            ``gw_acct``
+==========================================================  ========================================
 
 The grant is built for a short path from the queue heads to the slots.
 ``gw_acct`` forms each thread's headroom under every cap and each pool from
@@ -215,38 +188,27 @@ applied event drives ``flush[t]`` (``valid``, ``full``, boundary ``seq``,
 ``ckpt``). At most two mispredicts are applied per cycle, and each also drives
 one ``restore`` port with its thread and checkpoint.
 
-.. list-table:: Work done at the end of the flush cycle
-   :header-rows: 1
+.. table:: Work done at the end of the flush cycle
 
-   * - Unit
-     - Mispredict of checkpoint k (thread t)
-     - Full flush of thread t (trap or park)
-   * - gw_tsel
-     - empty the rename queue
-     - empty the rename queue
-   * - gw_rat
-     - speculative maps from snapshot k, kill R2 and DS of t
-     - speculative maps from the committed maps after this cycle's commit
-       writes, kill R2 and DS of t
-   * - gw_freelist
-     - free mask k, clear mask k from the in-flight mask of t and from every
-       other allocation mask
-     - free the in-flight mask of t after this cycle's commit, clear it
-   * - gw_acct
-     - allocation pointers from checkpoint k, free k and every younger
-       checkpoint of t
-     - allocation pointers from the commit pointers after this cycle's commit,
-       free every checkpoint of t
-   * - gw_rob
-     - free t's entries younger than the branch, tails from checkpoint k,
-       recompute chain emptiness
-     - free every uncommitted entry of t, recompute chain emptiness
-   * - gw_sched
-     - kill t's entries younger than the branch
-     - kill every entry of t
-   * - gw_replay
-     - forget shadow slots of killed loads
-     - forget shadow slots of t's loads
+   ===========  =========================================  ===========================================
+   Unit         Mispredict of checkpoint k (thread t)      Full flush of thread t (trap or park)
+   ===========  =========================================  ===========================================
+   gw_tsel      empty the rename queue                     empty the rename queue
+   gw_rat       speculative maps from snapshot k, kill R2  speculative maps from the committed maps
+                and DS of t                                after this cycle's commit writes, kill R2
+                                                           and DS of t
+   gw_freelist  free mask k, clear mask k from the         free the in-flight mask of t after this
+                in-flight mask of t and from every other   cycle's commit, clear it
+                allocation mask
+   gw_acct      allocation pointers from checkpoint k,     allocation pointers from the commit
+                free k and every younger checkpoint of t   pointers after this cycle's commit, free
+                                                           every checkpoint of t
+   gw_rob       free t's entries younger than the branch,  free every uncommitted entry of t,
+                tails from checkpoint k, recompute chain   recompute chain emptiness
+                emptiness
+   gw_sched     kill t's entries younger than the branch   kill every entry of t
+   gw_replay    forget shadow slots of killed loads        forget shadow slots of t's loads
+   ===========  =========================================  ===========================================
 
 Every micro-op of t in R2 and DS is younger than any branch that can resolve,
 so a mispredict kills them all. A correct resolution frees its checkpoint at
@@ -297,33 +259,19 @@ reorder buffer head has been a missed load for more than ``MISS_DELAY``
 cycles, and for ``MISS_HOLD`` cycles after the head moves on. When every
 unparked thread but one is held, that one runs uncapped.
 
-.. list-table:: Structures under a cap (``res_e``)
-   :header-rows: 1
+.. table:: Structures under a cap (``res_e``)
 
-   * - Index
-     - Structure
-     - Size compared with the cap
-   * - 0
-     - integer registers
-     - ``INT_PREGS - 1 - NUM_THREADS * (ARCH_REGS - 1)``
-   * - 1
-     - FP registers
-     - ``FP_PREGS - NUM_THREADS * ARCH_REGS``
-   * - 2
-     - reorder buffer
-     - ``ROB_ENTRIES``
-   * - 3
-     - scheduler
-     - ``SCHED_ENTRIES``
-   * - 4
-     - load queue
-     - ``LQ_ENTRIES``
-   * - 5
-     - store queue
-     - ``SQ_ENTRIES``
-   * - 6
-     - checkpoints
-     - ``NUM_CHECKPOINTS``
+   =====  =================  =================================================
+   Index  Structure          Size compared with the cap
+   =====  =================  =================================================
+   0      integer registers  ``INT_PREGS - 1 - NUM_THREADS * (ARCH_REGS - 1)``
+   1      FP registers       ``FP_PREGS - NUM_THREADS * ARCH_REGS``
+   2      reorder buffer     ``ROB_ENTRIES``
+   3      scheduler          ``SCHED_ENTRIES``
+   4      load queue         ``LQ_ENTRIES``
+   5      store queue        ``SQ_ENTRIES``
+   6      checkpoints        ``NUM_CHECKPOINTS``
+   =====  =================  =================================================
 
 Unit signals
 ------------

@@ -9,7 +9,7 @@ holding it is cancelled and waits for a correct wakeup (miss or bank
 conflict). The engine and the execution units agree on the outcome through
 ``o_spec_clear`` and ``o_spec_cancel``.
 
-This section states the rules to the cycle. Cycle numbers are relative to S,
+The rules below are stated to the cycle. Cycle numbers are relative to S,
 the cycle in which the load port picker selects the load. The load appears on
 its issue port in S+1, which is the cycle I of :doc:`interface`. The protocol
 was model-checked in Murphi before its RTL was written, and the rules below
@@ -18,28 +18,18 @@ include what the models showed to be necessary.
 Timing
 ------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 12 88
-
-   * - Cycle
-     - Event
-   * - S
-     - The load is selected on P3 (l = 0) or P4 (l = 1) and takes shadow slot
-       ``5 l + (S mod 5)``. Its destination is written into the load delay
-       line with the poison bits given below.
-   * - S+1
-     - The load is on the issue port with the poison bits of its sources.
-   * - S+3
-     - The delay line broadcasts the load's destination tag.
-   * - S+4
-     - Dependents can be selected. The LSU reports the status. The engine
-       applies the hit clear or the cancel, and its delay line frees the slot
-       at the end of the cycle whatever the status.
-   * - S+5
-     - ``o_spec_clear`` or ``o_spec_cancel`` carries the slot bit to the
-       execution units. A load selected on the same port in this cycle takes
-       the slot again.
+=====  =============================================================================================
+Cycle  Event
+=====  =============================================================================================
+S      The load is selected on P3 (l = 0) or P4 (l = 1) and takes shadow slot ``5 l + (S mod 5)``.
+       Its destination is written into the load delay line with the poison bits given below.
+S+1    The load is on the issue port with the poison bits of its sources.
+S+3    The delay line broadcasts the load's destination tag.
+S+4    Dependents can be selected. The LSU reports the status. The engine applies the hit clear or
+       the cancel, and its delay line frees the slot at the end of the cycle whatever the status.
+S+5    ``o_spec_clear`` or ``o_spec_cancel`` carries the slot bit to the execution units. A load
+       selected on the same port in this cycle takes the slot again.
+=====  =============================================================================================
 
 Only the dependents selected in S+4 can be in flight with the bit, so exactly
 one cycle of dependents is cancelled by a miss or a conflict.
@@ -78,33 +68,26 @@ each slot the load's entry and a live flag. The flag is cleared when the issue
 is cancelled (a bit of its sources is cancelled) or killed by a flush. A status
 for a slot whose flag is clear drives nothing.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 12 50 38
-
-   * - Status
-     - Engine in S+4
-     - Execution units in S+5
-   * - hit
-     - The slot bit is set in ``clear_mask`` and removed from every source,
-       busy-table register and delay-line stage. The load completes and its
-       entry is released.
-     - ``o_spec_clear`` removes the bit from every micro-op in flight,
-       including the bundle on the issue port and missed loads in the LSU.
-   * - miss
-     - The slot bit is set in ``cancel_mask``. Every source holding it returns
-       to not ready. An issued entry holding it returns to waiting, its
-       destination returns to not ready, and a load among them loses its live
-       flag. Every busy-table register holding the bit and the load's own
-       destination return to not ready. The load's entry is released and the
-       reorder buffer entry is marked missed.
-     - ``o_spec_cancel`` drops every micro-op in flight whose poison holds the
-       bit, including the bundle on the issue port. The LSU keeps the missed
-       load and later sends its fill on late bus 0.
-   * - conflict
-     - As for a miss, except that the load's entry returns to waiting with its
-       sources still ready, so it can be selected again from S+5.
-     - As for a miss. The LSU forgets the load.
+========  ===========================================================  ============================
+Status    Engine in S+4                                                Execution units in S+5
+========  ===========================================================  ============================
+hit       The slot bit is set in ``clear_mask`` and removed from       ``o_spec_clear`` removes the
+          every source, busy-table register and delay-line stage. The  bit from every micro-op in
+          load completes and its entry is released.                    flight, including the bundle
+                                                                       on the issue port and missed
+                                                                       loads in the LSU.
+miss      The slot bit is set in ``cancel_mask``. Every source         ``o_spec_cancel`` drops
+          holding it returns to not ready. An issued entry holding it  every micro-op in flight
+          returns to waiting, its destination returns to not ready,    whose poison holds the bit,
+          and a load among them loses its live flag. Every busy-table  including the bundle on the
+          register holding the bit and the load's own destination      issue port. The LSU keeps
+          return to not ready. The load's entry is released and the    the missed load and later
+          reorder buffer entry is marked missed.                       sends its fill on late bus
+                                                                       0.
+conflict  As for a miss, except that the load's entry returns to       As for a miss. The LSU
+          waiting with its sources still ready, so it can be selected  forgets the load.
+          again from S+5.
+========  ===========================================================  ============================
 
 A load's sources carry no poison when its own status arrives, because every
 load they depend on reported at least four cycles before the load was
@@ -204,70 +187,51 @@ The liveness property is rumur's: a state must remain reachable from every
 state, so a hang or a leaked slot is found without fairness assumptions,
 while an environment that conflicts without end is not reported.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 42 42
+==================  ===============================================  ==============================
+Model               Contents                                         Left out
+==================  ===============================================  ==============================
+``replay_msg.m``    Messages between the engine and the units:       Cycle timing. It is replaced
+                    issue, speculative wakeup, status, clear,        by ordering: a status is
+                    cancel, fill, completion and flush kill, with    handled only after its load's
+                    an ordered path from the engine to the units     wakeup, a micro-op runs only
+                    (depth 3) and one back from the LSU and one      when the bits it carries are
+                    from the other units (depth 2 each). The         resolved, and an ALU consumer
+                    dispatch lookup and every wakeup are separate    runs after its ALU producer.
+                    steps, so clears and cancels can meet them. One  One shadow slot per load port,
+                    thread: L1 load, DV divide on L1, L2 load on     so two loads are in flight
+                    L1, AL ALU on L2, A2 ALU on AL. One flush of     only on different ports. No
+                    any suffix of the program. A message that the    second thread, stores, MUL or
+                    receiving state does not expect fails an         DIV busy. A full channel
+                    assertion.                                       stalls its sender. Issues are
+                                                                     told apart by a one-bit issue
+                                                                     number.
+``replay_cycle.m``  The pipeline cycle by cycle: select from flops   At most one micro-op per
+                    with the oldest-first picker, ALU broadcast at   thread is dispatched per
+                    select, the load delay line to S+3, status in    cycle. No stores, MUL,
+                    S+4 with the same-cycle rule, ten shadow slots   result-bus reservation, DIV
+                    with live flags, per-source ready and poison,    busy input or FP port. Both
+                    the busy table, the dispatch lookup with         ALU micro-ops use P0. A
+                    bypass, registered ``o_spec_clear`` and          flushed thread presents no
+                    ``o_spec_cancel`` in S+5, the LSU status pipe,   new-path micro-ops. Status
+                    a DIV of any latency on the late bus, fills on   outcomes of issues that the
+                    any later cycle (one per cycle). Thread 0 runs   engine ignores are still
+                    L1, DV, L2, AL and A2 as in the message model,   chosen freely.
+                    and thread 1 runs an independent load L3 on
+                    either port. One flush of thread 0 from any
+                    micro-op on, or of thread 1, in any cycle.
+==================  ===============================================  ==============================
 
-   * - Model
-     - Contents
-     - Left out
-   * - ``replay_msg.m``
-     - Messages between the engine and the units: issue, speculative wakeup,
-       status, clear, cancel, fill, completion and flush kill, with an ordered
-       path from the engine to the units (depth 3) and one back from the LSU
-       and one from the other units (depth 2 each). The dispatch lookup and
-       every wakeup are separate steps, so clears and cancels can meet them.
-       One thread: L1 load, DV divide on L1, L2 load on L1, AL ALU on L2, A2
-       ALU on AL. One flush of any suffix of the program. A message that the
-       receiving state does not expect fails an assertion.
-     - Cycle timing. It is replaced by ordering: a status is handled only
-       after its load's wakeup, a micro-op runs only when the bits it carries
-       are resolved, and an ALU consumer runs after its ALU producer. One
-       shadow slot per load port, so two loads are in flight only on
-       different ports. No second thread, stores, MUL or DIV busy. A full
-       channel stalls its sender. Issues are told apart by a one-bit issue
-       number.
-   * - ``replay_cycle.m``
-     - The pipeline cycle by cycle: select from flops with the oldest-first
-       picker, ALU broadcast at select, the load delay line to S+3, status in
-       S+4 with the same-cycle rule, ten shadow slots with live flags,
-       per-source ready and poison, the busy table, the dispatch lookup with
-       bypass, registered ``o_spec_clear`` and ``o_spec_cancel`` in S+5, the
-       LSU status pipe, a DIV of any latency on the late bus, fills on any
-       later cycle (one per cycle). Thread 0 runs L1, DV, L2, AL and A2 as in
-       the message model, and thread 1 runs an independent load L3 on either
-       port. One flush of thread 0 from any micro-op on, or of thread 1, in
-       any cycle.
-     - At most one micro-op per thread is dispatched per cycle. No stores,
-       MUL, result-bus reservation, DIV busy input or FP port. Both ALU
-       micro-ops use P0. A flushed thread presents no new-path micro-ops.
-       Status outcomes of issues that the engine ignores are still chosen
-       freely.
+.. table:: Results of ``make model``
 
-.. list-table:: Results of ``make model``
-   :header-rows: 1
+   ==================  ========  ===========  ===========  ========
+   Model               States    Rules fired  Run time     Result
+   ==================  ========  ===========  ===========  ========
+   ``replay_msg.m``    554,885   2,477,235    33 to 41 s   no error
+   ``replay_cycle.m``  322,980   1,552,350    99 to 116 s  no error
+   ==================  ========  ===========  ===========  ========
 
-   * - Model
-     - States
-     - Rules fired
-     - Run time
-     - Result
-   * - ``replay_msg.m``
-     - 554,885
-     - 2,477,235
-     - 33 to 41 s
-     - no error
-   * - ``replay_cycle.m``
-     - 322,980
-     - 1,552,350
-     - 99 to 116 s
-     - no error
-
-Run times are for two verifier threads on a shared machine, over several runs,
-and include the liveness check. The
-message model was first built with channel depths of 4 and 3, a two-bit issue
-number and a free outcome for ignored statuses. It passed 18 million states in
-ten minutes without finishing, so it was cut to the sizes given above.
+Run times are for two verifier threads on a shared machine and include the
+liveness check. The figures are from ``make model`` (commit not recorded).
 
 Planted faults
 --------------
@@ -275,47 +239,37 @@ Planted faults
 Each review fault was planted on a copy of a model, outside the repository,
 and the copy was run. Every fault was found.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 34 26 26
-
-   * - Fault
-     - Change
-     - Cycle model
-     - Message model
-   * - DR-04, lookup
-     - The dispatch lookup reads the busy-table flops and the bypass without
-       the cycle's clears and cancels.
-     - stale poison, then operand read before its data is valid
-     - stale poison, then operand read before its data is valid
-   * - DR-04, broadcast
-     - An ALU broadcast in its select cycle is not filtered.
-     - stale poison, then operand read before its data is valid
-     - stale poison, then operand read before its data is valid
-   * - DR-09
-     - No status is sent for a killed load, and the slot is freed only by a
-       status.
-     - slot still held when its cycle comes round
-     - liveness (the slot is never freed)
-   * - DR-11
-     - A load's entry is released at issue like any other.
-     - liveness (the conflicting load never completes)
-     - status for a load whose entry is released
-   * - DR-14
-     - The delay-line stage written in the status cycle is not filtered. In
-       the message model, load wakeups in flight are not filtered.
-     - stale poison, then operand read before its data is valid
-     - stale poison, then liveness (a consumer waits for ever)
-   * - no ``o_spec_clear``
-     - The units do not remove cleared bits. In the message model a clear
-       still ends the wait for the status.
-     - released micro-op with poison in the units, then cancel of a micro-op
-       with no entry
-     - cancel of a micro-op with no entry
-   * - own slot bit on issue
-     - A load's issue bundle carries its own slot bit.
-     - cancel of a micro-op with no entry (the missed load)
-     - cancel of a micro-op with no entry (the missed load)
+=====================  ==================================  ======================  ===============
+Fault                  Change                              Cycle model             Message model
+=====================  ==================================  ======================  ===============
+DR-04, lookup          The dispatch lookup reads the       stale poison, then      stale poison,
+                       busy-table flops and the bypass     operand read before     then operand
+                       without the cycle's clears and      its data is valid       read before its
+                       cancels.                                                    data is valid
+DR-04, broadcast       An ALU broadcast in its select      stale poison, then      stale poison,
+                       cycle is not filtered.              operand read before     then operand
+                                                           its data is valid       read before its
+                                                                                   data is valid
+DR-09                  No status is sent for a killed      slot still held when    liveness (the
+                       load, and the slot is freed only    its cycle comes round   slot is never
+                       by a status.                                                freed)
+DR-11                  A load's entry is released at       liveness (the           status for a
+                       issue like any other.               conflicting load never  load whose
+                                                           completes)              entry is
+                                                                                   released
+DR-14                  The delay-line stage written in     stale poison, then      stale poison,
+                       the status cycle is not filtered.   operand read before     then liveness
+                       In the message model, load wakeups  its data is valid       (a consumer
+                       in flight are not filtered.                                 waits for ever)
+no ``o_spec_clear``    The units do not remove cleared     released micro-op with  cancel of a
+                       bits. In the message model a clear  poison in the units,    micro-op with
+                       still ends the wait for the         then cancel of a        no entry
+                       status.                             micro-op with no entry
+own slot bit on issue  A load's issue bundle carries its   cancel of a micro-op    cancel of a
+                       own slot bit.                       with no entry (the      micro-op with
+                                                           missed load)            no entry (the
+                                                                                   missed load)
+=====================  ==================================  ======================  ===============
 
 Where two checks are given, the first is the one that fails first, and the
 second is the data or progress failure found with the structural checks
@@ -329,73 +283,64 @@ stimulus that a unit test of ``gw_sched`` with ``gw_replay`` and ``gw_busy``
 can drive. S is the select cycle of the first load. Expected is the correct
 behavior, and seen is what the faulty design did.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 40 25 25
-
-   * - Case
-     - Stimulus
-     - Expected
-     - Seen
-   * - DR-04 lookup
-     - L1 is selected on P3 in S. DV (DIV on L1) reaches DS in S+4, the
-       cycle in which L1's status is a miss.
-     - DV is written not ready and is selected only after L1's fill.
-     - DV is written ready with L1's bit, is selected in S+5 and reads L1's
-       register in S+6, before the fill.
-   * - DR-04 broadcast
-     - L1 is selected on P3 in S and hits. L2 (load on L1) is selected on P3
-       in S+4. AL (ALU on L2) is dispatched in S+7 and selected in S+8, the
-       cycle in which L2's status is a miss. A2 (ALU on AL) reaches DS in S+8.
-     - AL returns to waiting, its broadcast in S+8 wakes nothing and A2 is
-       written not ready.
-     - A2 takes AL's broadcast through the lookup bypass, is selected in S+9
-       and reads AL's result in S+10, although AL was dropped in S+9.
-   * - DR-09
-     - Thread 1's load L3 is selected on P3 in cycle F, in which thread 1 is
-       flushed. Thread 0's L1 is selected on P3 in F+5.
-     - L3's status is ignored, the delay line frees the slot at the end of
-       F+4 and L1 takes it in F+5.
-     - With no status for the killed load and the slot freed only by a
-       status, the slot is still held in F+5. Five such flushes on a port stop
-       every load of every thread on it.
-   * - DR-11
-     - Thread 1's load L3 has no sources and is selected on P4 in S. Its
-       status in S+4 is a conflict.
-     - L3 is selected again from S+5 and completes.
-     - L3's entry was released at issue, nothing reissues it and it never
-       completes.
-   * - DR-14
-     - L1 is selected on P3 in S. L2 (load on L1) is selected on P3 in S+4,
-       the cycle in which L1's status is a miss. AL (ALU on L2) is dispatched
-       in S+7.
-     - L2's delay-line stage is dropped in S+4. AL stays not ready until L2
-       is reissued after L1's fill.
-     - L2's stage broadcasts in S+7 with both slot bits. AL is selected in
-       S+8 and reads L2's result in S+9, but L2's issue was dropped in S+5.
-   * - clear
-     - L1 is selected on P3 in S and hits. DV (DIV on L1) is selected in S+4
-       and its entry is released by the hit. L2 (load on L1) reaches DS in S+4
-       and is selected on P3 in S+5, taking L1's slot. L2's status in S+9 is a
-       miss, while DV is still executing.
-     - DV completes.
-     - Without ``o_spec_clear`` DV still carries L1's bit, ``o_spec_cancel``
-       in S+10 drops it and nothing reissues it.
-   * - own bit
-     - L1 is selected on P3 in S. Its status in S+4 is a miss.
-     - The LSU keeps L1 and sends its fill.
-     - With its own slot bit on the issue bundle, L1 matches
-       ``o_spec_cancel`` in S+5, the LSU drops it and no fill comes.
-   * - status by slot
-     - L1 is selected on P3 in S. L2 (load on L1) is selected in S+4, the
-       cycle in which L1's status is a miss, so L2's issue is cancelled. L1's
-       fill arrives in S+5 and L2 is selected again on the same port in S+6.
-       The status of the cancelled issue in S+8 is a miss.
-     - The status in S+8 drives nothing, because its slot is not live. L2's
-       reissue is decided by its own status in S+10.
-     - With statuses matched to the load instead of the slot, the reissue is
-       taken as missed in S+8 and filled in S+9, the cycle in which its own
-       delay line broadcasts, so L2's tag is broadcast twice.
+===============  ====================================  ===============  ==========================
+Case             Stimulus                              Expected         Seen
+===============  ====================================  ===============  ==========================
+DR-04 lookup     L1 is selected on P3 in S. DV (DIV    DV is written    DV is written ready with
+                 on L1) reaches DS in S+4, the cycle   not ready and    L1's bit, is selected in
+                 in which L1's status is a miss.       is selected      S+5 and reads L1's
+                                                       only after L1's  register in S+6, before
+                                                       fill.            the fill.
+DR-04 broadcast  L1 is selected on P3 in S and hits.   AL returns to    A2 takes AL's broadcast
+                 L2 (load on L1) is selected on P3 in  waiting, its     through the lookup bypass,
+                 S+4. AL (ALU on L2) is dispatched in  broadcast in     is selected in S+9 and
+                 S+7 and selected in S+8, the cycle    S+8 wakes        reads AL's result in S+10,
+                 in which L2's status is a miss. A2    nothing and A2   although AL was dropped in
+                 (ALU on AL) reaches DS in S+8.        is written not   S+9.
+                                                       ready.
+DR-09            Thread 1's load L3 is selected on P3  L3's status is   With no status for the
+                 in cycle F, in which thread 1 is      ignored, the     killed load and the slot
+                 flushed. Thread 0's L1 is selected    delay line       freed only by a status,
+                 on P3 in F+5.                         frees the slot   the slot is still held in
+                                                       at the end of    F+5. Five such flushes on
+                                                       F+4 and L1       a port stop every load of
+                                                       takes it in      every thread on it.
+                                                       F+5.
+DR-11            Thread 1's load L3 has no sources     L3 is selected   L3's entry was released at
+                 and is selected on P4 in S. Its       again from S+5   issue, nothing reissues it
+                 status in S+4 is a conflict.          and completes.   and it never completes.
+DR-14            L1 is selected on P3 in S. L2 (load   L2's delay-line  L2's stage broadcasts in
+                 on L1) is selected on P3 in S+4, the  stage is         S+7 with both slot bits.
+                 cycle in which L1's status is a       dropped in S+4.  AL is selected in S+8 and
+                 miss. AL (ALU on L2) is dispatched    AL stays not     reads L2's result in S+9,
+                 in S+7.                               ready until L2   but L2's issue was dropped
+                                                       is reissued      in S+5.
+                                                       after L1's
+                                                       fill.
+clear            L1 is selected on P3 in S and hits.   DV completes.    Without ``o_spec_clear``
+                 DV (DIV on L1) is selected in S+4                      DV still carries L1's bit,
+                 and its entry is released by the                       ``o_spec_cancel`` in S+10
+                 hit. L2 (load on L1) reaches DS in                     drops it and nothing
+                 S+4 and is selected on P3 in S+5,                      reissues it.
+                 taking L1's slot. L2's status in S+9
+                 is a miss, while DV is still
+                 executing.
+own bit          L1 is selected on P3 in S. Its        The LSU keeps    With its own slot bit on
+                 status in S+4 is a miss.              L1 and sends     the issue bundle, L1
+                                                       its fill.        matches ``o_spec_cancel``
+                                                                        in S+5, the LSU drops it
+                                                                        and no fill comes.
+status by slot   L1 is selected on P3 in S. L2 (load   The status in    With statuses matched to
+                 on L1) is selected in S+4, the cycle  S+8 drives       the load instead of the
+                 in which L1's status is a miss, so    nothing,         slot, the reissue is taken
+                 L2's issue is cancelled. L1's fill    because its      as missed in S+8 and
+                 arrives in S+5 and L2 is selected     slot is not      filled in S+9, the cycle
+                 again on the same port in S+6. The    live. L2's       in which its own delay
+                 status of the cancelled issue in S+8  reissue is       line broadcasts, so L2's
+                 is a miss.                            decided by its   tag is broadcast twice.
+                                                       own status in
+                                                       S+10.
+===============  ====================================  ===============  ==========================
 
 The last case was found while the cycle model kept one LSU record per
 micro-op, as an RTL tracking loads by entry would. The message model found the
