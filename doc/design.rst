@@ -94,15 +94,8 @@ Field                                                       Source
                                                             ``gw_acct``
 ==========================================================  ========================================
 
-The grant is built for a short path from the queue heads to the slots.
-``gw_acct`` forms each thread's headroom under every cap and each pool from
-registered state, as a thermometer of at most five bits, so each check of a
-prefix is a select of one headroom bit by its demand. The second share is
-checked for every possible first thread and first share length in parallel,
-and the first thread's one-hot choice selects the result. Each slot is an OR
-of precomputed sources under one-hot select bits. ``gw_freelist`` updates its
-vectors through the offer index of each slot and offers decoded from its flops,
-without comparing or decoding register numbers behind the grant.
+The grant is built from registered state only, so the path from the queue
+heads to the slots stays short (see :doc:`units/gw_acct`).
 
 Every resource is allocated at the end of R1 by the unit that owns it:
 ``gw_freelist`` removes the registers from its free vectors and adds them to

@@ -28,23 +28,13 @@ check, an RTL assertion, a hang or the cycle limit ends it with FAIL.
 Structure
 ---------
 
-================================  ===================================================
-File                              Role
-================================  ===================================================
-``tb_ports.h``, ``.cc``           field layout of every port struct
-``tb_program.h``, ``.cc``         random programs and their expected values
-``tb_iss.h``, ``.cc``             programs from commit logs, decoded by ``rv_decode``
-``tb_env.h``, ``.cc``             decode, execution, LSU and branch models, register
-                                  file, reference model
-``tb_run.cc``                     reset, cycle order, APB driver, watchdog,
-                                  measurements
-``tb_invariants.h``, ``.cc``      every-cycle checks
-``tb_caps.h``, ``.cc``            climber, register and miss-hold model of the caps
-``tb_directed.h``, ``.cc``        hooks and checks of the directed tests
-``tb_length.h``, ``.cc``          ends the programs after ``--run-cycles``
-``tb_main.cc``                    test settings and command line
-``top_runs.py``, ``runs.mk``      parallel runs, cycle totals, run lists, soak
-================================  ===================================================
+The harness in ``dv/harness`` has the port layout (``tb_ports``), the random
+and log programs (``tb_program``, ``tb_iss`` with ``rv_decode``), the neighbor
+and reference models (``tb_env``), the cycle loop, APB driver and measurements
+(``tb_run.cc``), the every-cycle checks (``tb_invariants``), the cap model
+(``tb_caps``), the directed tests (``tb_directed``), the stream length
+(``tb_length``) and the command line (``tb_main.cc``). ``top_runs.py`` and
+``runs.mk`` run the lists of runs.
 
 A cycle runs in a fixed order. The outputs are read first, because every
 output except ``o_prdata``, ``o_pslverr`` and ``o_pready`` comes from flops or
