@@ -221,9 +221,9 @@ Load speculation and replay
 ``gw_sched`` reports each selected load (``load_sel``) with its entry. The
 shadow slot of a load selected on load port p in cycle S is ``5 p + (S mod
 5)``, held until S+4. ``gw_replay`` keeps the table of live slots and applies
-the LSU status in S+4: a hit drives the slot bit on ``clear_mask`` and releases
-the load's entry; a miss drives it on ``cancel_mask``, releases the entry and
-marks the reorder buffer entry missed (``miss_mark``); a conflict drives it on
+the LSU status in S+4. A hit drives the slot bit on ``clear_mask`` and
+releases the load's entry. A miss drives it on ``cancel_mask``, releases the entry and
+marks the reorder buffer entry missed (``miss_mark``). A conflict drives it on
 ``cancel_mask`` and returns the load to waiting (``load_retry``). A status for
 a slot whose load was cancelled or killed drives nothing. ``clear_mask`` and
 ``cancel_mask`` are applied in the same cycle by ``gw_sched`` and ``gw_busy``

@@ -119,7 +119,7 @@ Target                            Work
                                   ``gate-reset`` and ``gate-top``
 ``pnr-units``, ``pnr-unit-UNIT``  small-build units of ``PNR_UNITS`` through
                                   the flow to detailed route
-``pnr-check``                     extraction and timing of every routed unit;
+``pnr-check``                     extraction and timing of every routed unit,
                                   fails on an unrouted net, a router DRC
                                   violation or a negative setup or hold slack
 ``gate-reset``                    reset from X on the small netlist in Icarus

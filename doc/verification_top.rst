@@ -309,25 +309,25 @@ A test name with ``@rand`` runs with ``+verilator+rand+reset+2``, so every flop
 starts at a random value before reset. A run given ``--run-cycles`` ends each
 program where decode stands at that cycle, then drains and makes its end checks.
 
-======================================  ================================================================
-Make target                             Runs
-======================================  ================================================================
-``test-top-smoke``                      ``idle`` 1, ``smoke`` 1 and 2
-``test-top-random``                     the 22 runs of ``TOP_RANDOM`` in ``runs.mk`` (40,000 or
-                                        50,000 cycles each, every kind, 22 seeds); fails below a
-                                        million cycles, twenty seeds or a kind
-``test-top-iss``                        ``iss`` 1 and 2, after building the logs
-``test-top-small``                      the twelve small-build runs below
-``test-top-measure``                    rate and mispredict measurements on seeds 1 to 3,
-                                        isolation on seed 1
-``test-top-directed``                   the directed tests on seed 1
-``test-top-caps``                       the cap runs of :doc:`verification_caps` on seed 1
-``measure-rate-saturated``              ``measure-1t-35`` and ``measure-1t-20`` on seeds 1 to 3,
-                                        outside CI
-``soak``                                100 runs of a million cycles, seeds 1001 to 1100, outside CI
-``top-speed``                           ``stress`` 3, ``smoke`` 3 and ``parks`` 10 for 20,000 cycles,
-                                        one at a time, printing cycles per second
-======================================  ================================================================
+==========================  ================================================================
+Make target                 Runs
+==========================  ================================================================
+``test-top-smoke``          ``idle`` 1, ``smoke`` 1 and 2
+``test-top-random``         the 22 runs of ``TOP_RANDOM`` in ``runs.mk``, 40,000 or 50,000
+                            cycles each over every kind and 22 seeds, failing below a
+                            million cycles, twenty seeds or a kind
+``test-top-iss``            ``iss`` 1 and 2, after building the logs
+``test-top-small``          the twelve small-build runs below
+``test-top-measure``        rate and mispredict measurements on seeds 1 to 3, isolation on
+                            seed 1
+``test-top-directed``       the directed tests on seed 1
+``test-top-caps``           the cap runs of :doc:`verification_caps` on seed 1
+``measure-rate-saturated``  ``measure-1t-35`` and ``measure-1t-20`` on seeds 1 to 3, outside
+                            CI
+``soak``                    100 runs of a million cycles, seeds 1001 to 1100, outside CI
+``top-speed``               ``stress`` 3, ``smoke`` 3 and ``parks`` 10 for 20,000 cycles one
+                            at a time, printing cycles per second
+==========================  ================================================================
 
 ``top_runs.py`` starts the runs ``TOP_JOBS`` at a time (8). Each run prints one
 line with PASS, FAIL or MISSED, the test, the seed, the cycles and the run time,
@@ -627,31 +627,31 @@ Requirements coverage
 Each check below was also shown to fail by running a copy of the harness,
 outside the repository, with its expectation broken, on the run given.
 
-=============================================  ===============================================  ===============================================
-Requirement                                    Check or test                                    Broken expectation and result
-=============================================  ===============================================  ===============================================
-Every register free, mapped or in flight       register ownership, every cycle, and the         every live destination counted twice:
-                                               bounded proof of ``make formal``                 ``smoke`` 1 fails in cycle 2
-No thread exceeds its cap                      caps and cap level every cycle, ``caps-trace``,  caps at three quarters: ``caps`` 1 fails;
-                                               ``caps-hold``, ``caps-uncapped``, ``caps-low``   miss hold one cycle off: small ``stress`` 1
-                                                                                                fails
-An event on one thread changes no other        isolation after every flush, source tags,        ``OCC_ROB`` one higher after another thread's
-                                               order and values at every issue and commit       flush: ``stress`` 1 fails in cycle 16
-Every issued micro-op completes once           completion count, every cycle                    cancelled issues not counted: ``stress`` 1
-                                                                                                fails
-Every poison bit names a live slot             ``a_poison_live`` and ``a_lookup_poison_live``   not tried
-                                               in every run, slot announcement checks
-Corner cases 1 to 5                            ``corner-meet``, ``corner-ckpt-full``,           a wrong restart, cause, slot, ``OCC_CKPT`` or
-                                               ``corner-cap-lower``, ``corner-replay-flush``,   shadow slot each fails; cases 3 and 5 not
-                                               ``corner-park-release``                          tried
-Stall counters and split                       stall cause every cycle, ``STALL_*`` reads       stall two short: ``smoke`` 1 fails; split
-                                                                                                swapped: ``caps`` 1 fails
-Fetch gate                                     every cycle of every run                         cap failure ignored: ``stress`` 1 fails
-Cap levels and miss hold                       ``caps-trace``, ``caps-thread-bounds``,          STEP one larger: ``caps-trace`` 1 fails in
-                                               ``caps-hold``                                    epoch 2
-Four renames per cycle, no lost slots          ``measure-1t``, ``measure-mispredict``,          full groups counted as lost:
-                                               ``measure-mispredict-2t``                        ``measure-mispredict`` 1 gives 983
-=============================================  ===============================================  ===============================================
+========================================  ==============================================  ==============================================
+Requirement                               Check or test                                   Broken expectation and result
+========================================  ==============================================  ==============================================
+Every register free, mapped or in flight  register ownership every cycle, and the         every live destination counted twice,
+                                          bounded proof of ``make formal``                ``smoke`` 1 fails in cycle 2
+No thread exceeds its cap                 caps and cap level every cycle,                 caps at three quarters, ``caps`` 1 fails, and
+                                          ``caps-trace``, ``caps-hold``,                  a miss hold one cycle off, small ``stress`` 1
+                                          ``caps-uncapped``, ``caps-low``                 fails
+An event on one thread changes no other   isolation after every flush, source tags,       ``OCC_ROB`` one higher after another thread's
+                                          order and values at every issue and commit      flush, ``stress`` 1 fails in cycle 16
+Every issued micro-op completes once      completion count every cycle                    cancelled issues not counted, ``stress`` 1
+                                                                                          fails
+Every poison bit names a live slot        ``a_poison_live`` and ``a_lookup_poison_live``  not tried
+                                          in every run, slot announcement checks
+Corner cases 1 to 5                       ``corner-meet``, ``corner-ckpt-full``,          a wrong restart, cause, slot, ``OCC_CKPT`` or
+                                          ``corner-cap-lower``, ``corner-replay-flush``,  shadow slot each fails, cases 3 and 5 not
+                                          ``corner-park-release``                         tried
+Stall counters and split                  stall cause every cycle, ``STALL_*`` reads      a stall two short makes ``smoke`` 1 fail, a
+                                                                                          swapped split ``caps`` 1
+Fetch gate                                every cycle of every run                        a failed cap check ignored, ``stress`` 1 fails
+Cap levels and miss hold                  ``caps-trace``, ``caps-thread-bounds``,         STEP one larger, ``caps-trace`` 1 fails in
+                                          ``caps-hold``                                   epoch 2
+Four renames per cycle, no lost slots     ``measure-1t``, ``measure-mispredict``,         full groups counted as lost,
+                                          ``measure-mispredict-2t``                       ``measure-mispredict`` 1 gives 983
+========================================  ==============================================  ==============================================
 
 Not checked
 -----------

@@ -113,7 +113,7 @@ reset check and top-level runs use the synthesized small-build netlist.
 | --- | --- | --- | --- |
 | Murphi, message model | 554,885 states, no error | `make model` | not recorded |
 | Murphi, cycle model | 322,980 states, no error | `make model` | not recorded |
-| Formal proofs, small build | ownership bounded to 6 steps with 6 of 6 cover points, picker progress and checkpoint holding unbounded (k-induction, k = 1), reorder buffer chains to 5 steps, live poison to 6; unbounded ownership not closed | `make formal` | e1685d1 |
+| Formal proofs, small build | ownership bounded to 6 steps with 6 of 6 cover points, picker progress and checkpoint holding unbounded (k-induction, k = 1), reorder buffer chains to 5 steps, live poison to 6, unbounded ownership not closed | `make formal` | e1685d1 |
 | Top-level random runs | 22 runs, 1,055,584 cycles over 22 seeds, all pass | `make test-top-random` | 8a5dd54 |
 | Directed top-level tests | 17 of 17 pass | `make test-top-directed` | ce16fa1 |
 | Cap controller at the top | pass | `make test-top-caps` | 9c3aac1 |
@@ -121,8 +121,8 @@ reset check and top-level runs use the synthesized small-build netlist.
 | Mutants | 30 rows: 27 killed, M19 and M31 equivalent by eqy, M01 waived by reasoning | `make mutants-ci` | ce16fa1 |
 | Soak, 100 seeds of a million cycles | 100 runs, 100,029,399 cycles, 0 failures | `make soak` | 8a5dd54, 665b9e4 |
 | Soak on the present RTL | seeds 1001 to 1008 pass, 8,002,419 cycles, the rest not run | `make soak` | 1624bea |
-| Full-build synthesis and timing before placement | 1,073,917 cells, 60,674 flops; setup +110.5 ps at WC, +1061.8 ps at BC; hold +73.8 and +36.7 ps | `make synth` | fd66d05 |
-| Small engine placed, placement parasitics | 120,567 cells; setup -38.2 ps at WC on 60 endpoints from the reset port (+195.4 ps from a flop), +873.3 ps at BC; hold met | `make small-place` | fd66d05 |
+| Full-build synthesis and timing before placement | 1,073,917 cells, 60,674 flops, setup +110.5 ps at WC and +1061.8 ps at BC, hold +73.8 and +36.7 ps | `make synth` | fd66d05 |
+| Small engine placed, placement parasitics | 120,567 cells, setup -38.2 ps at WC on 60 endpoints from the reset port (+195.4 ps from a flop) and +873.3 ps at BC, hold met | `make small-place` | fd66d05 |
 | Unit layouts to detailed route | 4 of 11 pass every check (gw_csr, gw_replay, gw_flush, gw_capctl), 7 not finished | `make pnr-units`, `make pnr-check` | fd66d05 |
 | Top-level runs on the synthesized small netlist | 12 of 12 pass, 93,779 cycles | `make gate-top` | fd66d05 |
 | Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | fd66d05 |
