@@ -114,13 +114,13 @@ in ``occ_r``, with the group's own counts added last.
 Scheduler occupancy is a counter that adds the accepted ``needs_sched`` slots
 and subtracts ``i_sched_release``, ``i_sched_kill`` and ``i_ds_kill``.
 ``gw_sched`` reports a release or kill in the cycle after it frees the entry,
-so the counter and the free credits keep each freed entry one cycle longer
-than the scheduler does. The error is conservative, because a thread is never taken above its cap and
-dispatch never finds the scheduler full. ``i_ds_kill`` is
+so the counter and the free credits keep each freed entry one cycle longer than
+the scheduler does. The error is conservative, because a thread is never taken
+above its cap and dispatch never finds the scheduler full. ``i_ds_kill`` is
 counted in the flush cycle. Checkpoint occupancy is the number of live
 checkpoints that name the thread, registered by ``gw_acct_ckpt``. The free
-scheduler credits and load and store queue entries are the size less the sum
-of every thread's occupancy, registered the same way.
+scheduler credits and load and store queue entries are the size less the sum of
+every thread's occupancy, registered the same way.
 
 ``o_occ[t][r]`` is the registered occupancy in ``res_e`` order.
 ``o_thread_empty[t]`` is high when every occupancy of the thread is zero,
