@@ -71,28 +71,27 @@ slots ``0..n1-1`` and the second thread's in ``n1..n1+n2-1`` (``second`` set).
 Each valid ``r1_slot`` carries the decoded fields and the resources allocated
 to it:
 
-==========================================================  ========================================
-Field                                                       Source
-==========================================================  ========================================
-``seq``                                                     ``seq_next`` of the thread plus the
-                                                            position within its share
-``int_dst``, ``fp_dst``                                     destination valid, no decode exception,
-                                                            and for integer not ``x0``
-``is_load``, ``is_store``, ``needs_sched``, ``takes_ckpt``  class and checkpoint request, all
-                                                            cleared by a decode exception
-                                                            (``needs_sched`` is set for every
-                                                            micro-op without one)
-``preg``, ``offer``                                         the k-th integer (or FP) destination of
-                                                            the group takes pre-selected register k
-                                                            of ``gw_freelist``, and ``offer`` is k
-``rob``                                                     bank ``seq mod 4``, row from
-                                                            ``gw_rob``'s pre-selected row 0 of that
-                                                            bank, or row 1 when the first thread of
-                                                            the group already uses the bank
-``ckpt``                                                    the k-th checkpoint request of the group
-                                                            takes pre-selected checkpoint k of
-                                                            ``gw_acct``
-==========================================================  ========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Source
+   * - ``seq``
+     - ``seq_next`` of the thread plus the position within its share
+   * - ``int_dst``, ``fp_dst``
+     - destination valid, no decode exception, and for integer not ``x0``
+   * - ``is_load``, ``is_store``, ``needs_sched``, ``takes_ckpt``
+     - class and checkpoint request, all cleared by a decode exception
+       (``needs_sched`` is set for every micro-op without one)
+   * - ``preg``, ``offer``
+     - the k-th integer (or FP) destination of the group takes pre-selected
+       register k of ``gw_freelist``, and ``offer`` is k
+   * - ``rob``
+     - bank ``seq mod 4``, row from ``gw_rob``'s pre-selected row 0 of that
+       bank, or row 1 when the first thread of the group already uses the bank
+   * - ``ckpt``
+     - the k-th checkpoint request of the group takes pre-selected checkpoint k
+       of ``gw_acct``
 
 The grant is built from registered state only, so the path from the queue
 heads to the slots stays short (see :doc:`units/gw_acct`).

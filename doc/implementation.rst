@@ -145,24 +145,24 @@ check and corner by start and end register, and the worst full paths.
 Results
 -------
 
-============================================  ============================================  =====================  =======
-Item                                          Result                                        Make target            Commit
-============================================  ============================================  =====================  =======
-Full build, cells, flops, area                1,073,917, 60,674, 122,708 um2                ``make synth``         fd66d05
-Full build, worst setup, WC / BC              +110.5 / +1061.8 ps, no failing endpoint      ``make synth``         fd66d05
-Full build, worst hold, WC / BC               +73.8 / +36.7 ps                              ``make synth``         fd66d05
-Small build, cells, flops, area               130,068, 8,679, 15,347 um2                    ``make small-sta``     fd66d05
-Small build, worst setup, WC / BC             +435.4 / +1097.9 ps, no failing endpoint      ``make small-sta``     fd66d05
-Small build, worst hold, WC / BC              +73.8 / +36.7 ps                              ``make small-sta``     fd66d05
-Small build placed, cells, flops, area        120,567, 8,497, 14,654 um2                    ``make small-place``   fd66d05
-Small build placed, worst setup, WC / BC      -38.2 ps on 60 endpoints / +873.3 ps          ``make small-place``   fd66d05
-Small build placed, setup from a flop, WC     +195.4 ps                                     ``make small-place``   fd66d05
-Small build placed, worst hold, WC / BC       +73.9 / +36.7 ps                              ``make small-place``   fd66d05
-Unit layouts passing every check              4 of 11 (gw_csr, gw_replay, gw_flush,         ``make pnr-units``,    fd66d05
-                                              gw_capctl), see below                         ``make pnr-check``
-Reset from X on the small netlist             pass, 195 checks, 0 errors                    ``make gate-reset``    fd66d05
-Top-level runs on the small netlist           12 of 12 pass, 93,779 cycles                  ``make gate-top``      fd66d05
-============================================  ============================================  =====================  =======
+=========================================  ========================================  ====================  ========
+Item                                       Result                                    Make target           Commit
+=========================================  ========================================  ====================  ========
+Full build, cells, flops, area             1,073,917, 60,674, 122,708 um2            ``make synth``        fd66d05
+Full build, worst setup, WC / BC           +110.5 / +1061.8 ps, no failing endpoint  ``make synth``        fd66d05
+Full build, worst hold, WC / BC            +73.8 / +36.7 ps                          ``make synth``        fd66d05
+Small build, cells, flops, area            130,068, 8,679, 15,347 um2                ``make small-sta``    fd66d05
+Small build, worst setup, WC / BC          +435.4 / +1097.9 ps, no failing endpoint  ``make small-sta``    fd66d05
+Small build, worst hold, WC / BC           +73.8 / +36.7 ps                          ``make small-sta``    fd66d05
+Small build placed, cells, flops, area     120,567, 8,497, 14,654 um2                ``make small-place``  fd66d05
+Small build placed, worst setup, WC / BC   -38.2 ps on 60 endpoints / +873.3 ps      ``make small-place``  fd66d05
+Small build placed, setup from a flop, WC  +195.4 ps                                 ``make small-place``  fd66d05
+Small build placed, worst hold, WC / BC    +73.9 / +36.7 ps                          ``make small-place``  fd66d05
+Unit layouts passing every check           4 of 11 (gw_csr, gw_replay, gw_flush,     ``make pnr-units``,   fd66d05
+                                           gw_capctl), see below                     ``make pnr-check``
+Reset from X on the small netlist          pass, 195 checks, 0 errors                ``make gate-reset``   fd66d05
+Top-level runs on the small netlist        12 of 12 pass, 93,779 cycles              ``make gate-top``     fd66d05
+=========================================  ========================================  ====================  ========
 
 Commit fd66d05 names the RTL and SDC of each run. The unit layouts of gw_csr
 and gw_replay ran on commit 86c31cd and those of gw_flush and gw_capctl on

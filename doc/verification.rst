@@ -157,17 +157,19 @@ Line numbers are those of the draw. M31 to M36 were added by a later draw,
 because M03, M08, M15, M16 and M30 lost their lines and M22 did not build
 (``dv/mutants/left.tsv``).
 
-===============================  ==========================================================  ==============  ============
-Check                            Result                                                      Make target     Commit
-===============================  ==========================================================  ==============  ============
-all 30 rows                      27 killed, M19 and M31 equivalent, M01 waived, 3,459 s      ``mutants-ci``  ce16fa1
-M01 on ``gw_tsel``, small        counterexample only from a queue count of 10 with a take    ``mutant-eqy``  not recorded
-                                 of 4, which the queue of 8 cannot hold, 982 of 990
-                                 partitions proved
-M19 on ``gw_acct_share``, small  equivalent, 2,904 partitions by SAT                         ``mutant-eqy``  not recorded
-M31 on ``gw_acct_ckpt``, small   equivalent, 195 partitions by SAT                           ``mutant-eqy``  not recorded
-M31 on ``gw_acct_ckpt``, full    stopped after 48 of 715 partitions, none failed             ``mutant-eqy``  not recorded
-===============================  ==========================================================  ==============  ============
+===============================  ==============================================  ==============  ============
+Check                            Result                                          Make target     Commit
+===============================  ==============================================  ==============  ============
+all 30 rows                      27 killed, M19 and M31 equivalent, M01 waived,  ``mutants-ci``  ce16fa1
+                                 3,459 s
+M01 on ``gw_tsel``, small        counterexample only from a queue count of 10    ``mutant-eqy``  not recorded
+                                 with a take of 4, which the queue of 8 cannot
+                                 hold, 982 of 990 partitions proved
+M19 on ``gw_acct_share``, small  equivalent, 2,904 partitions by SAT             ``mutant-eqy``  not recorded
+M31 on ``gw_acct_ckpt``, small   equivalent, 195 partitions by SAT               ``mutant-eqy``  not recorded
+M31 on ``gw_acct_ckpt``, full    stopped after 48 of 715 partitions, none        ``mutant-eqy``  not recorded
+                                 failed
+===============================  ==============================================  ==============  ============
 
 The reason of every accepted survivor is in ``dv/mutants/waived.tsv``.
 

@@ -221,29 +221,46 @@ cycles), ``fp`` (42% FPU, 14% loads) and ``two`` (thread 3 parked).
 Readings of the specification
 -----------------------------
 
-=========================================================  ============================================================
-Subject                                                    Reading taken
-=========================================================  ============================================================
-a step from outside the bounds                             limited to the bounds, keeping its direction
-a step up from HIGH                                        lands on HIGH and turns down, leaving the level unchanged
-direction after a revert                                   the reverse of the trial's direction
-round-robin position                                       thread 0 first after reset, kept over mode changes, moved
-                                                           only when a trial is chosen
-the candidate just rejected                                visited last, and passed over when every other candidate is
-candidates not reached by the search                       not passed over, their grace kept
-threads moved by a joint trial                             every thread unparked when the trial is chosen, including
-                                                           threads in grace or at a bound
-turn of the joint direction                                on acceptance, when the step of any moved thread came back
-                                                           reversed at a bound
-flags touched by a trial                                   only those of the candidate tried
-a second rejection with GRACE 0                            clears the reversed flag and starts no grace
-a mode written and written back in an epoch, MODE 2 and 3  compared at the epoch end, no restart
-a mode write with EPOCH 0                                  in force from the cycle after the unit first sees it
-unaligned addresses                                        unmapped, PSLVERR, read zero, nothing written
-a counter write                                            clears the whole counter, tested with every strobe set
-LEVEL and occupancy reads                                  inputs held two cycles before an access
-stall causes                                               at most one per thread and cycle
-=========================================================  ============================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Subject
+     - Reading taken
+   * - a step from outside the bounds
+     - limited to the bounds, keeping its direction
+   * - a step up from HIGH
+     - lands on HIGH and turns down, leaving the level unchanged
+   * - direction after a revert
+     - the reverse of the trial's direction
+   * - round-robin position
+     - thread 0 first after reset, kept over mode changes, moved only when a
+       trial is chosen
+   * - the candidate just rejected
+     - visited last, and passed over when every other candidate is
+   * - candidates not reached by the search
+     - not passed over, their grace kept
+   * - threads moved by a joint trial
+     - every thread unparked when the trial is chosen, including threads in
+       grace or at a bound
+   * - turn of the joint direction
+     - on acceptance, when the step of any moved thread came back reversed at a
+       bound
+   * - flags touched by a trial
+     - only those of the candidate tried
+   * - a second rejection with GRACE 0
+     - clears the reversed flag and starts no grace
+   * - a mode written and written back in an epoch, MODE 2 and 3
+     - compared at the epoch end, no restart
+   * - a mode write with EPOCH 0
+     - in force from the cycle after the unit first sees it
+   * - unaligned addresses
+     - unmapped, PSLVERR, read zero, nothing written
+   * - a counter write
+     - clears the whole counter, tested with every strobe set
+   * - LEVEL and occupancy reads
+     - inputs held two cycles before an access
+   * - stall causes
+     - at most one per thread and cycle
 
 The specification does not say whether a running trial follows LOW, HIGH or
 STEP written during its epoch, or whether the epoch count survives EPOCH set to
@@ -252,27 +269,33 @@ STEP written during its epoch, or whether the epoch count survives EPOCH set to
 Results
 -------
 
-============================================  ==================================================  =====================  ================
-Run                                           Result                                              Make target            Commit
-============================================  ==================================================  =====================  ================
-``gw_regs.h`` offsets, fields, reset values   114 checks, 0 errors                                ``test-csr``           665b9e4
-register block, seeds 1 to 3                  186,000 to 187,000 checks per seed, 0 errors        ``test-csr``           665b9e4
-``COMMITTED`` wrap, 2^30 cycles               3 checks, 0 errors                                  ``test-csr-wrap``      665b9e4
-cap controller, full build, seeds 1 to 3      16,120,829 checks per seed, 0 errors                ``test-capctl``        9c3aac1
-cap controller, small build, seed 7           9,543,676 checks, 0 errors                          ``test-capctl``        9c3aac1
-``caps-trace``                                pass, 160 ``LEVEL`` reads equal to the model,       ``test-top-caps``      9c3aac1
-                                              68,113 cap checks
-``caps-hold``                                 pass, 39,181 cap checks, 644 allocations past the   ``test-top-caps``      9c3aac1
-                                              miss caps before MISS_DELAY, 383 within them while
-                                              held
-``caps-uncapped``                             pass, 12,896 uncapped cycles of thread 0, 268 cap   ``test-top-caps``      9c3aac1
-                                              checks
-isolation at reset settings, seed 1           met, lowest 0.996 (``alu``), 0.995 (``l2``), 1.000  ``test-top-caps``      9c3aac1
-                                              (``fp``), 0.999 (``two``)
-per-thread within 3% of the best fixed level  missed, 5 of 10 mixes on the worst seed (7 on seed  ``measure-caps``       7b66bc8, 7f12961
-                                              1, 6 on seed 2, 5 on seed 3)
-isolation with the controller acting          missed, ``fp`` in per-thread mode at 0.804          ``measure-isolation``  7b66bc8
-============================================  ==================================================  =====================  ================
+============================================  ================================  =====================  ================
+Run                                           Result                            Make target            Commit
+============================================  ================================  =====================  ================
+``gw_regs.h`` offsets, fields, reset values   114 checks, 0 errors              ``test-csr``           665b9e4
+register block, seeds 1 to 3                  186,000 to 187,000 checks per     ``test-csr``           665b9e4
+                                              seed, 0 errors
+``COMMITTED`` wrap, 2^30 cycles               3 checks, 0 errors                ``test-csr-wrap``      665b9e4
+cap controller, full build, seeds 1 to 3      16,120,829 checks per seed, 0     ``test-capctl``        9c3aac1
+                                              errors
+cap controller, small build, seed 7           9,543,676 checks, 0 errors        ``test-capctl``        9c3aac1
+``caps-trace``                                pass, 160 ``LEVEL`` reads equal   ``test-top-caps``      9c3aac1
+                                              to the model, 68,113 cap checks
+``caps-hold``                                 pass, 39,181 cap checks, 644      ``test-top-caps``      9c3aac1
+                                              allocations past the miss caps
+                                              before MISS_DELAY, 383 within
+                                              them while held
+``caps-uncapped``                             pass, 12,896 uncapped cycles of   ``test-top-caps``      9c3aac1
+                                              thread 0, 268 cap checks
+isolation at reset settings, seed 1           met, lowest 0.996 (``alu``),      ``test-top-caps``      9c3aac1
+                                              0.995 (``l2``), 1.000 (``fp``),
+                                              0.999 (``two``)
+per-thread within 3% of the best fixed level  missed, 5 of 10 mixes on the      ``measure-caps``       7b66bc8, 7f12961
+                                              worst seed (7 on seed 1, 6 on
+                                              seed 2, 5 on seed 3)
+isolation with the controller acting          missed, ``fp`` in per-thread      ``measure-isolation``  7b66bc8
+                                              mode at 0.804
+============================================  ================================  =====================  ================
 
 The cap controller rows ran with ``rtl/gw_capctl.sv`` of commit c976330. Each
 random test of a seed reaches 12,643 to 20,261 epochs in the full build with

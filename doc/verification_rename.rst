@@ -56,18 +56,27 @@ ports) are driven with random values.
 Checks
 ------
 
-=============================================================================  ============================================================
-Check                                                                          When
-=============================================================================  ============================================================
-every ``o_ds`` slot equals the model's rename, field by field                  every cycle, except DS slots of a thread flushed in that
-                                                                               cycle
-``o_ds_kill[t]`` equals the ``needs_sched`` slots of t in R2 and DS            flush cycles, zero otherwise
-``o_int_free`` and ``o_fp_free`` equal the model's free sets                   every cycle
-``o_int_mapped`` and ``o_fp_mapped`` equal the union of the committed maps     every cycle
-valid pre-selected registers are a prefix, distinct, free and never integer 0  every cycle
-RTL assertions of both units                                                   every cycle (``--assert``)
-every cover point is hit                                                       end of run
-=============================================================================  ============================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - When
+   * - every ``o_ds`` slot equals the model's rename, field by field
+     - every cycle, except DS slots of a thread flushed in that cycle
+   * - ``o_ds_kill[t]`` equals the ``needs_sched`` slots of t in R2 and DS
+     - flush cycles, zero otherwise
+   * - ``o_int_free`` and ``o_fp_free`` equal the model's free sets
+     - every cycle
+   * - ``o_int_mapped`` and ``o_fp_mapped`` equal the union of the committed
+       maps
+     - every cycle
+   * - valid pre-selected registers are a prefix, distinct, free and never
+       integer 0
+     - every cycle
+   * - RTL assertions of both units
+     - every cycle (``--assert``)
+   * - every cover point is hit
+     - end of run
 
 Source tags are not checked for a slot with a decode exception. After a restore
 or a full flush the testbench often sends probes that read every architectural

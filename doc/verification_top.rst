@@ -627,31 +627,39 @@ Requirements coverage
 Each check below was also shown to fail by running a copy of the harness,
 outside the repository, with its expectation broken, on the run given.
 
-========================================  ==============================================  ==============================================
-Requirement                               Check or test                                   Broken expectation and result
-========================================  ==============================================  ==============================================
-Every register free, mapped or in flight  register ownership every cycle, and the         every live destination counted twice,
-                                          bounded proof of ``make formal``                ``smoke`` 1 fails in cycle 2
-No thread exceeds its cap                 caps and cap level every cycle,                 caps at three quarters, ``caps`` 1 fails, and
-                                          ``caps-trace``, ``caps-hold``,                  a miss hold one cycle off, small ``stress`` 1
-                                          ``caps-uncapped``, ``caps-low``                 fails
-An event on one thread changes no other   isolation after every flush, source tags,       ``OCC_ROB`` one higher after another thread's
-                                          order and values at every issue and commit      flush, ``stress`` 1 fails in cycle 16
-Every issued micro-op completes once      completion count every cycle                    cancelled issues not counted, ``stress`` 1
-                                                                                          fails
-Every poison bit names a live slot        ``a_poison_live`` and ``a_lookup_poison_live``  not tried
-                                          in every run, slot announcement checks
-Corner cases 1 to 5                       ``corner-meet``, ``corner-ckpt-full``,          a wrong restart, cause, slot, ``OCC_CKPT`` or
-                                          ``corner-cap-lower``, ``corner-replay-flush``,  shadow slot each fails, cases 3 and 5 not
-                                          ``corner-park-release``                         tried
-Stall counters and split                  stall cause every cycle, ``STALL_*`` reads      a stall two short makes ``smoke`` 1 fail, a
-                                                                                          swapped split ``caps`` 1
-Fetch gate                                every cycle of every run                        a failed cap check ignored, ``stress`` 1 fails
-Cap levels and miss hold                  ``caps-trace``, ``caps-thread-bounds``,         STEP one larger, ``caps-trace`` 1 fails in
-                                          ``caps-hold``                                   epoch 2
-Four renames per cycle, no lost slots     ``measure-1t``, ``measure-mispredict``,         full groups counted as lost,
-                                          ``measure-mispredict-2t``                       ``measure-mispredict`` 1 gives 983
-========================================  ==============================================  ==============================================
+========================================  ==================================  ==================================
+Requirement                               Check or test                       Broken expectation and result
+========================================  ==================================  ==================================
+Every register free, mapped or in flight  register ownership every cycle,     every live destination counted
+                                          and the bounded proof of ``make     twice, ``smoke`` 1 fails in cycle
+                                          formal``                            2
+No thread exceeds its cap                 caps and cap level every cycle,     caps at three quarters, ``caps`` 1
+                                          ``caps-trace``, ``caps-hold``,      fails, and a miss hold one cycle
+                                          ``caps-uncapped``, ``caps-low``     off, small ``stress`` 1 fails
+An event on one thread changes no other   isolation after every flush,        ``OCC_ROB`` one higher after
+                                          source tags, order and values at    another thread's flush, ``stress``
+                                          every issue and commit              1 fails in cycle 16
+Every issued micro-op completes once      completion count every cycle        cancelled issues not counted,
+                                                                              ``stress`` 1 fails
+Every poison bit names a live slot        ``a_poison_live`` and               not tried
+                                          ``a_lookup_poison_live`` in every
+                                          run, slot announcement checks
+Corner cases 1 to 5                       ``corner-meet``,                    a wrong restart, cause, slot,
+                                          ``corner-ckpt-full``,               ``OCC_CKPT`` or shadow slot each
+                                          ``corner-cap-lower``,               fails, cases 3 and 5 not tried
+                                          ``corner-replay-flush``,
+                                          ``corner-park-release``
+Stall counters and split                  stall cause every cycle,            a stall two short makes ``smoke``
+                                          ``STALL_*`` reads                   1 fail, a swapped split ``caps`` 1
+Fetch gate                                every cycle of every run            a failed cap check ignored,
+                                                                              ``stress`` 1 fails
+Cap levels and miss hold                  ``caps-trace``,                     STEP one larger, ``caps-trace`` 1
+                                          ``caps-thread-bounds``,             fails in epoch 2
+                                          ``caps-hold``
+Four renames per cycle, no lost slots     ``measure-1t``,                     full groups counted as lost,
+                                          ``measure-mispredict``,             ``measure-mispredict`` 1 gives 983
+                                          ``measure-mispredict-2t``
+========================================  ==================================  ==================================
 
 Not checked
 -----------

@@ -197,49 +197,63 @@ Cause           Condition
 Registers
 ---------
 
-==============================================  ==============================  ==================  ============================
-Register                                        Width                           Reset               Content
-==============================================  ==============================  ==================  ============================
-``seq_alloc_r``, ``seq_commit_r``               ``SEQ_W`` per thread            0                   sequence pointers
-``int_*``, ``fp_*``, ``lq_*``, ``sq_*``         ``OCC_W`` per thread            0                   allocation, commit and
-                                                                                                    release pointers
-``occ_r``                                       ``OCC_W`` per structure         0                   registered pointer
-                                                                                                    differences
-``sched_occ_r``                                 ``SCHED_CNT_W``                 0                   scheduler entries held
-``sched_free_r``, ``lq_free_r``, ``sq_free_r``  ``OCC_W``                       structure size      free pools
-``miss_run_r``, ``hold_left_r``                 ``HOLD_W`` per thread           0                   cycles of the miss, hold
-                                                                                                    cycles left
-``held_r``                                      1 per thread                    0                   held at the miss caps
-``valid_r``, ``owner_r``                        per checkpoint                  0                   live checkpoint and owner
-checkpoint payload                              per checkpoint                  not reset           sequence number, fetch tag,
-                                                                                                    pointers
-``live_r``                                      ``CKPT_CNT_W`` per thread       0                   live checkpoints owned
-``pre_valid_r``, ``pre_r``                      four entries                    entries 0 to 3      pre-selected checkpoints
-==============================================  ==============================  ==================  ============================
+==============================================  ========================  ==============  ========================
+Register                                        Width                     Reset           Content
+==============================================  ========================  ==============  ========================
+``seq_alloc_r``, ``seq_commit_r``               ``SEQ_W`` per thread      0               sequence pointers
+``int_*``, ``fp_*``, ``lq_*``, ``sq_*``         ``OCC_W`` per thread      0               allocation, commit and
+                                                                                          release pointers
+``occ_r``                                       ``OCC_W`` per structure   0               registered pointer
+                                                                                          differences
+``sched_occ_r``                                 ``SCHED_CNT_W``           0               scheduler entries held
+``sched_free_r``, ``lq_free_r``, ``sq_free_r``  ``OCC_W``                 structure size  free pools
+``miss_run_r``, ``hold_left_r``                 ``HOLD_W`` per thread     0               cycles of the miss, hold
+                                                                                          cycles left
+``held_r``                                      1 per thread              0               held at the miss caps
+``valid_r``, ``owner_r``                        per checkpoint            0               live checkpoint and
+                                                                                          owner
+checkpoint payload                              per checkpoint            not reset       sequence number, fetch
+                                                                                          tag, pointers
+``live_r``                                      ``CKPT_CNT_W`` per        0               live checkpoints owned
+                                                thread
+``pre_valid_r``, ``pre_r``                      four entries              entries 0 to 3  pre-selected checkpoints
+==============================================  ========================  ==============  ========================
 
 Assertions
 ----------
 
-=========================================================================  ============================================================
-Assertion                                                                  Checks
-=========================================================================  ============================================================
-``a_within_cap``                                                           after an allocation each occupancy of a capped thread is
-                                                                           within the cap it was checked against
-``a_within_size``, ``a_rob_occ``, ``a_store_order``                        no occupancy exceeds its structure, no return pointer passes
-                                                                           its allocation pointer
-``a_ptr_occ``, ``a_pool_registers``                                        registered occupancies and pools equal the pointer
-                                                                           differences and sums
-``a_sched_no_underflow``                                                   scheduler returns never exceed the credits held
-``a_live_is_owner_count``                                                  the live count equals the owner fields naming the thread
-``a_pre_free``, ``a_pre_prefix``, ``a_pre_distinct``, ``a_pre_when_free``  pre-selected checkpoints are free, distinct, a prefix, and
-                                                                           as many as the free checkpoints up to four
-``a_slots_prefix``, ``a_second_follows_first``, ``a_shares_dense``         the group is two prefixes of consecutive sequence numbers
-                                                                           from ``seq_next``
-``a_take_matches_slots``, ``a_take_within_heads``, ``a_group_width``       ``o_take`` matches the slots, stays within valid heads of
-                                                                           eligible threads, names at most two threads
-``a_rob_unique``, ``a_preg_unique``, ``a_rob_rows``, ``a_group_pools``     no entry or register is given twice and no pool is overdrawn
-``a_offer_named``                                                          the k-th destination of a file names offer k, which holds
-                                                                           its ``preg``
-``a_int_pre_prefix``, ``a_rob_pre_prefix``                                 the neighbors' pre-selected registers and rows are prefixes
-``a_flush_takes_nothing``                                                  nothing is allocated to a thread in its flush cycle
-=========================================================================  ============================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``a_within_cap``
+     - after an allocation each occupancy of a capped thread is within the cap
+       it was checked against
+   * - ``a_within_size``, ``a_rob_occ``, ``a_store_order``
+     - no occupancy exceeds its structure, no return pointer passes its
+       allocation pointer
+   * - ``a_ptr_occ``, ``a_pool_registers``
+     - registered occupancies and pools equal the pointer differences and sums
+   * - ``a_sched_no_underflow``
+     - scheduler returns never exceed the credits held
+   * - ``a_live_is_owner_count``
+     - the live count equals the owner fields naming the thread
+   * - ``a_pre_free``, ``a_pre_prefix``, ``a_pre_distinct``,
+       ``a_pre_when_free``
+     - pre-selected checkpoints are free, distinct, a prefix, and as many as
+       the free checkpoints up to four
+   * - ``a_slots_prefix``, ``a_second_follows_first``, ``a_shares_dense``
+     - the group is two prefixes of consecutive sequence numbers from
+       ``seq_next``
+   * - ``a_take_matches_slots``, ``a_take_within_heads``, ``a_group_width``
+     - ``o_take`` matches the slots, stays within valid heads of eligible
+       threads, names at most two threads
+   * - ``a_rob_unique``, ``a_preg_unique``, ``a_rob_rows``, ``a_group_pools``
+     - no entry or register is given twice and no pool is overdrawn
+   * - ``a_offer_named``
+     - the k-th destination of a file names offer k, which holds its ``preg``
+   * - ``a_int_pre_prefix``, ``a_rob_pre_prefix``
+     - the neighbors' pre-selected registers and rows are prefixes
+   * - ``a_flush_takes_nothing``
+     - nothing is allocated to a thread in its flush cycle

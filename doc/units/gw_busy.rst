@@ -110,34 +110,33 @@ scheduler's entry write.
 Assertions
 ----------
 
-===============================================================  ===================================
-Assertion                                                        Checks
-===============================================================  ===================================
-``a_not_ready_no_poison``                                        a register that is not ready holds
-                                                                 no poison
-``a_masks_disjoint``                                             no slot is both cleared and
-                                                                 cancelled in one cycle
-``a_alloc_not_zero``, ``a_alloc_one_file``, ``a_alloc_in_file``  an allocation names one file and a
-                                                                 register other than integer 0 that
-                                                                 exists in that file
-``a_alloc_distinct``                                             two slots of a group never allocate
-                                                                 the same register
-``a_wake_not_allocated``, ``a_late_not_allocated``               no bus carries the tag of a
-                                                                 register allocated in the same
-                                                                 cycle
-``a_wake_in_file``, ``a_source_in_file``                         bus and source tags name existing
-                                                                 registers
-``a_source2_fp``                                                 a valid source 2 names an FP
-                                                                 register
-``a_wake_distinct``                                              two live scheduled buses never
-                                                                 carry the same tag in one cycle
-``a_poison_live``                                                every poison bit of a register that
-                                                                 is not free names a slot held by a
-                                                                 live load (``i_slot_live``)
-``a_lookup_poison_live``                                         every poison bit of a dispatch
-                                                                 lookup names a slot held by a live
-                                                                 load
-===============================================================  ===================================
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``a_not_ready_no_poison``
+     - a register that is not ready holds no poison
+   * - ``a_masks_disjoint``
+     - no slot is both cleared and cancelled in one cycle
+   * - ``a_alloc_not_zero``, ``a_alloc_one_file``, ``a_alloc_in_file``
+     - an allocation names one file and a register other than integer 0 that
+       exists in that file
+   * - ``a_alloc_distinct``
+     - two slots of a group never allocate the same register
+   * - ``a_wake_not_allocated``, ``a_late_not_allocated``
+     - no bus carries the tag of a register allocated in the same cycle
+   * - ``a_wake_in_file``, ``a_source_in_file``
+     - bus and source tags name existing registers
+   * - ``a_source2_fp``
+     - a valid source 2 names an FP register
+   * - ``a_wake_distinct``
+     - two live scheduled buses never carry the same tag in one cycle
+   * - ``a_poison_live``
+     - every poison bit of a register that is not free names a slot held by a
+       live load (``i_slot_live``)
+   * - ``a_lookup_poison_live``
+     - every poison bit of a dispatch lookup names a slot held by a live load
 
 A free register can keep the bits of a load that was killed by a flush,
 because the status of a dead slot clears nothing. Allocation clears them, so

@@ -85,8 +85,8 @@ in the flush cycle. Each applied mispredict drives one ``o_restore`` port with
 its thread and checkpoint. Resolution port r always uses restore port r, so
 there are ``RESTORES_PER_CYCLE`` (two) restore ports, one per branch port and
 independent of the four checkpoints a group can take. At most one mispredict
-per thread is applied, so the two restores never name the same thread. Fields of an output whose valid is low are zero or stale and must
-be ignored.
+per thread is applied, so the two restores never name the same thread. Fields
+of an output whose valid is low are zero or stale and must be ignored.
 
 Park
 ----

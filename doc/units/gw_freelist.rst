@@ -84,9 +84,9 @@ Allocation and commit
 ---------------------
 
 Every valid ``i_r1`` slot with ``int_dst`` (or ``fp_dst``) takes the register
-of its ``offer`` entry at the end of R1, which is also its ``preg``. The register leaves the free vector and enters the in-flight
-mask of the slot's thread and the allocation mask of every live checkpoint
-owned by that thread.
+of its ``offer`` entry at the end of R1, which is also its ``preg``. The
+register leaves the free vector and enters the in-flight mask of the slot's
+thread and the allocation mask of every live checkpoint owned by that thread.
 
 Every valid ``i_commit`` slot with ``dst_valid`` frees its ``old_preg`` and
 removes its ``dst_preg`` from the in-flight mask of its thread at the end of

@@ -17,33 +17,42 @@ the commit counts and the trap requests.
 State
 -----
 
-====================================================  ==========  ====================================
-Register                                              Per         Content
-====================================================  ==========  ====================================
-``valid_r``, ``complete_r``, ``exc_r``, ``missed_r``  entry       valid, complete, exception and
-                                                                  missed bits, one vector each (reset
-                                                                  to 0)
-``fields_r``                                          entry       fetch tag, cause, link row,
-                                                                  destination fields, old register,
-                                                                  load and store flags (not reset)
-``owner_r``, ``seq_r``                                entry       owner thread and sequence number
-                                                                  (not reset)
-``head_seq_r``                                        thread      sequence number of the oldest
-                                                                  micro-op not yet decided (reset to
-                                                                  0)
-``head_r``, ``tail_r``                                thread      rows of the chain's oldest and
-                                                      and bank    youngest entries (reset to 0)
-``ckpt_tail_r``                                       checkpoint  bank tails of the checkpoint's
-                                                      and bank    thread right after its branch (reset
-                                                                  to 0)
-``pre_valid_r``, ``pre_row_r``                        bank        two rows on offer to R1 (reset to
-                                                                  rows 0 and ``ROB_ROWS - 1``, both
-                                                                  valid)
-``commit_r``                                          commit      apply stage, driven on ``o_commit``
-                                                      slot        (reset to 0)
-``rr_r``                                              unit        round-robin pointer of the decide
-                                                                  stage (reset to thread 0)
-====================================================  ==========  ====================================
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Per
+     - Content
+   * - ``valid_r``, ``complete_r``, ``exc_r``, ``missed_r``
+     - entry
+     - valid, complete, exception and missed bits, one vector each (reset to 0)
+   * - ``fields_r``
+     - entry
+     - fetch tag, cause, link row, destination fields, old register, load and
+       store flags (not reset)
+   * - ``owner_r``, ``seq_r``
+     - entry
+     - owner thread and sequence number (not reset)
+   * - ``head_seq_r``
+     - thread
+     - sequence number of the oldest micro-op not yet decided (reset to 0)
+   * - ``head_r``, ``tail_r``
+     - thread and bank
+     - rows of the chain's oldest and youngest entries (reset to 0)
+   * - ``ckpt_tail_r``
+     - checkpoint and bank
+     - bank tails of the checkpoint's thread right after its branch (reset to
+       0)
+   * - ``pre_valid_r``, ``pre_row_r``
+     - bank
+     - two rows on offer to R1 (reset to rows 0 and ``ROB_ROWS - 1``, both
+       valid)
+   * - ``commit_r``
+     - commit slot
+     - apply stage, driven on ``o_commit`` (reset to 0)
+   * - ``rr_r``
+     - unit
+     - round-robin pointer of the decide stage (reset to thread 0)
 
 ``fields_r`` has exactly ``ROB_ENTRIES`` words. Owner and sequence number are
 held outside it, because the flush reads them for every entry, and Yosys merges
@@ -193,69 +202,41 @@ the first.
 Assertions
 ----------
 
-================================================================================================================  ====================
-Name                                                                                                              Property
-================================================================================================================  ====================
-``a_claim_free``, ``a_claim_preselected``                                                                         An R1 slot claims a
-                                                                                                                  free entry that is
-                                                                                                                  pre-selected in its
-                                                                                                                  bank.
-``a_claim_bank``, ``a_claim_at_seq_next``                                                                         The slot's bank is
-                                                                                                                  its sequence number
-                                                                                                                  mod 4, and its
-                                                                                                                  sequence number is
-                                                                                                                  within
-                                                                                                                  ``RENAME_WIDTH`` of
-                                                                                                                  ``seq_next``.
-``a_claim_unique``, ``a_append_unique``                                                                           Two slots never
-                                                                                                                  claim one entry, and
-                                                                                                                  two slots of one
-                                                                                                                  thread never use one
-                                                                                                                  bank.
-``a_head_holds_oldest``                                                                                           The head entry of
-                                                                                                                  every non-empty
-                                                                                                                  chain is valid,
-                                                                                                                  owned by the thread,
-                                                                                                                  and holds the oldest
-                                                                                                                  live sequence number
-                                                                                                                  of its bank.
-``a_ds_holds``                                                                                                    Every valid DS slot
-                                                                                                                  names a valid entry
-                                                                                                                  of its thread and
-                                                                                                                  sequence number.
-``a_commit_entry``                                                                                                Every decided entry
-                                                                                                                  is valid, owned,
-                                                                                                                  complete and free of
-                                                                                                                  exception, and holds
-                                                                                                                  the expected
-                                                                                                                  sequence number.
-``a_live_bound``                                                                                                  A thread never has
-                                                                                                                  more than
-                                                                                                                  ``ROB_ENTRIES`` live
-                                                                                                                  micro-ops.
-``a_no_append_in_flush``, ``a_trap_not_pending``                                                                  No append and no
-                                                                                                                  trap request for a
-                                                                                                                  thread in its flush
-                                                                                                                  cycle.
-``a_full_flush_empties``                                                                                          After a full flush
-                                                                                                                  ``seq_next`` equals
-                                                                                                                  ``head_seq``.
-``a_pre_distinct``, ``a_pre_free``                                                                                Pre-selected rows
-                                                                                                                  are distinct and
-                                                                                                                  free.
-``a_chain_rows``, ``a_ckpt_rows``, ``a_pre_rows``                                                                 Head, tail,
-                                                                                                                  checkpoint tail and
-                                                                                                                  pre-selected rows
-                                                                                                                  are below
-                                                                                                                  ``ROB_ROWS``.
-``a_no_commit_in_flush``, ``a_trap_not_committed``, ``a_take_within_live``, ``a_take_prefix``, ``a_two_threads``  In
-                                                                                                                  ``gw_rob_commit``:
-                                                                                                                  no commit of a
-                                                                                                                  thread with
-                                                                                                                  ``flush_pend`` or a
-                                                                                                                  trap, no more than
-                                                                                                                  its live micro-ops,
-                                                                                                                  slots as a prefix,
-                                                                                                                  and two distinct
-                                                                                                                  threads.
-================================================================================================================  ====================
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Property
+   * - ``a_claim_free``, ``a_claim_preselected``
+     - An R1 slot claims a free entry that is pre-selected in its bank.
+   * - ``a_claim_bank``, ``a_claim_at_seq_next``
+     - The slot's bank is its sequence number mod 4, and its sequence number is
+       within ``RENAME_WIDTH`` of ``seq_next``.
+   * - ``a_claim_unique``, ``a_append_unique``
+     - Two slots never claim one entry, and two slots of one thread never use
+       one bank.
+   * - ``a_head_holds_oldest``
+     - The head entry of every non-empty chain is valid, owned by the thread,
+       and holds the oldest live sequence number of its bank.
+   * - ``a_ds_holds``
+     - Every valid DS slot names a valid entry of its thread and sequence
+       number.
+   * - ``a_commit_entry``
+     - Every decided entry is valid, owned, complete and free of exception, and
+       holds the expected sequence number.
+   * - ``a_live_bound``
+     - A thread never has more than ``ROB_ENTRIES`` live micro-ops.
+   * - ``a_no_append_in_flush``, ``a_trap_not_pending``
+     - No append and no trap request for a thread in its flush cycle.
+   * - ``a_full_flush_empties``
+     - After a full flush ``seq_next`` equals ``head_seq``.
+   * - ``a_pre_distinct``, ``a_pre_free``
+     - Pre-selected rows are distinct and free.
+   * - ``a_chain_rows``, ``a_ckpt_rows``, ``a_pre_rows``
+     - Head, tail, checkpoint tail and pre-selected rows are below
+       ``ROB_ROWS``.
+   * - ``a_no_commit_in_flush``, ``a_trap_not_committed``,
+       ``a_take_within_live``, ``a_take_prefix``, ``a_two_threads``
+     - In ``gw_rob_commit``: no commit of a thread with ``flush_pend`` or a
+       trap, no more than its live micro-ops, slots as a prefix, and two
+       distinct threads.
