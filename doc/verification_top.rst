@@ -354,7 +354,7 @@ Option                         Effect
 ``--withhold=P``               probability of a cycle with no valid slot
 ``--unit-busy=P``              probability of a random DIV or FDIV busy cycle
 ``--iss-dir=DIR``              commit logs and ELF files (``build/iss``)
-``--skip-check NAME``          turns one every-cycle check off (gate build only)
+``--skip-check=NAME``          turns one every-cycle check off
 =============================  ====================================================
 
 Soak
