@@ -301,8 +301,7 @@ Test                                      Stimulus
                                           conflicts
 ``measure-*``                             the measurements below
 ``caps-*``, ``isolation-*``               cap controller runs of :doc:`verification_caps`
-``corner-*``, ``dr*``, ``r2-*``,          directed tests below
-``branch4-1t``
+``corner-*``, ``dr*``, ``r2-*``            directed tests below, with ``branch4-1t``
 ========================================  ==========================================================
 
 A test name with ``@rand`` runs with ``+verilator+rand+reset+2``, so every flop
@@ -424,14 +423,15 @@ Test                      Case and checks
                           queue head renames nothing, ``OCC_CKPT`` reads 16 and 4, and
                           rename resumes after a correct resolution, a restore and a
                           full flush.
-``corner-cap-lower``,     Corner case 3. In 24 rounds ``FIXED_LEVEL`` of the thread is
-``-t1`` to ``-t3``        lowered from 40 to 24 at a swept cycle while it renames four
+``corner-cap-lower``      Corner case 3. In 24 rounds ``FIXED_LEVEL`` of the thread is
+                          lowered from 40 to 24 at a swept cycle while it renames four
                           checkpointed branches behind a held load. The level reaches
                           ``o_level`` exactly three cycles after the write, the thread
                           is never flushed, every group after the landing fits the caps
                           of level 24 (checkpoint cap 3), and the thread renames within
                           20 cycles of dropping below them. The test needs landings in
                           an R1 cycle of the thread, below its holdings, and both.
+                          ``corner-cap-lower-t1`` to ``-t3`` run it on threads 1 to 3.
 ``corner-replay-flush``   Corner case 4. Dependents of two missed loads wait in replay
                           when their thread is flushed (mispredict or park) while
                           another thread replays. Waiting dependents are killed, the
@@ -444,9 +444,10 @@ Test                      Case and checks
                           ``OCC_FP`` 64, the whole free lists.
 ``dr01-late-restore``     DR-01. A restore of thread A falls in cycles in which its
                           older micro-ops commit and another thread takes a freed entry.
-``dr05-trap-park``,       DR-05. A trap flush falls in the cycle after ``i_park`` rose,
-``-t1`` to ``-t3``        and the park flush follows with ``redirect`` clear. Parks of
-                          idle threads carry ``redirect`` clear.
+``dr05-trap-park``        DR-05. A trap flush falls in the cycle after ``i_park`` rose,
+                          and the park flush follows with ``redirect`` clear. Parks of
+                          idle threads carry ``redirect`` clear. ``dr05-trap-park-t1``
+                          to ``-t3`` run it on threads 1 to 3.
 ``dr13-park-commit``      DR-13. A park flush in a cycle with commits of the thread names
                           the micro-op after the last one committed.
 ``r2-2-park-queue``       R2-2. A park while the thread holds micro-ops only in its
