@@ -76,15 +76,10 @@ Group assembly
 --------------
 
 The first share fills slots ``0..n1-1`` and the second slots ``n1..n1+n2-1``
-with ``second`` set. Fields follow the slot table of :doc:`../design`.
-
-* The k-th integer (or FP) destination of the group takes pre-selected
-  register k of its file, counting across both shares, and carries k in
-  ``offer``. ``offer`` is zero without a destination.
-* ``rob`` is ``{row, bank}``. The first thread takes row 0 of its bank, the
-  second row 1 when the first uses the same bank and row 0 otherwise.
-* The k-th checkpoint request takes pre-selected checkpoint k. ``ckpt`` is zero
-  without a request.
+with ``second`` set, and each field follows the slot table of
+:doc:`../design`. The k-th destination of a file and the k-th checkpoint
+request are counted across both shares. ``offer`` is zero in a slot without a
+destination and ``ckpt`` in a slot without a checkpoint request.
 
 ``o_take[t]`` is ``n1`` for the first thread, ``n2`` for the second and zero
 for the others.
