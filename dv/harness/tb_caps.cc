@@ -377,6 +377,7 @@ void CapsMonitor::on_reset() {
   epoch_count_ = 0;
   epoch_index_ = 0;
   seen_levels_.clear();
+  blocks_.clear();
   epoch_start_ = 0;
   commits_ = 0;
   last_write_ = 0;
@@ -553,10 +554,13 @@ void CapsMonitor::on_cycle() {
   uint64_t now = env_.since_reset_;
   int commits = 0;
   bool counted = now >= plan_.count_from && (plan_.count_to == 0 || now < plan_.count_to);
+  size_t block = plan_.block_cycles && counted ? size_t((now - plan_.count_from) / plan_.block_cycles) : 0;
+  if (plan_.block_cycles && counted && blocks_.size() <= block) blocks_.resize(block + 1, filled(0u));
   for (int c = 0; c < COMMIT_WIDTH; c++) {
     if (!env_.cmt_valid_[c]) continue;
     commits++;
     if (counted) window_[env_.cmt_[c].thread]++;
+    if (plan_.block_cycles && counted) blocks_[block][env_.cmt_[c].thread]++;
   }
   if (counted) commits_ += uint64_t(commits);
 
@@ -638,6 +642,19 @@ void CapsMonitor::report() {
     }
   }
   std::printf("\n");
+
+  // commits per thread in each whole block of the window
+  if (plan_.block_cycles) {
+    uint64_t end = plan_.count_to ? plan_.count_to : env_.since_reset_;
+    size_t whole = end > plan_.count_from ? size_t((end - plan_.count_from) / plan_.block_cycles) : 0;
+    whole = std::min(whole, blocks_.size());
+    for (int t = 0; t < NUM_THREADS; t++) {
+      std::printf("BLOCKS t%d cycles=%llu from=%llu blocks=%zu:", t, static_cast<unsigned long long>(plan_.block_cycles),
+                  static_cast<unsigned long long>(plan_.count_from), whole);
+      for (size_t b = 0; b < whole; b++) std::printf(" %u", blocks_[b][t]);
+      std::printf("\n");
+    }
+  }
   if (plan_.trace) {
     std::printf("global climber: %d steps, %d turns at a bound, %d drops into grace, %d of them below THRESHOLD\n",
                 climber_.steps, climber_.turns, climber_.drops, climber_.below_threshold);

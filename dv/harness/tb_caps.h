@@ -104,6 +104,7 @@ struct CapsPlan {
   bool count_stalls = false;
   uint64_t count_from = 0;
   uint64_t count_to = 0;
+  uint64_t block_cycles = 0;
   int watch_thread = 0;
 };
 
@@ -138,6 +139,7 @@ class CapsMonitor {
   uint64_t epoch_start_ = 0;
   uint64_t commits_ = 0;
   uint64_t window_[NUM_THREADS] = {};
+  std::vector<std::array<uint32_t, NUM_THREADS>> blocks_;
   uint64_t last_write_ = 0;
   uint64_t expected_level_[NUM_THREADS] = {};
   uint64_t levels_checked_ = 0;

@@ -234,6 +234,13 @@ int main(int argc, char **argv) {
     if (arg == "--verbose") cfg.verbose = true;
     if (const char *v = value("--known-check=")) cfg.known_checks += std::string(v) + " ";
     if (const char *v = value("--skip-check=")) cfg.skipped_checks += std::string(v) + " ";
+    if (const char *v = value("--block-cycles=")) {
+      if (!cfg.caps) {
+        std::fprintf(stderr, "--block-cycles needs a caps test\n");
+        return 2;
+      }
+      cfg.caps->block_cycles = std::strtoull(v, nullptr, 0);
+    }
   }
   if (cfg.iss) choose_programs(cfg, iss_dir);
   if (!cfg.skipped_checks.empty()) std::printf("skipped checks: %s\n", cfg.skipped_checks.c_str());
