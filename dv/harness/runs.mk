@@ -12,7 +12,8 @@ TOP_RANDOM_LIMITS := --min-cycles 1000000 --min-seeds 20 --kinds $(TOP_KINDS)
 
 
 # each rate target on three seeds, the worst of them is reported
-TOP_MEASURE := measure-1t:1 measure-1t:2 measure-1t:3 measure-4t:1 measure-4t:2 measure-4t:3 \
+TOP_MEASURE := measure-1t:1 measure-1t:2 measure-1t:3 measure-1t-free:1 measure-1t-free:2 measure-1t-free:3 \
+  measure-4t:1 measure-4t:2 measure-4t:3 \
   measure-mispredict:1 measure-mispredict:2 measure-mispredict:3 \
   measure-mispredict-2t:1 measure-mispredict-2t:2 measure-mispredict-2t:3 measure-isolation:1
 

@@ -184,6 +184,8 @@ struct Config {
   bool measure_rename = false;
   std::string measure_name = "rename";
   double rename_target = 4.0;
+  // every structure must have room for the next group in every cycle
+  bool check_room = false;
   bool measure_mispredict = false;
   uint64_t measure_from = 2000;
   uint64_t measure_to = 0;

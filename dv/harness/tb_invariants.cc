@@ -204,6 +204,7 @@ void Invariants::end_cycle() {
   }
   measure_lost_slots();
   probe_rate();
+  measure_full_groups();
 
   // the group of this cycle is allocated at its end
   for (int s = 0; s < RENAME_WIDTH; s++) {
@@ -1252,6 +1253,7 @@ void Invariants::print() {
               static_cast<unsigned long long>(head_branches_[4]));
   if (env_.cfg_.measure_rename) {
     print_rate();
+    print_full_groups();
     // a mix with branch quads must have renamed both kinds of group in the window
     if (env_.cfg_.p_branch_group > 0 && (ckpt_groups_[3] == 0 || ckpt_groups_[4] == 0)) {
       fail("the window renamed " + text(ckpt_groups_[3]) + " groups of three and " + text(ckpt_groups_[4]) +

@@ -95,6 +95,13 @@ class Invariants {
   void probe_rate();
   void print_rate() const;
 
+  // lone-thread windows: slots lost by full groups, by the structure without room (tb_run.cc)
+  void track_sched_release();
+  void room_occupancy(int own[NUM_THREADS][R_COUNT], int bank_held[ROB_BANKS]) const;
+  int group_blocker(int thread, int slots, int *fitting);
+  void measure_full_groups();
+  void print_full_groups() const;
+
   Env &env_;
   uint64_t now_ = 0;
   std::vector<Track> tracked_[NUM_THREADS];
@@ -220,6 +227,31 @@ class Invariants {
   uint64_t port_issues_[NUM_PORTS] = {};
   uint64_t occ_sum_[R_COUNT] = {};
   int occ_peak_[R_COUNT] = {};
+
+  // issued scheduler entries before their release, by the issue bundle's poison and the clears
+  struct SchedHold {
+    int thread = 0;
+    uint64_t issue = 0;
+    uint16_t poison = 0;
+    bool load = false;
+  };
+  std::vector<SchedHold> sched_holds_;
+  uint64_t sched_below_rtl_ = 0;
+  uint64_t sched_above_rtl_ = 0;
+  uint64_t sched_gap_sum_ = 0;
+  int sched_gap_peak_ = 0;
+
+  // full groups of a lone-thread window
+  uint64_t full_cycles_ = 0;
+  uint64_t room_lost_[R_COUNT] = {};
+  uint64_t room_cycles_[R_COUNT] = {};
+  uint64_t free_lost_ = 0;
+  uint64_t short_cycles_ = 0;
+  uint64_t short_lost_ = 0;
+  uint64_t room_checks_ = 0;
+  uint64_t room_failures_ = 0;
+  int room_peak_[R_COUNT] = {};
+  std::string first_free_lost_;
 };
 
 }  // namespace gwtb

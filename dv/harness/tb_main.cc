@@ -120,6 +120,11 @@ bool configure(Config &cfg) {
     // two thirds of every port's issue rate, and 1% of the quads are three or four branches
     const int weights[8] = {33, 16, 2, 0, 28, 4, 17, 0};
     lone_thread_rate(cfg, weights, "rename_1t", 0.01);
+  } else if (test == "measure-1t-free") {
+    // 1% stores, so that a store waiting on its operands seldom holds younger loads in the scheduler
+    const int weights[8] = {48, 10, 2, 0, 24, 1, 12, 0};
+    lone_thread_rate(cfg, weights, "rename_1t_free");
+    cfg.check_room = true;
   } else if (test == "measure-1t-35") {
     // 35% branches saturate P0, P1 and the checkpoints
     const int weights[8] = {30, 35, 3, 0, 18, 8, 6, 0};

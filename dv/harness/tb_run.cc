@@ -589,4 +589,175 @@ int Env::run() {
   return errors_ ? 1 : 0;
 }
 
+// An issued entry is released in the cycle in which it can no longer be cancelled: when the last
+// poison bit of its issue bundle is cleared, and for a load not before its own status in I+3.
+// It leaves the scheduler count in the cycle after its release.
+void Invariants::track_sched_release() {
+  sched_holds_.erase(std::remove_if(sched_holds_.begin(), sched_holds_.end(),
+                                    [&](const SchedHold &hold) {
+                                      return hold.poison == 0 && (!hold.load || now_ > hold.issue + 3);
+                                    }),
+                     sched_holds_.end());
+  for (int p = 0; p < NUM_PORTS; p++) {
+    if (!env_.iss_valid_[p]) continue;
+    const Issue &iss = env_.iss_[p];
+    SchedHold hold;
+    hold.thread = iss.thread;
+    hold.issue = now_;
+    hold.poison = iss.poison;
+    hold.load = iss.cls == LOAD;
+    sched_holds_.push_back(hold);
+  }
+  for (auto &hold : sched_holds_) hold.poison &= uint16_t(~env_.spec_clear_);
+}
+
+// Occupancy that a group of this cycle is checked against, from the reference counts at the start of
+// the cycle, and for the scheduler the entries not issued and those issued and not yet released.
+void Invariants::room_occupancy(int own[NUM_THREADS][R_COUNT], int bank_held[ROB_BANKS]) const {
+  for (int u = 0; u < NUM_THREADS; u++) {
+    for (int r = 0; r < R_COUNT; r++) own[u][r] = held_start_[u][r];
+    int sched = 0;
+    for (auto &track : tracked_[u]) sched += track.needs_sched && track.uop->first_issue == NO_CYCLE;
+    for (auto &hold : sched_holds_) sched += hold.thread == u;
+    own[u][R_SCHED] = sched;
+  }
+
+  // reorder buffer rows per bank, with the entries that leave at this cycle's commits
+  std::fill(bank_held, bank_held + ROB_BANKS, 0);
+  for (int u = 0; u < NUM_THREADS; u++) {
+    for (auto &track : tracked_[u]) bank_held[track.rob % ROB_BANKS]++;
+  }
+  for (int c = 0; c < COMMIT_WIDTH; c++) {
+    if (env_.cmt_valid_[c]) bank_held[env_.cmt_[c].rob % ROB_BANKS]++;
+  }
+}
+
+// The structure that stops the thread's next group of slots, with the slots that fit before it,
+// or -1 when every structure has room for the whole group.
+int Invariants::group_blocker(int thread, int slots, int *fitting) {
+  int own[NUM_THREADS][R_COUNT];
+  int bank_held[ROB_BANKS];
+  room_occupancy(own, bank_held);
+  int total[R_COUNT] = {};
+  for (int u = 0; u < NUM_THREADS; u++) {
+    for (int r = 0; r < R_COUNT; r++) total[r] += own[u][r];
+  }
+  room_checks_++;
+  for (int r = 0; r < R_COUNT; r++) room_peak_[r] = std::max(room_peak_[r], total[r]);
+
+  // the reference scheduler count against OCC_SCHED, reported only
+  int rtl_sched = 0;
+  for (int u = 0; u < NUM_THREADS; u++) rtl_sched += occ_rtl_[u][R_SCHED];
+  sched_below_rtl_ += total[R_SCHED] < rtl_sched;
+  sched_above_rtl_ += total[R_SCHED] > rtl_sched;
+  sched_gap_peak_ = std::max(sched_gap_peak_, rtl_sched - total[R_SCHED]);
+  sched_gap_sum_ += uint64_t(std::max(0, rtl_sched - total[R_SCHED]));
+
+  const ThreadState &th = env_.th_[thread];
+  size_t first = tracked_[thread].size();
+  bool caps_apply = capped(thread);
+  int share[R_COUNT] = {};
+  int bank_share[ROB_BANKS] = {};
+  for (int k = 0; k < slots && first + size_t(k) < th.live.size(); k++) {
+    const Uop &uop = *th.live[first + size_t(k)];
+    bool exc = uop.op.dec_exc;
+    share[R_ROB]++;
+    if (!exc) {
+      share[R_SCHED]++;
+      if (has_dst(uop.op.dst)) share[uop.op.dst.fp ? R_FP : R_INT]++;
+      share[R_LQ] += uop.op.cls == LOAD;
+      share[R_SQ] += uop.op.cls == STORE;
+      share[R_CKPT] += uop.op.ckpt;
+    }
+    int bank = th.seq_known ? env_.expected_seq(uop) % ROB_BANKS : k % ROB_BANKS;
+    bank_share[bank]++;
+
+    int blocker = -1;
+    for (int r = 0; r < R_COUNT && blocker < 0; r++) {
+      if (total[r] + share[r] > res_size[r]) blocker = r;
+      if (caps_apply && uint32_t(own[thread][r] + share[r]) > cap(thread, r)) blocker = r;
+    }
+    if (blocker < 0 && bank_held[bank] + bank_share[bank] > ROB_ROWS) blocker = R_ROB;
+    if (blocker >= 0) {
+      *fitting = k;
+      return blocker;
+    }
+  }
+  *fitting = slots;
+  return -1;
+}
+
+// Every cycle of a lone-thread window in which a full group waits in the rename queue: its lost slots
+// are charged to the structure without room for the group, or counted as lost with room everywhere.
+void Invariants::measure_full_groups() {
+  const Config &cfg = env_.cfg_;
+  if (!cfg.measure_rename || __builtin_popcount(cfg.active_mask) != 1) return;
+  int thread = __builtin_ctz(cfg.active_mask);
+  int queue = queued(thread);
+  track_sched_release();
+  int fitting = 0;
+  int blocker = queue > 0 ? group_blocker(thread, std::min(queue, RENAME_WIDTH), &fitting) : -1;
+  if (cfg.check_room && blocker >= 0 && room_failures_++ == 0) {
+    fail("t" + std::to_string(thread) + " has no room for slot " + std::to_string(fitting) +
+         " of its next group in " + res_name[blocker] + " in cycle " + std::to_string(now_) +
+         ", in a run whose structures must never fill");
+  }
+
+  if (!in_rate_window()) return;
+  if (queue < RENAME_WIDTH) {
+    short_cycles_++;
+    short_lost_ += uint64_t(RENAME_WIDTH - std::min(took_[thread], RENAME_WIDTH));
+    return;
+  }
+  full_cycles_++;
+  int lost = RENAME_WIDTH - took_[thread];
+  if (lost <= 0) return;
+  if (blocker >= 0) {
+    room_lost_[blocker] += uint64_t(lost);
+    room_cycles_[blocker]++;
+    return;
+  }
+  free_lost_ += uint64_t(lost);
+  if (first_free_lost_.empty()) {
+    first_free_lost_ = "cycle " + std::to_string(now_) + " t" + std::to_string(thread) + " took " +
+                       std::to_string(took_[thread]) + " of " + std::to_string(queue) + " queued";
+  }
+}
+
+void Invariants::print_full_groups() const {
+  const Config &cfg = env_.cfg_;
+  if (!cfg.measure_rename || __builtin_popcount(cfg.active_mask) != 1) return;
+  std::printf("rate full groups cycles=%llu lost slots by full structure:",
+              static_cast<unsigned long long>(full_cycles_));
+  for (int r = 0; r < R_COUNT; r++) {
+    std::printf(" %s %llu (%llu cycles)", res_name[r], static_cast<unsigned long long>(room_lost_[r]),
+                static_cast<unsigned long long>(room_cycles_[r]));
+  }
+  std::printf(", with room everywhere %llu\n", static_cast<unsigned long long>(free_lost_));
+  std::printf("rate short queue cycles=%llu lost slots=%llu\n", static_cast<unsigned long long>(short_cycles_),
+              static_cast<unsigned long long>(short_lost_));
+  std::printf("rate reference peak occupancy over %llu cycles:", static_cast<unsigned long long>(room_checks_));
+  for (int r = 0; r < R_COUNT; r++) std::printf(" %s %d/%d", res_name[r], room_peak_[r], res_size[r]);
+  std::printf("; reference scheduler count below OCC_SCHED in %llu of them (by %.2f on average, at most %d), "
+              "above in %llu\n",
+              static_cast<unsigned long long>(sched_below_rtl_),
+              room_checks_ ? double(sched_gap_sum_) / double(room_checks_) : 0.0, sched_gap_peak_,
+              static_cast<unsigned long long>(sched_above_rtl_));
+
+  bool complete = full_cycles_ > 0;
+  std::printf("MEASURE name=%s_lost_with_room value=%llu target=0 unit=slots full_group_cycles=%llu result=%s\n",
+              cfg.measure_name.c_str(), static_cast<unsigned long long>(free_lost_),
+              static_cast<unsigned long long>(full_cycles_),
+              !complete ? "incomplete" : free_lost_ == 0 ? "met" : "missed");
+  if (!first_free_lost_.empty()) std::printf("first slot lost with room: %s\n", first_free_lost_.c_str());
+  if (!complete) env_.fail("no cycle of the rate window had a full group waiting");
+  if (free_lost_) {
+    env_.fail(std::to_string(free_lost_) +
+              " slots were lost in cycles in which a full group waited and every structure had room for it");
+  }
+  if (cfg.check_room && room_failures_) {
+    env_.fail("a structure had no room for the next group in " + std::to_string(room_failures_) + " cycles");
+  }
+}
+
 }  // namespace gwtb

@@ -144,8 +144,8 @@ def main():
                 name, value = fields.get("name"), fields.get("value")
                 if name is None or value is None:
                     continue
-                # latencies are worst when highest, rates and ratios when lowest
-                higher_is_worse = fields.get("unit") == "cycles"
+                # latencies and lost slots are worst when highest, rates and ratios when lowest
+                higher_is_worse = fields.get("unit") in ("cycles", "slots")
                 key = float(value)
                 best = worst.get(name)
                 if best is None or (key > best[0] if higher_is_worse else key < best[0]):
