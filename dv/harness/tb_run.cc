@@ -590,12 +590,12 @@ int Env::run() {
 }
 
 // An issued entry is released in the cycle in which it can no longer be cancelled: when the last
-// poison bit of its issue bundle is cleared, and for a load not before its own status in I+3.
+// poison bit of its issue bundle is cleared, and for a load not before its outcome is announced in I+4.
 // It leaves the scheduler count in the cycle after its release.
 void Invariants::track_sched_release() {
   sched_holds_.erase(std::remove_if(sched_holds_.begin(), sched_holds_.end(),
                                     [&](const SchedHold &hold) {
-                                      return hold.poison == 0 && (!hold.load || now_ > hold.issue + 3);
+                                      return hold.poison == 0 && (!hold.load || now_ > hold.issue + 4);
                                     }),
                      sched_holds_.end());
   for (int p = 0; p < NUM_PORTS; p++) {
