@@ -365,8 +365,8 @@ completion port. A load that hits completes on the completion port of its
 issue port, no earlier than its status cycle.
 
 Loads are issued only after every older store of the same thread has been
-issued and can no longer be cancelled, so the LSU can forward store data to
-every load from its store queue.
+issued and can no longer be cancelled, whatever their addresses, so the LSU
+can forward store data to every load from its store queue.
 
 Completion and resolution
 -------------------------
@@ -709,3 +709,38 @@ in c-1), and, when GATE_MISS_EN is set, when its oldest micro-op not reported
 on the commit port up to and including cycle c is a load whose miss was
 reported before c and whose fill was not reported before c. It is low in
 every other cycle.
+
+Cap timing
+----------
+
+The share of a thread in cycle c is checked against the caps in force in
+cycle c. The scheduler cap compares the share's scheduler entries (its
+micro-ops without a decode exception) plus OCC_SCHED of the thread as it
+reads in cycle c, which counts the entries accepted in R1 up to cycle c-1
+less those released or killed up to cycle c-1. A value "as it reads in cycle
+c" is the value returned by a read whose access phase is in cycle c. An
+entry that appeared on an issue port in cycle I is released in the cycle in
+which the last bit of its ``poison`` is set in ``o_spec_clear`` (in cycle I
+if it has none), and the entry of a load not before cycle I+4, in which its
+own status is announced.
+
+The head of a thread is missed in cycle c when its oldest micro-op not
+reported on the commit port up to and including cycle c is a load whose miss
+was reported before c and whose fill was not reported before c. Let n(c) be
+the number of consecutive cycles up to and including c in which the head is
+missed, and let L be the last cycle up to c in which MISS_HOLD_EN was set
+and n(L) was above MISS_DELAY. The thread is held in cycle c+1 when
+MISS_HOLD_EN is set in cycle c and c+1 is at most L + max(MISS_HOLD, 1), with
+MISS_HOLD as it read in cycle L. The share of a held thread is checked
+against the caps of MISS_LEVEL. With the reset values, a load that is the
+head when its miss is reported in cycle m holds its thread from cycle m+50,
+and the hold ends with cycle f+64 when the fill is reported in cycle f.
+
+While EPOCH is 0, a write that changes MODE takes effect without waiting for
+an epoch end. For a write whose access phase is in cycle c, the controller
+switches at the end of cycle c+1, and from cycle c+3 LEVEL reads the level of
+the new mode (LEVEL_INIT, or FIXED_LEVEL of the thread in fixed mode) and
+the shares are checked against the caps derived from it. A write of EPOCH 0
+while a mode change waits for its epoch end applies the change in the same
+way, with c the access phase of that write. A write that leaves the mode
+unchanged has no effect.

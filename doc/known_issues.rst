@@ -14,24 +14,18 @@ Targets and measurements
 
    * - Item
      - Reason
-   * - One-thread rename rate below 4 per cycle (``make
-       test-top-measure``, measure-1t)
-     - Missed by about a hundred slots in 400,000. The mix of measure-1t
-       keeps every port at most 77% busy and holds 3.6 of the 16 checkpoints
-       on average, and its groups take three and four checkpoints 1,496 to
-       1,576 and 184 to 246 times per seed. The rate is 3.999 on seeds 1 to 3
-       (105, 97 and 110 slots short of 400,000). Every lost slot is a full
-       scheduler (``STALL_POOL``, 41 to 60 cycles per seed) or all 16
-       checkpoints held (``STALL_CKPT``, 1 to 5 cycles), in bursts of a few
-       cycles in which no other pool is short. In 125 of the 159 scheduler
-       stalls ready loads wait behind an older store that waits on its
-       operands, because a load issues only after every older store of its
-       thread, and the other entries wait on operand chains. Scheduler
-       releases are counted one cycle after the entry is freed, which adds
-       about four entries to the mean scheduler count (27.5 on seed 1) and
-       raised the lost slots from 41 to 82 per seed before that change. The
-       scheduler count matches the testbench's split of its holders in every
-       stall cycle.
+   * - One-thread rename rate below 4 per cycle over the whole of
+       measure-1t (``make test-top-measure``)
+     - Missed as a whole-run figure. The target's condition, free
+       resources, is met by measure-1t-free at 4.000 on seeds 1 to 3, with
+       no structure short of room for the next group in any cycle. The
+       rate of measure-1t is 3.999 on seeds 1 to 3 (105, 97 and 110 slots
+       short of 400,000). Every lost slot falls in a cycle in which a full
+       group waited and a structure had no room for it by the reference
+       count: the scheduler (100, 89 and 107 slots) or the 16 checkpoints
+       (5, 8 and 3 slots). No slot is lost with room in every structure
+       (``rename_1t_lost_with_room`` is 0 on each seed). These figures come
+       from the harness of commit 0616bce, run outside make on seeds 1 to 3.
    * - One-thread rename rate with saturated ports (``make
        measure-rate-saturated``, measure-1t-35 and measure-1t-20)
      - Missed, and not a free-resource case. At 35% branches (measure-1t-35)
@@ -249,6 +243,13 @@ Implementation
 
    * - Item
      - Reason
+   * - Loads wait for every older store of their thread
+     - Performance limitation. Without memory-dependence prediction, one
+       store that waits on its operands holds every younger load of its
+       thread and their dependents in the scheduler. It fills the scheduler
+       in rare bursts of measure-1t, where full-scheduler cycles cost 89 to
+       107 of 400,000 slots per seed (commit 0616bce, see the row of
+       measure-1t above).
    * - Setup slack of the full build before placement (``make synth``)
      - Met with a thin margin. The RTL of commit fd66d05 gives +110.5 ps at
        WC and +1061.8 ps at BC with no failing endpoint, and hold is met. The
