@@ -13,11 +13,17 @@ Targets
 
    * - Item
      - Reason
-   * - One-thread rename rate 3.999 (``make test-top-measure``, ``rename_1t``)
-     - Missed by about 100 slots in 400,000. Every lost slot is a full
-       scheduler or all 16 checkpoints held, in short bursts in which ready
-       loads wait behind an older store of the thread that waits on its
-       operands.
+   * - One-thread rename rate 3.999 over the whole of measure-1t (``make
+       test-top-measure``, ``rename_1t``)
+     - Missed as a whole-run figure, not at free resources. Every lost slot
+       falls in a cycle in which the scheduler or the 16 checkpoints had no
+       room for the waiting group (``rename_1t_lost_with_room`` is 0), and
+       ``rename_1t_free`` gives 4.000.
+   * - Loads wait for every older store of their thread
+     - Performance limitation until memory-dependence prediction. One store
+       that waits on its operands holds every younger load of its thread and
+       their dependents in the scheduler, which fills it in rare bursts of
+       measure-1t.
    * - Saturated one-thread rates 3.967 and 3.998 (``make
        measure-rate-saturated``)
      - Missed with P0 and P1 (or P0 to P2) saturated. Checkpoints are held by
