@@ -614,6 +614,14 @@ without an error. Bits not listed read as zero and ignore writes.
      - RATIO1
      - LQ[7:0], SQ[15:8], CKPT[23:16], in eighths
      - 0x00010304
+   * - 0x038
+     - SETTLE
+     - SETTLE[31:0], cycles
+     - 16384
+   * - 0x03C
+     - GUARD
+     - GUARD[4:0], shift
+     - 3
    * - 0x040 + 4t
      - FIXED_LEVEL[t]
      - LEVEL[8:0]
@@ -688,14 +696,23 @@ Caps apply only while two or more threads are unparked, that is had
      - Levels hold.
    * - EPOCH 0
      - Adaptation stops and levels hold.
+   * - EPOCH 1 or 2 in per-thread mode
+     - Acts as 3.
+   * - SETTLE at or above EPOCH
+     - No cycle is counted, so every count is zero.
+   * - GUARD 0
+     - The per-thread guard is off.
    * - LEVEL_INIT or FIXED_LEVEL outside LOW to HIGH
      - Used as written. The derived caps are limited to the structure sizes.
    * - MODE 3
      - Per-thread mode.
 
-A write to MODE takes effect at the end of the current epoch, and the new mode
-starts from ``LEVEL_INIT`` with a first epoch. The level algorithms are
-specified in :doc:`units/gw_capctl`.
+Every epoch counts the micro-ops on the commit port per thread, in the
+cycles from SETTLE to the end of the epoch. A write to MODE takes effect at
+the end of the current epoch, and the new mode starts from ``LEVEL_INIT``
+with a first epoch. The level algorithms are specified in
+:doc:`units/gw_capctl`. The reset values of EPOCH, THRESHOLD, SETTLE and GUARD
+are provisional.
 
 A thread whose reorder buffer head has been a load that missed for more than
 MISS_DELAY cycles is held at the caps of MISS_LEVEL while that lasts and for
