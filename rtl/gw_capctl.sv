@@ -18,11 +18,32 @@ module gw_capctl
 
   localparam int PRODUCT_W = LEVEL_W + RATIO_W;
   localparam int COMMIT_CNT_W = $clog2(COMMIT_WIDTH + 1);
+  localparam int UNPARKED_W = $clog2(NUM_THREADS + 1);
+  localparam int REFUSALS_MAX = 2 * NUM_THREADS;
+  localparam int REFUSALS_W = $clog2(REFUSALS_MAX + 1);
+  localparam int BAR_W = COUNTER_W + 1;
+
+  // the per-thread evaluation needs three cycles before the next epoch end
+  localparam logic [COUNTER_W-1:0] THREAD_EPOCH_MIN = COUNTER_W'(3);
 
   typedef enum logic {
     DIR_DOWN = 1'b0,
     DIR_UP   = 1'b1
   } dir_e;
+
+  typedef enum logic {
+    EPOCH_REF   = 1'b0,
+    EPOCH_TRIAL = 1'b1
+  } epoch_kind_e;
+
+  typedef enum logic {
+    PHASE_THREAD = 1'b0,
+    PHASE_JOINT  = 1'b1
+  } phase_e;
+
+  function automatic dir_e flip(dir_e dir);
+    return (dir == DIR_UP) ? DIR_DOWN : DIR_UP;
+  endfunction
 
   // bounds after the swap rule
   level_t bound_low;
@@ -38,7 +59,7 @@ module gw_capctl
     end
   end
 
-  // one step of the climber, clamped to the bounds and turned at them
+  // global step, clamped to the bounds and turned at them
   function automatic logic [LEVEL_W:0] step_level(level_t level, dir_e dir, level_t step,
                                                   level_t low, level_t high);
     logic [LEVEL_W:0] target;
@@ -61,210 +82,298 @@ module gw_capctl
     return {dir, target[LEVEL_W-1:0]};
   endfunction
 
+  // per-thread step, which never turns and keeps a blocked level
+  function automatic level_t clamp_level(logic [LEVEL_W:0] target, level_t low, level_t high);
+    if (target > {1'b0, high}) begin
+      return high;
+    end
+    if (target < {1'b0, low}) begin
+      return low;
+    end
+    return target[LEVEL_W-1:0];
+  endfunction
+
   // committed micro-ops this cycle
-  logic [COMMIT_CNT_W-1:0] commit_count;
+  logic [COMMIT_CNT_W-1:0]                   commit_count;
+  logic [ NUM_THREADS-1:0][COMMIT_CNT_W-1:0] commit_thread_count;
 
   always_comb begin
     commit_count = '0;
+    commit_thread_count = '0;
     for (int c = 0; c < COMMIT_WIDTH; c++) begin
       commit_count += COMMIT_CNT_W'(i_commit[c].valid);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        commit_thread_count[t] += COMMIT_CNT_W'(i_commit[c].valid && i_commit[c].thread == thread_t'(t));
+      end
     end
   end
-
-  // epoch timing
-  logic [COUNTER_W-1:0] epoch_cycles_r;
-  logic [COUNTER_W-1:0] epoch_cycles_nxt;
-  logic [COUNTER_W-1:0] epoch_commits_r;
-  logic [COUNTER_W-1:0] epoch_commits_nxt;
-  logic                 epoch_end;
-  logic                 adapt_on;
-
-  assign adapt_on  = i_cfg.epoch != '0;
-  assign epoch_end = adapt_on && (epoch_cycles_r >= i_cfg.epoch - 1'b1);
-
-  always_comb begin
-    epoch_cycles_nxt  = epoch_cycles_r + 1'b1;
-    epoch_commits_nxt = epoch_commits_r + COUNTER_W'(commit_count);
-    if (!adapt_on || epoch_end) begin
-      epoch_cycles_nxt  = '0;
-      epoch_commits_nxt = '0;
-    end
-  end
-
-  // the epoch's total, including this cycle's commits
-  logic [COUNTER_W-1:0] epoch_total;
-  assign epoch_total = epoch_commits_r + COUNTER_W'(commit_count);
-
-  // candidates of per-thread mode, the threads and then the joint candidate
-  localparam int NUM_CAND = NUM_THREADS + 1;
-  localparam int JOINT = NUM_THREADS;
-  localparam int CAND_W = $clog2(NUM_CAND);
-
-  typedef logic [CAND_W-1:0] cand_t;
 
   // climber state
-  cap_mode_e                                mode_r;
-  cap_mode_e                                mode_nxt;
-  cap_mode_e                                mode_req;
-  level_t    [NUM_THREADS-1:0]              level_r;
-  level_t    [NUM_THREADS-1:0]              level_nxt;
-  dir_e      [NUM_THREADS-1:0]              dir_r;
-  dir_e      [NUM_THREADS-1:0]              dir_nxt;
-  logic      [NUM_THREADS-1:0][GRACE_W-1:0] grace_r;
-  logic      [NUM_THREADS-1:0][GRACE_W-1:0] grace_nxt;
-  logic      [NUM_THREADS-1:0]              reversed_r;
-  logic      [NUM_THREADS-1:0]              reversed_nxt;
-  dir_e                                     joint_dir_r;
-  dir_e                                     joint_dir_nxt;
-  logic      [    GRACE_W-1:0]              joint_grace_r;
-  logic      [    GRACE_W-1:0]              joint_grace_nxt;
-  logic                                     joint_reversed_r;
-  logic                                     joint_reversed_nxt;
-  logic      [  COUNTER_W-1:0]              stored_r;
-  logic      [  COUNTER_W-1:0]              stored_nxt;
-  logic                                     first_r;
-  logic                                     first_nxt;
-  logic                                     trial_valid_r;
-  logic                                     trial_valid_nxt;
-  thread_t                                  trial_thread_r;
-  thread_t                                  trial_thread_nxt;
-  logic                                     joint_valid_r;
-  logic                                     joint_valid_nxt;
-  logic      [NUM_THREADS-1:0]              trial_moved_r;
-  logic      [NUM_THREADS-1:0]              trial_moved_nxt;
-  level_t    [NUM_THREADS-1:0]              trial_level_r;
-  level_t    [NUM_THREADS-1:0]              trial_level_nxt;
-  dir_e      [NUM_THREADS-1:0]              trial_dir_r;
-  dir_e      [NUM_THREADS-1:0]              trial_dir_nxt;
-  cand_t                                    turn_r;
-  cand_t                                    turn_nxt;
+  cap_mode_e                                  mode_r;
+  cap_mode_e                                  mode_nxt;
+  cap_mode_e                                  mode_req;
+  level_t      [NUM_THREADS-1:0]              level_r;
+  level_t      [NUM_THREADS-1:0]              level_nxt;
+  dir_e        [NUM_THREADS-1:0]              dir_r;
+  dir_e        [NUM_THREADS-1:0]              dir_nxt;
+  logic        [NUM_THREADS-1:0][GRACE_W-1:0] grace_r;
+  logic        [NUM_THREADS-1:0][GRACE_W-1:0] grace_nxt;
+  logic        [NUM_THREADS-1:0]              reversed_r;
+  logic        [NUM_THREADS-1:0]              reversed_nxt;
+  logic        [  COUNTER_W-1:0]              stored_r;
+  logic        [  COUNTER_W-1:0]              stored_nxt;
+  logic                                       first_r;
+  logic                                       first_nxt;
+  phase_e                                     phase_r;
+  phase_e                                     phase_nxt;
+  dir_e                                       joint_dir_r;
+  dir_e                                       joint_dir_nxt;
+  logic                                       joint_reversed_r;
+  logic                                       joint_reversed_nxt;
+  logic        [ REFUSALS_W-1:0]              refusals_r;
+  logic        [ REFUSALS_W-1:0]              refusals_nxt;
+  thread_t                                    turn_r;
+  thread_t                                    turn_nxt;
+  epoch_kind_e                                kind_r;
+  epoch_kind_e                                kind_nxt;
+  logic                                       trial_joint_r;
+  logic                                       trial_joint_nxt;
+  thread_t                                    trial_thread_r;
+  thread_t                                    trial_thread_nxt;
+  logic        [NUM_THREADS-1:0]              trial_moved_r;
+  logic        [NUM_THREADS-1:0]              trial_moved_nxt;
+  level_t      [NUM_THREADS-1:0]              trial_level_r;
+  level_t      [NUM_THREADS-1:0]              trial_level_nxt;
 
   // mode 3 is per-thread
   assign mode_req = (i_cfg.mode == CAP_MODE_FIXED || i_cfg.mode == CAP_MODE_GLOBAL) ?
                     i_cfg.mode : CAP_MODE_THREAD;
 
-  logic improved;
-  assign improved = {1'b0, epoch_total} > ({1'b0, stored_r} + {1'b0, i_cfg.threshold});
+  // epoch timing
+  logic [COUNTER_W-1:0] epoch_cycles_r;
+  logic [COUNTER_W-1:0] epoch_cycles_nxt;
+  logic [COUNTER_W-1:0] epoch_length;
+  logic                 epoch_end;
+  logic                 adapt_on;
+  logic                 counting;
 
-  logic all_parked;
-  assign all_parked = &i_park_active;
+  always_comb begin
+    epoch_length = i_cfg.epoch;
+    if (mode_r == CAP_MODE_THREAD && i_cfg.epoch < THREAD_EPOCH_MIN) begin
+      epoch_length = THREAD_EPOCH_MIN;
+    end
+  end
 
-  // outcome of this epoch's trial
-  logic   [NUM_THREADS-1:0][GRACE_W-1:0] grace_after_eval;
-  dir_e   [NUM_THREADS-1:0]              dir_after_eval;
-  level_t [NUM_THREADS-1:0]              level_after_eval;
-  logic   [NUM_THREADS-1:0]              reversed_after_eval;
-  logic   [    GRACE_W-1:0]              joint_grace_after_eval;
-  dir_e                                  joint_dir_after_eval;
-  logic                                  joint_reversed_after_eval;
-  logic                                  joint_turned;
-  logic                                  trial_ran;
+  assign adapt_on  = i_cfg.epoch != '0;
+  assign epoch_end = adapt_on && (epoch_cycles_r >= epoch_length - 1'b1);
+  assign counting  = epoch_cycles_r >= i_cfg.settle;
+
+  always_comb begin
+    epoch_cycles_nxt = epoch_cycles_r + 1'b1;
+    if (!adapt_on || epoch_end) begin
+      epoch_cycles_nxt = '0;
+    end
+  end
+
+  // window counts, with this cycle's commits in the final values
+  logic [NUM_THREADS-1:0][COUNTER_W-1:0] count_r;
+  logic [NUM_THREADS-1:0][COUNTER_W-1:0] count_nxt;
+  logic [NUM_THREADS-1:0][COUNTER_W-1:0] count_final;
+  logic [  COUNTER_W-1:0]                total_r;
+  logic [  COUNTER_W-1:0]                total_nxt;
+  logic [  COUNTER_W-1:0]                total_final;
+  logic [NUM_THREADS-1:0]                park_seen_r;
+  logic [NUM_THREADS-1:0]                park_seen_nxt;
+  logic [NUM_THREADS-1:0]                park_seen_final;
+
+  always_comb begin
+    total_final = total_r;
+    if (counting) begin
+      total_final = total_r + COUNTER_W'(commit_count);
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      count_final[t] = count_r[t];
+      if (counting) begin
+        count_final[t] = count_r[t] + COUNTER_W'(commit_thread_count[t]);
+      end
+    end
+    park_seen_final = park_seen_r | i_park_active;
+
+    total_nxt = total_final;
+    count_nxt = count_final;
+    park_seen_nxt = park_seen_final;
+    if (!adapt_on || epoch_end) begin
+      total_nxt     = '0;
+      count_nxt     = '0;
+      park_seen_nxt = '0;
+    end
+  end
+
+  // a mode change waits for the epoch end, or applies at once with adaptation off
+  logic mode_change;
+  assign mode_change = (epoch_end || !adapt_on) && mode_req != mode_r;
+
+  // per-thread evaluation, first stage: the ended epoch and the values of its last cycle
+  logic                                         eval_first_r;
+  epoch_kind_e                                  eval_kind_r;
+  logic        [NUM_THREADS-1:0][COUNTER_W-1:0] last_count_r;
+  logic        [  COUNTER_W-1:0]                last_total_r;
+  logic        [NUM_THREADS-1:0]                last_park_seen_r;
+  logic        [NUM_THREADS-1:0]                snap_park_r;
+  level_t                                       snap_low_r;
+  level_t                                       snap_high_r;
+  level_t                                       snap_step_r;
+  logic        [    GRACE_W-1:0]                snap_grace_r;
+  logic        [  COUNTER_W-1:0]                snap_threshold_r;
+  logic        [    GUARD_W-1:0]                snap_guard_r;
+  logic                                         thread_eval_start;
+
+  assign thread_eval_start = epoch_end && mode_r == CAP_MODE_THREAD && !mode_change;
+
+  always_ff @(posedge i_clk) begin
+    if (thread_eval_start) begin
+      eval_kind_r      <= kind_r;
+      last_count_r     <= count_final;
+      last_total_r     <= total_final;
+      last_park_seen_r <= park_seen_final;
+      snap_park_r      <= i_park_active;
+      snap_low_r       <= bound_low;
+      snap_high_r      <= bound_high;
+      snap_step_r      <= i_cfg.step;
+      snap_grace_r     <= i_cfg.grace;
+      snap_threshold_r <= i_cfg.threshold;
+      snap_guard_r     <= i_cfg.guard;
+    end
+  end
+
+  // second stage: the bar and floors of a reference epoch, or the judgement of a trial
+  logic                                  eval_second_r;
+  logic [      BAR_W-1:0]                bar_r;
+  logic [NUM_THREADS-1:0][COUNTER_W-1:0] floor_r;
+  logic [NUM_THREADS-1:0]                ref_park_seen_r;
+  logic [NUM_THREADS-1:0]                guarded;
+  logic [NUM_THREADS-1:0]                guard_met;
   logic                                  trial_accept;
+  logic                                  trial_accept_r;
 
-  assign trial_ran    = trial_valid_r || joint_valid_r;
-  assign trial_accept = trial_ran && (first_r || improved);
-
-  // a joint step turned a thread at a bound
   always_comb begin
-    joint_turned = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (trial_moved_r[t] && trial_dir_r[t] != joint_dir_r) begin
-        joint_turned = 1'b1;
-      end
+      guarded[t] = !ref_park_seen_r[t] && !last_park_seen_r[t]
+                   && (trial_joint_r || trial_thread_r != thread_t'(t));
+      guard_met[t] = !guarded[t] || (last_count_r[t] >= floor_r[t]);
     end
+    trial_accept = ({1'b0, last_total_r} > bar_r) && (&guard_met);
   end
 
-  always_comb begin
-    grace_after_eval          = grace_r;
-    dir_after_eval            = dir_r;
-    level_after_eval          = level_r;
-    reversed_after_eval       = reversed_r;
-    joint_grace_after_eval    = joint_grace_r;
-    joint_dir_after_eval      = joint_dir_r;
-    joint_reversed_after_eval = joint_reversed_r;
-
-    // accepted levels and thread trial
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (trial_accept && trial_moved_r[t]) begin
-        level_after_eval[t] = trial_level_r[t];
-      end
-      if (trial_valid_r && trial_thread_r == thread_t'(t)) begin
-        reversed_after_eval[t] = !trial_accept && !reversed_r[t];
-        if (trial_accept) begin
-          dir_after_eval[t] = trial_dir_r[t];
-        end else begin
-          dir_after_eval[t]   = (dir_r[t] == DIR_UP) ? DIR_DOWN : DIR_UP;
-          grace_after_eval[t] = reversed_r[t] ? i_cfg.grace : grace_r[t];
+  always_ff @(posedge i_clk) begin
+    if (eval_first_r) begin
+      if (eval_kind_r == EPOCH_REF) begin
+        bar_r           <= {1'b0, last_total_r} + {1'b0, snap_threshold_r};
+        ref_park_seen_r <= last_park_seen_r;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          floor_r[t] <= last_count_r[t] - (last_count_r[t] >> snap_guard_r);
         end
-      end
-    end
-
-    // joint trial, the threads keep their own directions
-    if (joint_valid_r) begin
-      joint_reversed_after_eval = !trial_accept && !joint_reversed_r;
-      if (!trial_accept || joint_turned) begin
-        joint_dir_after_eval = (joint_dir_r == DIR_UP) ? DIR_DOWN : DIR_UP;
-      end
-      if (!trial_accept && joint_reversed_r) begin
-        joint_grace_after_eval = i_cfg.grace;
+      end else begin
+        trial_accept_r <= trial_accept;
       end
     end
   end
 
-  // next trial: first candidate from the turn pointer that is out of grace and has a thread to move
-  logic  [NUM_CAND-1:0] candidate;
-  logic                 pick_valid;
-  cand_t                pick;
-  logic                 pick_joint;
-  logic  [NUM_CAND-1:0] passed;
+  // third stage, steps of every thread in both directions from its accepted level
+  logic   [NUM_THREADS-1:0] blocked_up;
+  logic   [NUM_THREADS-1:0] blocked_down;
+  level_t [NUM_THREADS-1:0] level_up;
+  level_t [NUM_THREADS-1:0] level_down;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      candidate[t] = !i_park_active[t] && (grace_after_eval[t] == '0);
+      logic [LEVEL_W:0] sum;
+      logic [LEVEL_W:0] difference;
+      sum = {1'b0, level_r[t]} + {1'b0, snap_step_r};
+      difference = (level_r[t] > snap_step_r) ? {1'b0, level_r[t] - snap_step_r} : '0;
+      blocked_up[t] = level_r[t] >= snap_high_r;
+      blocked_down[t] = level_r[t] <= snap_low_r;
+      level_up[t] = blocked_up[t] ? level_r[t] : clamp_level(sum, snap_low_r, snap_high_r);
+      level_down[t] = blocked_down[t] ? level_r[t] :
+          clamp_level(difference, snap_low_r, snap_high_r);
     end
-    candidate[JOINT] = !all_parked && (joint_grace_after_eval == '0);
-    pick_valid       = 1'b0;
-    pick             = '0;
-    passed           = '0;
-    for (int offset = 0; offset < NUM_CAND; offset++) begin
-      logic  [CAND_W:0] position;
-      cand_t            index;
-      position = {1'b0, turn_r} + (CAND_W + 1)'(offset);
-      if (position >= (CAND_W + 1)'(NUM_CAND)) begin
-        position = position - (CAND_W + 1)'(NUM_CAND);
-      end
-      index = cand_t'(position);
-      if (!pick_valid) begin
-        if (candidate[index]) begin
-          pick_valid = 1'b1;
-          pick       = index;
-        end else begin
-          passed[index] = 1'b1;
-        end
-      end
-    end
-    pick_joint = pick_valid && pick == cand_t'(JOINT);
   end
 
-  // Every thread has its own trial step, so no level mux by the picked candidate sits in front of
-  // the adder on the epoch-end path, which is the unit's longest.
-  logic [NUM_THREADS-1:0][LEVEL_W:0] trial_step;
+  // choice among the unparked threads
+  logic [NUM_THREADS-1:0] unparked;
+  logic [ UNPARKED_W-1:0] unparked_count;
+  logic                   enough_unparked;
+  logic                   enter_joint;
+
+  always_comb begin
+    unparked = ~snap_park_r;
+    unparked_count = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      unparked_count += UNPARKED_W'(unparked[t]);
+    end
+    enough_unparked = unparked_count >= UNPARKED_W'(2);
+    enter_joint = phase_r == PHASE_THREAD
+                  && {1'b0, refusals_r} >= ((REFUSALS_W + 1)'(unparked_count) << 1);
+  end
+
+  // joint trial, forced the other way when every unparked thread is blocked
+  logic joint_forced;
+  dir_e joint_trial_dir;
+
+  always_comb begin
+    joint_forced = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (unparked[t] && !(joint_dir_r == DIR_UP ? blocked_up[t] : blocked_down[t])) begin
+        joint_forced = 1'b0;
+      end
+    end
+    joint_trial_dir = joint_forced ? flip(joint_dir_r) : joint_dir_r;
+  end
+
+  // round-robin pick of a thread trial from the turn pointer
+  logic    [NUM_THREADS-1:0] eligible;
+  logic    [NUM_THREADS-1:0] from_turn;
+  logic    [NUM_THREADS-1:0] eligible_upper;
+  logic    [NUM_THREADS-1:0] pick_onehot;
+  logic    [NUM_THREADS-1:0] passed;
+  logic                      pick_valid;
+  thread_t                   pick;
+  logic                      pick_forced;
+  dir_e                      pick_dir;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      trial_step[t] = step_level(
-        level_after_eval[t],
-        pick_joint ? joint_dir_after_eval : dir_after_eval[t],
-        i_cfg.step,
-        bound_low,
-        bound_high
-      );
+      eligible[t] = unparked[t] && grace_r[t] == '0;
     end
+    from_turn      = ~((NUM_THREADS'(1) << turn_r) - 1'b1);
+    eligible_upper = eligible & from_turn;
+    pick_valid     = eligible != '0;
+    if (eligible_upper != '0) begin
+      pick_onehot = eligible_upper & (~eligible_upper + 1'b1);
+      passed      = from_turn & (pick_onehot - 1'b1);
+    end else begin
+      pick_onehot = eligible & (~eligible + 1'b1);
+      passed      = from_turn | (pick_onehot - 1'b1);
+    end
+    if (!pick_valid) begin
+      passed = '1;
+    end
+    pick = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pick_onehot[t]) begin
+        pick = pick | thread_t'(t);
+      end
+    end
+    pick_forced = dir_r[pick] == DIR_UP ? blocked_up[pick] : blocked_down[pick];
+    pick_dir = pick_forced ? flip(dir_r[pick]) : dir_r[pick];
   end
 
   // global climber step
   logic [LEVEL_W:0] global_step;
+  logic             improved;
+
   assign global_step = step_level(level_r[0], dir_r[0], i_cfg.step, bound_low, bound_high);
+  assign improved    = {1'b0, total_final} > ({1'b0, stored_r} + {1'b0, i_cfg.threshold});
 
   always_comb begin
     mode_nxt           = mode_r;
@@ -272,138 +381,173 @@ module gw_capctl
     dir_nxt            = dir_r;
     grace_nxt          = grace_r;
     reversed_nxt       = reversed_r;
-    joint_dir_nxt      = joint_dir_r;
-    joint_grace_nxt    = joint_grace_r;
-    joint_reversed_nxt = joint_reversed_r;
     stored_nxt         = stored_r;
     first_nxt          = first_r;
-    trial_valid_nxt    = trial_valid_r;
+    phase_nxt          = phase_r;
+    joint_dir_nxt      = joint_dir_r;
+    joint_reversed_nxt = joint_reversed_r;
+    refusals_nxt       = refusals_r;
+    turn_nxt           = turn_r;
+    kind_nxt           = kind_r;
+    trial_joint_nxt    = trial_joint_r;
     trial_thread_nxt   = trial_thread_r;
-    joint_valid_nxt    = joint_valid_r;
     trial_moved_nxt    = trial_moved_r;
     trial_level_nxt    = trial_level_r;
-    trial_dir_nxt      = trial_dir_r;
-    turn_nxt           = turn_r;
 
-    // a mode change waits for the epoch end, or applies at once with adaptation off
-    if ((epoch_end || !adapt_on) && mode_req != mode_r) begin
+    if (mode_change) begin
       mode_nxt           = mode_req;
       first_nxt          = 1'b1;
-      trial_valid_nxt    = 1'b0;
-      joint_valid_nxt    = 1'b0;
-      trial_moved_nxt    = '0;
+      phase_nxt          = PHASE_JOINT;
       joint_dir_nxt      = DIR_UP;
-      joint_grace_nxt    = '0;
       joint_reversed_nxt = 1'b0;
+      refusals_nxt       = '0;
+      turn_nxt           = '0;
+      kind_nxt           = EPOCH_REF;
+      trial_joint_nxt    = 1'b0;
+      trial_moved_nxt    = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         level_nxt[t]    = i_cfg.init_level;
         dir_nxt[t]      = DIR_UP;
         grace_nxt[t]    = '0;
         reversed_nxt[t] = 1'b0;
       end
-    end else if (epoch_end) begin
-      case (mode_r)
-        CAP_MODE_GLOBAL: begin
-          if (grace_r[0] != '0) begin
-            grace_nxt[0] = grace_r[0] - 1'b1;
-            first_nxt    = grace_r[0] == GRACE_W'(1);
-          end else if (first_r || improved) begin
-            stored_nxt = epoch_total;
-            first_nxt  = 1'b0;
-            for (int t = 0; t < NUM_THREADS; t++) begin
-              level_nxt[t] = global_step[LEVEL_W-1:0];
-              dir_nxt[t]   = dir_e'(global_step[LEVEL_W]);
+    end else if (epoch_end && mode_r == CAP_MODE_GLOBAL) begin
+      if (grace_r[0] != '0) begin
+        grace_nxt[0] = grace_r[0] - 1'b1;
+        first_nxt    = grace_r[0] == GRACE_W'(1);
+      end else if (first_r || improved) begin
+        stored_nxt = total_final;
+        first_nxt  = 1'b0;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          level_nxt[t] = global_step[LEVEL_W-1:0];
+          dir_nxt[t]   = dir_e'(global_step[LEVEL_W]);
+        end
+      end else begin
+        grace_nxt[0] = i_cfg.grace;
+        first_nxt    = i_cfg.grace == '0;
+      end
+    end else if (eval_second_r && eval_kind_r == EPOCH_TRIAL) begin
+      // outcome of the trial, followed by a reference epoch
+      kind_nxt = EPOCH_REF;
+      if (trial_joint_r) begin
+        if (trial_accept_r) begin
+          joint_reversed_nxt = 1'b0;
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            if (trial_moved_r[t]) begin
+              level_nxt[t] = trial_level_r[t];
             end
+          end
+        end else begin
+          joint_dir_nxt = flip(joint_dir_r);
+          if (joint_reversed_r) begin
+            phase_nxt          = PHASE_THREAD;
+            joint_reversed_nxt = 1'b0;
+            refusals_nxt       = '0;
           end else begin
-            grace_nxt[0] = i_cfg.grace;
-            first_nxt    = i_cfg.grace == '0;
+            joint_reversed_nxt = 1'b1;
           end
         end
-
-        CAP_MODE_THREAD: begin
-          level_nxt          = level_after_eval;
-          dir_nxt            = dir_after_eval;
-          reversed_nxt       = reversed_after_eval;
-          joint_dir_nxt      = joint_dir_after_eval;
-          joint_reversed_nxt = joint_reversed_after_eval;
-          if (trial_accept || !trial_ran) begin
-            stored_nxt = epoch_total;
-            first_nxt  = 1'b0;
-          end
-
-          // every candidate passed over in grace has sat out one turn
-          for (int t = 0; t < NUM_THREADS; t++) begin
-            grace_nxt[t] = grace_after_eval[t];
-            if (passed[t] && !i_park_active[t] && grace_after_eval[t] != '0) begin
-              grace_nxt[t] = grace_after_eval[t] - 1'b1;
-            end
-          end
-          joint_grace_nxt = joint_grace_after_eval;
-          if (passed[JOINT] && !all_parked && joint_grace_after_eval != '0) begin
-            joint_grace_nxt = joint_grace_after_eval - 1'b1;
-          end
-
-          trial_valid_nxt  = pick_valid && !pick_joint;
-          trial_thread_nxt = thread_t'(pick);
-          joint_valid_nxt  = pick_joint;
-          for (int t = 0; t < NUM_THREADS; t++) begin
-            trial_moved_nxt[t] = pick_joint ? !i_park_active[t] : trial_valid_nxt && pick == cand_t'(t);
-            trial_level_nxt[t] = trial_step[t][LEVEL_W-1:0];
-            trial_dir_nxt[t] = dir_e'(trial_step[t][LEVEL_W]);
-          end
-          if (pick_valid) begin
-            turn_nxt = pick_joint ? '0 : pick + 1'b1;
+      end else if (trial_accept_r) begin
+        level_nxt[trial_thread_r]    = trial_level_r[trial_thread_r];
+        reversed_nxt[trial_thread_r] = 1'b0;
+        refusals_nxt                 = '0;
+      end else begin
+        dir_nxt[trial_thread_r] = flip(dir_r[trial_thread_r]);
+        if (reversed_r[trial_thread_r]) begin
+          reversed_nxt[trial_thread_r] = 1'b0;
+          grace_nxt[trial_thread_r]    = snap_grace_r;
+        end else begin
+          reversed_nxt[trial_thread_r] = 1'b1;
+        end
+        if (refusals_r != REFUSALS_W'(REFUSALS_MAX)) begin
+          refusals_nxt = refusals_r + 1'b1;
+        end
+      end
+    end else if (eval_second_r && enough_unparked) begin
+      // choice of the next trial after a reference epoch
+      kind_nxt = EPOCH_TRIAL;
+      if (phase_r == PHASE_JOINT || enter_joint) begin
+        phase_nxt          = PHASE_JOINT;
+        refusals_nxt       = '0;
+        trial_joint_nxt    = 1'b1;
+        trial_moved_nxt    = unparked;
+        joint_dir_nxt      = joint_trial_dir;
+        joint_reversed_nxt = (joint_reversed_r && !enter_joint) || joint_forced;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          trial_level_nxt[t] = (joint_trial_dir == DIR_UP) ? level_up[t] : level_down[t];
+        end
+      end else begin
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (passed[t] && unparked[t] && grace_r[t] != '0) begin
+            grace_nxt[t] = grace_r[t] - 1'b1;
           end
         end
-
-        default: ;
-      endcase
+        if (pick_valid) begin
+          trial_joint_nxt       = 1'b0;
+          trial_thread_nxt      = pick;
+          trial_moved_nxt       = pick_onehot;
+          turn_nxt              = pick + 1'b1;
+          dir_nxt[pick]         = pick_dir;
+          reversed_nxt[pick]    = reversed_r[pick] || pick_forced;
+          trial_level_nxt[pick] = (pick_dir == DIR_UP) ? level_up[pick] : level_down[pick];
+        end else begin
+          kind_nxt = EPOCH_REF;
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       epoch_cycles_r   <= '0;
-      epoch_commits_r  <= '0;
+      count_r          <= '0;
+      total_r          <= '0;
+      park_seen_r      <= '0;
+      eval_first_r     <= 1'b0;
+      eval_second_r    <= 1'b0;
       mode_r           <= CAP_MODE_THREAD;
-      joint_dir_r      <= DIR_UP;
-      joint_grace_r    <= '0;
-      joint_reversed_r <= 1'b0;
       stored_r         <= '0;
       first_r          <= 1'b1;
-      trial_valid_r    <= 1'b0;
-      trial_thread_r   <= '0;
-      joint_valid_r    <= 1'b0;
-      trial_moved_r    <= '0;
+      phase_r          <= PHASE_JOINT;
+      joint_dir_r      <= DIR_UP;
+      joint_reversed_r <= 1'b0;
+      refusals_r       <= '0;
       turn_r           <= '0;
+      kind_r           <= EPOCH_REF;
+      trial_joint_r    <= 1'b0;
+      trial_thread_r   <= '0;
+      trial_moved_r    <= '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         level_r[t]       <= CFG_RESET.init_level;
         dir_r[t]         <= DIR_UP;
         grace_r[t]       <= '0;
         reversed_r[t]    <= 1'b0;
-        trial_level_r[t] <= '0;
-        trial_dir_r[t]   <= DIR_UP;
+        trial_level_r[t] <= CFG_RESET.init_level;
       end
     end else begin
       epoch_cycles_r   <= epoch_cycles_nxt;
-      epoch_commits_r  <= epoch_commits_nxt;
+      count_r          <= count_nxt;
+      total_r          <= total_nxt;
+      park_seen_r      <= park_seen_nxt;
+      eval_first_r     <= thread_eval_start;
+      eval_second_r    <= eval_first_r && !mode_change;
       mode_r           <= mode_nxt;
       level_r          <= level_nxt;
       dir_r            <= dir_nxt;
       grace_r          <= grace_nxt;
       reversed_r       <= reversed_nxt;
-      joint_dir_r      <= joint_dir_nxt;
-      joint_grace_r    <= joint_grace_nxt;
-      joint_reversed_r <= joint_reversed_nxt;
       stored_r         <= stored_nxt;
       first_r          <= first_nxt;
-      trial_valid_r    <= trial_valid_nxt;
+      phase_r          <= phase_nxt;
+      joint_dir_r      <= joint_dir_nxt;
+      joint_reversed_r <= joint_reversed_nxt;
+      refusals_r       <= refusals_nxt;
+      turn_r           <= turn_nxt;
+      kind_r           <= kind_nxt;
+      trial_joint_r    <= trial_joint_nxt;
       trial_thread_r   <= trial_thread_nxt;
-      joint_valid_r    <= joint_valid_nxt;
       trial_moved_r    <= trial_moved_nxt;
       trial_level_r    <= trial_level_nxt;
-      trial_dir_r      <= trial_dir_nxt;
-      turn_r           <= turn_nxt;
     end
   end
 
@@ -416,7 +560,7 @@ module gw_capctl
         CAP_MODE_FIXED:  level_now[t] = i_cfg.fixed_level[t];
         CAP_MODE_GLOBAL: level_now[t] = level_r[0];
         default: begin
-          level_now[t] = trial_moved_r[t] ? trial_level_r[t] : level_r[t];
+          level_now[t] = (kind_r == EPOCH_TRIAL && trial_moved_r[t]) ? trial_level_r[t] : level_r[t];
         end
       endcase
     end
@@ -454,10 +598,14 @@ module gw_capctl
     end
   end
 
+  // a thread trial is on record
+  logic trial_valid_r;
+  assign trial_valid_r = kind_r == EPOCH_TRIAL && !trial_joint_r;
+
 `ifndef SYNTHESIS
   // a global step never leaves the bounds
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (epoch_end && mode_r == CAP_MODE_GLOBAL && mode_req == mode_r && grace_r[0] == '0
+    (epoch_end && mode_r == CAP_MODE_GLOBAL && !mode_change && grace_r[0] == '0
      && (first_r || improved) && i_cfg.step != '0)
     |=> (level_r[0] >= $past(
       bound_low
@@ -465,39 +613,42 @@ module gw_capctl
       bound_high
   )));
 
-  // trials only in per-thread mode, one at a time
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) trial_ran |-> mode_r == CAP_MODE_THREAD);
+  // trials only in per-thread mode
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    kind_r == EPOCH_TRIAL |-> mode_r == CAP_MODE_THREAD);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trial_valid_r && joint_valid_r));
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_r < cand_t'(NUM_CAND));
+  // the evaluation pipeline is empty at every per-thread epoch end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    epoch_end && mode_r == CAP_MODE_THREAD |-> !eval_first_r && !eval_second_r);
 
   // a thread trial moves its own thread alone
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     trial_valid_r |-> trial_moved_r == NUM_THREADS'(1) << trial_thread_r);
 
-  // a joint trial moves some thread, and a trial never moves a thread parked when it was picked
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) joint_valid_r |-> trial_moved_r != '0);
+  // a trial never moves a thread parked at its choice, and always moves one
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    eval_second_r && eval_kind_r == EPOCH_REF && !mode_change && kind_nxt == EPOCH_TRIAL
+    |=> (trial_moved_r & $past(
+      snap_park_r
+  )) == '0 && trial_moved_r != '0);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_end |=> (trial_moved_r & $past(
-      i_park_active
-  )) == '0);
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !trial_ran |-> trial_moved_r == '0);
-
-  // a candidate in grace is never on trial
+  // a thread in grace is never on trial
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     trial_valid_r |-> grace_r[trial_thread_r] == '0);
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) joint_valid_r |-> joint_grace_r == '0);
 
   // the reversed flag and grace never both set
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_reversed
     assert property (@(posedge i_clk) disable iff (!i_rst_n) reversed_r[t] |-> grace_r[t] == '0);
+
+    // a trial level lies within the bounds of its choice or keeps the accepted level
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eval_second_r && eval_kind_r == EPOCH_REF && !mode_change && trial_moved_nxt[t]
+      && kind_nxt == EPOCH_TRIAL
+      |-> (trial_level_nxt[t] >= snap_low_r && trial_level_nxt[t] <= snap_high_r)
+          || trial_level_nxt[t] == level_r[t]);
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    joint_reversed_r |-> joint_grace_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refusals_r <= REFUSALS_W'(REFUSALS_MAX));
 
   // caps never exceed the structure size
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_cap_size

@@ -43,6 +43,8 @@ module gw_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_STARVE_LIMIT = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] ADDR_RATIO0 = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_RATIO1 = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SETTLE = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GUARD = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] ADDR_FIXED_LEVEL = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h0FC;
   localparam logic [APB_ADDR_W-1:0] ADDR_THREAD_BASE = 12'h100;
@@ -136,7 +138,7 @@ module gw_csr
     case (i_paddr)
       ADDR_CTRL, ADDR_LEVEL_LOW, ADDR_LEVEL_HIGH, ADDR_LEVEL_STEP, ADDR_LEVEL_INIT, ADDR_EPOCH,
       ADDR_THRESHOLD, ADDR_GRACE, ADDR_MISS_LEVEL, ADDR_MISS_HOLD, ADDR_MISS_DELAY,
-      ADDR_STARVE_LIMIT, ADDR_RATIO0, ADDR_RATIO1, ADDR_ID:
+      ADDR_STARVE_LIMIT, ADDR_RATIO0, ADDR_RATIO1, ADDR_SETTLE, ADDR_GUARD, ADDR_ID:
       config_hit = 1'b1;
       default: config_hit = 1'b0;
     endcase
@@ -175,11 +177,16 @@ module gw_csr
           written            = merge(APB_DATA_W'(cfg_r.init_level), i_pwdata, i_pstrb);
           cfg_nxt.init_level = written[LEVEL_W-1:0];
         end
-        ADDR_EPOCH: cfg_nxt.epoch = merge(cfg_r.epoch, i_pwdata, i_pstrb);
+        ADDR_EPOCH:     cfg_nxt.epoch = merge(cfg_r.epoch, i_pwdata, i_pstrb);
         ADDR_THRESHOLD: cfg_nxt.threshold = merge(cfg_r.threshold, i_pwdata, i_pstrb);
         ADDR_GRACE: begin
           written       = merge(APB_DATA_W'(cfg_r.grace), i_pwdata, i_pstrb);
           cfg_nxt.grace = written[GRACE_W-1:0];
+        end
+        ADDR_SETTLE:    cfg_nxt.settle = merge(cfg_r.settle, i_pwdata, i_pstrb);
+        ADDR_GUARD: begin
+          written       = merge(APB_DATA_W'(cfg_r.guard), i_pwdata, i_pstrb);
+          cfg_nxt.guard = written[GUARD_W-1:0];
         end
         ADDR_MISS_LEVEL: begin
           written            = merge(APB_DATA_W'(cfg_r.miss_level), i_pwdata, i_pstrb);
@@ -307,6 +314,8 @@ module gw_csr
         ADDR_STARVE_LIMIT: o_prdata = APB_DATA_W'(cfg_r.starve_limit);
         ADDR_RATIO0:       o_prdata = ratio0_image;
         ADDR_RATIO1:       o_prdata = ratio1_image;
+        ADDR_SETTLE:       o_prdata = cfg_r.settle;
+        ADDR_GUARD:        o_prdata = APB_DATA_W'(cfg_r.guard);
         ADDR_ID:           o_prdata = ID_VALUE;
         default: begin
           if (fixed_hit) begin

@@ -86,6 +86,7 @@ package gw_pkg;
   localparam int COUNTER_W = 32;
   localparam int RATIO_W = 8;
   localparam int GRACE_W = 8;
+  localparam int GUARD_W = 5;
   localparam int HOLD_W = 16;
   localparam int STARVE_W = 8;
 
@@ -359,6 +360,8 @@ package gw_pkg;
     logic [COUNTER_W-1:0]                epoch;
     logic [COUNTER_W-1:0]                threshold;
     logic [GRACE_W-1:0]                  grace;
+    logic [COUNTER_W-1:0]                settle;
+    logic [GUARD_W-1:0]                  guard;
     logic [NUM_RES-1:0][RATIO_W-1:0]     ratio;
     level_t                              miss_level;
     logic [HOLD_W-1:0]                   miss_hold;
@@ -380,6 +383,8 @@ package gw_pkg;
       epoch: COUNTER_W'(65536),
       threshold: COUNTER_W'(655),
       grace: GRACE_W'(5),
+      settle: COUNTER_W'(16384),
+      guard: GUARD_W'(3),
       ratio: {
         RATIO_W'(1), RATIO_W'(3), RATIO_W'(4), RATIO_W'(4), RATIO_W'(12), RATIO_W'(4), RATIO_W'(8)
       },

@@ -18,6 +18,8 @@
 #define GW_STARVE_LIMIT      0x02Cu
 #define GW_RATIO0            0x030u
 #define GW_RATIO1            0x034u
+#define GW_SETTLE            0x038u
+#define GW_GUARD             0x03Cu
 #define GW_FIXED_LEVEL(t)    (0x040u + 4u * (uint32_t)(t))
 #define GW_ID                0x0FCu
 
@@ -56,6 +58,7 @@
 #define GW_RATIO_MASK         0xFFu
 
 #define GW_LEVEL_MASK        0x1FFu
+#define GW_GUARD_MASK        0x1Fu
 #define GW_ID_VALUE          0x47570100u
 
 /* reset values */
@@ -67,6 +70,8 @@
 #define GW_EPOCH_RESET       65536u
 #define GW_THRESHOLD_RESET   655u
 #define GW_GRACE_RESET       5u
+#define GW_SETTLE_RESET      16384u
+#define GW_GUARD_RESET       3u
 #define GW_MISS_LEVEL_RESET  8u
 #define GW_MISS_HOLD_RESET   64u
 #define GW_MISS_DELAY_RESET  48u
