@@ -159,3 +159,71 @@ the cases R2-1 to R2-5.
      - The hold starts only after the head has waited MISS_DELAY cycles, and
        the one thread not held runs uncapped.
      - ``make measure-isolation`` (neighbors whose loads are filled from L2 after 40 cycles, FP neighbors, two neighbors), and ``make test-top-caps`` (``caps-hold``, ``caps-uncapped`` and the isolation variants on seed 1).
+   * - R3-1
+     - Per-thread mode decides a trial on one epoch, whose count varies by 7%
+       to 30%, while a step of every thread moves the total by 10.6% at most.
+       Trials are kept at rates that do not follow the best level.
+     - missed target
+     - Reference and trial epochs alternate, and each trial is judged against
+       the reference epoch just before it, so slow phases cancel. EPOCH,
+       SETTLE and THRESHOLD are set from the measured spread of that
+       difference.
+     - ``make measure-caps``, not yet run on these rules.
+   * - R3-2
+     - A trial that lowers a level pays the drain inside its own epoch, so
+       downward trials show little gain. In ``div_queue`` no thread ever ran
+       at level 8, the best fixed level.
+     - missed target
+     - Every epoch counts commits from cycle SETTLE on.
+     - ``make measure-caps``, not yet run on these rules.
+   * - R3-3
+     - A trial that takes from one neighbor and gives to another leaves the
+       total unchanged and is kept on noise. One FP neighbor fell to 0.804 of
+       its baseline while another rose to 1.383.
+     - missed target
+     - A trial is refused when a guarded thread falls below
+       ``R - (R >> GUARD)`` of its reference count.
+     - ``make measure-isolation``, not yet run on these rules.
+   * - R3-4
+     - Joint steps reach LOW. The next joint step cannot go lower and is
+       turned upward, and its refusal counts as the first of two, so a second
+       trial is spent on the same upward step before the joint phase ends.
+       The same holds for a thread at a bound.
+     - lost epochs
+     - A trial forced at a bound sets the reversed flag, so its refusal ends
+       the joint phase or starts the thread's grace at once.
+     - ``make test-capctl``, once its per-thread model follows
+       :doc:`units/gw_capctl`.
+   * - R3-5
+     - A thread parks in the reference epoch or the trial epoch. Its count
+       drops to zero in one of them, so the guard refuses or passes the trial
+       on the park, not on the trial.
+     - wrong decision
+     - A thread parked in any cycle of either epoch is not guarded.
+     - ``make test-capctl``, once its per-thread model follows
+       :doc:`units/gw_capctl`.
+   * - R3-6
+     - The joint phase is entered again after a round of thread trials with
+       none accepted. While threads rest in grace or are parked a round can
+       hold no trial at all, so the rule does not say when the round ends.
+     - undefined behavior
+     - The joint phase is entered again after twice as many refused thread
+       trials in a row as there are unparked threads.
+     - ``make test-capctl``, once its per-thread model follows
+       :doc:`units/gw_capctl`.
+   * - R3-7
+     - With EPOCH 1 or 2 the next epoch ends before the three-cycle
+       per-thread evaluation of the last one is applied.
+     - wrong decision
+     - In per-thread mode EPOCH 1 and 2 act as 3. An assertion in
+       ``gw_capctl`` checks that the evaluation pipeline is empty at every
+       per-thread epoch end.
+     - ``make test-capctl``, once its per-thread model follows
+       :doc:`units/gw_capctl`.
+   * - R3-8
+     - With one thread unparked the caps do not apply, so per-thread trials
+       measure nothing and the levels walk on noise.
+     - wrong levels on unpark
+     - No trial is chosen while fewer than two threads are unparked.
+     - ``make test-capctl``, once its per-thread model follows
+       :doc:`units/gw_capctl`.
