@@ -167,9 +167,10 @@ State
      - kind of the trial in the running or last epoch, its thread, the set of
        threads it moved and their trial levels
    * - stored bar and floors
-     - 0
+     - not set
      - ``R_total + THRESHOLD`` and, per thread,
-       ``R[u] - (R[u] >> GUARD)`` of the last reference epoch
+       ``R[u] - (R[u] >> GUARD)`` of the last reference epoch, always set
+       before a trial is judged
 
 A thread is unparked in a cycle when ``i_park_active`` is low for it in that
 cycle.
@@ -308,7 +309,8 @@ Special cases
   tends to be refused.
 * STEP 0 runs every trial at the accepted levels. The levels hold, and the
   decisions move only the phases, flags and grace counts.
-* EPOCH 0 holds the epoch counter and the counts at zero. The epoch kind and
+* EPOCH 0 holds the epoch counter, the counts and the record of parked
+  threads at zero. The epoch kind and
   a trial in force are kept, and when EPOCH is written above zero again the
   same epoch runs on from cycle 0.
 
