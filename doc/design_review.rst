@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below is a case that fails on the
 plan as it stood, the severity of that failure, the fix now in the design, and
 the test or run that exercises the case. A second reading of the plan found
-the cases R2-1 to R2-5.
+the cases R2-1 to R2-5. Readings of the per-thread cap rules found the cases
+R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
 
 .. list-table::
    :header-rows: 1
@@ -165,9 +166,9 @@ the cases R2-1 to R2-5.
        Trials are kept at rates that do not follow the best level.
      - missed target
      - Reference and trial epochs alternate, and each trial is judged against
-       the reference epoch just before it, so slow phases cancel. EPOCH,
-       SETTLE and THRESHOLD are set from the measured spread of that
-       difference.
+       the reference epoch just before it. EPOCH, SETTLE and THRESHOLD are
+       set from the measured spread of that difference, which includes the
+       drift between adjacent epochs.
      - ``make measure-caps``, not yet run on these rules.
    * - R3-2
      - A trial that lowers a level pays the drain inside its own epoch, so
@@ -199,7 +200,8 @@ the cases R2-1 to R2-5.
        drops to zero in one of them, so the guard refuses or passes the trial
        on the park, not on the trial.
      - wrong decision
-     - A thread parked in any cycle of either epoch is not guarded.
+     - A trial during whose reference or trial epoch the park state of any
+       thread changed is void (R4-3).
      - ``make test-capctl``, once its per-thread model follows
        :doc:`units/gw_capctl`.
    * - R3-6
@@ -227,3 +229,101 @@ the cases R2-1 to R2-5.
      - No trial is chosen while fewer than two threads are unparked.
      - ``make test-capctl``, once its per-thread model follows
        :doc:`units/gw_capctl`.
+   * - R4-1
+     - Threads 1 to 3 are FP-bound and feed one another. A thread trial lowers
+       thread 2, which loses 25% while threads 1 and 3 gain, and the total
+       passes the bar. The thread on trial was not guarded, so the trial is
+       kept.
+     - high
+     - Every thread unparked at the choice is guarded in every trial, the
+       thread on trial included.
+     - ``make test-capctl`` (case to be named from the verifier's list)
+   * - R4-2
+     - Each accepted trial may cost a neighbor just under its guard margin,
+       so its losses compound over successive trials.
+     - medium
+     - Not fixed. The guard bounds each trial, and the compounding is listed
+       as a limitation in :doc:`units/gw_capctl`.
+     - None, known limitation.
+   * - R4-3
+     - A thread parks or unparks during the reference or trial epoch, and
+       the change of its count decides the outcome of the trial.
+     - medium
+     - Such a trial is void. The accepted levels return and no direction,
+       flag, grace count, phase or count of the controller changes.
+     - ``make test-capctl`` (case to be named from the verifier's list)
+   * - R4-4
+     - A rising program phase does not cancel in the difference of adjacent
+       epochs, so null trials are kept while it lasts. The rules claimed that
+       slow phases cancel.
+     - medium
+     - The claim is removed. THRESHOLD must cover the drift between adjacent
+       epochs and is chosen from the measured spread of their difference,
+       which includes it.
+     - ``make measure-caps``, not yet run on these rules.
+   * - R4-5
+     - One noisy refusal of a joint trial ends the joint phase, every thread
+       then starts the thread phase going up, and the joint phase never
+       returns while trials are accepted.
+     - medium
+     - The thread phase starts with every direction set to the joint
+       direction and every reversed flag clear. The joint phase is entered
+       again after u thread trials in a row are accepted in one direction.
+     - ``make test-capctl`` (case to be named from the verifier's list)
+   * - R4-6
+     - A thread with a reference count of 14 gets a floor of 13 at
+       SHIFT 3, so one micro-op of noise refuses the trial.
+     - medium
+     - GUARD holds SHIFT and SLACK, and the floor is
+       ``R - (R >> SHIFT) - SLACK`` saturating at 0. The reset values are
+       provisional until the spread is measured.
+     - ``make test-capctl`` (case to be named from the verifier's list), ``make test-csr``
+   * - R4-7
+     - A level below 8 gives a checkpoint cap of 0, and level 0 gives every
+       cap 0, so the thread stops at its next branch for good at a legal
+       setting, in every mode.
+     - high
+     - Every cap and miss cap is ``max(1, min(level * ratio / 8, size))``.
+     - ``make test-capctl`` (case to be named from the verifier's list), ``make test-top-caps`` (caps-trace)
+   * - R4-8
+     - With SETTLE below 3 in per-thread mode the first counted cycles run
+       the caps of the previous configuration, because the levels of a new
+       epoch reach the caps in its cycle 3.
+     - low
+     - In per-thread mode a SETTLE below 3 acts as 3, which is exactly the
+       cycle in which the new caps are in force.
+     - ``make test-capctl`` (case to be named from the verifier's list)
+   * - R4-9
+     - EPOCH is written to 0 during a trial, and the trial levels stay in
+       force unjudged for as long as EPOCH is 0.
+     - low
+     - While EPOCH is 0 the accepted levels are in force, an evaluation in
+       flight is dropped, and the first epoch after it is a reference
+       epoch.
+     - ``make test-capctl`` (case to be named from the verifier's list)
+   * - R4-10
+     - With STEP 0 the rules both held a level and clamped a level outside
+       the bounds onto a bound.
+     - low
+     - STEP 0 leaves every level unchanged in both modes, also outside the
+       bounds. The global bounds assertion covers non-zero steps only.
+     - ``make test-capctl`` (case to be named from the verifier's list)
+   * - R4-11
+     - A trial forced at a bound while the candidate's reversed flag is set
+       repeats the move that was just refused.
+     - low
+     - Such a trial is not run. It counts as refused in both directions, and
+       the next candidate is chosen in the same choice.
+     - ``make test-capctl`` (case to be named from the verifier's list)
+   * - R4-12
+     - A count wraps in a very long window, so a large count compares as a
+       small one.
+     - low
+     - Counts and totals saturate at ``2^32 - 1``.
+     - No test. Saturation needs over ``10^9`` cycles of simulation and is
+       not reached by any run.
+   * - R4-13
+     - THRESHOLD was given without the window it applies to.
+     - low
+     - THRESHOLD is stated per counted window of EPOCH - SETTLE cycles.
+     - None, wording only.

@@ -584,7 +584,7 @@ without an error. Bits not listed read as zero and ignore writes.
      - 65536
    * - 0x018
      - THRESHOLD
-     - THRESHOLD[31:0], committed micro-ops
+     - THRESHOLD[31:0], committed micro-ops per counted window
      - 655
    * - 0x01C
      - GRACE
@@ -620,8 +620,8 @@ without an error. Bits not listed read as zero and ignore writes.
      - 16384
    * - 0x03C
      - GUARD
-     - GUARD[4:0], shift
-     - 3
+     - SHIFT[4:0], SLACK[31:16], committed micro-ops
+     - 0x00400003
    * - 0x040 + 4t
      - FIXED_LEVEL[t]
      - LEVEL[8:0]
@@ -679,11 +679,12 @@ Cap levels
 ----------
 
 Each thread has a cap level in integer-register units. The cap of structure r
-is ``min(level * RATIO_r / 8, size_r)``, with the sizes of :doc:`design`
+is ``max(1, min(level * RATIO_r / 8, size_r))``, with the sizes of :doc:`design`
 (131 integer registers, 64 FP registers, 192 reorder buffer entries, 64
 scheduler entries, 64 load queue and 48 store queue entries, 16 checkpoints).
 Caps apply only while two or more threads are unparked, that is had
-``i_park`` low in the previous cycle.
+``i_park`` low in the previous cycle. A cap is never below 1, so a low level
+or ratio never stops a thread for good.
 
 .. list-table:: Invalid settings
    :header-rows: 1
@@ -693,24 +694,35 @@ Caps apply only while two or more threads are unparked, that is had
    * - LOW above HIGH
      - The two are swapped.
    * - STEP 0
-     - Levels hold.
+     - Every level holds in both adaptive modes, also outside the bounds.
    * - EPOCH 0
-     - Adaptation stops and levels hold.
+     - Adaptation stops and the accepted levels are in force. The epoch that
+       starts when EPOCH becomes non-zero is a reference epoch.
    * - EPOCH 1 or 2 in per-thread mode
      - Acts as 3.
-   * - SETTLE at or above EPOCH
-     - No cycle is counted, so every count is zero.
-   * - GUARD 0
+   * - SETTLE below 3 in per-thread mode
+     - Acts as 3, so the first counted cycle runs at the caps of the trial or
+       of the reference.
+   * - SETTLE at or above the EPOCH in force
+     - No cycle of an epoch that runs its full length is counted, so every
+       count is zero.
+   * - THRESHOLD above every count
+     - Global mode steps once every GRACE + 2 epochs, from bound to bound.
+       Per-thread mode refuses every trial and the levels hold.
+   * - GUARD.SHIFT 0
      - The per-thread guard is off.
    * - LEVEL_INIT or FIXED_LEVEL outside LOW to HIGH
-     - Used as written. The derived caps are limited to the structure sizes.
+     - Used as written. The derived caps are limited to the structure sizes
+       and are at least 1.
    * - MODE 3
      - Per-thread mode.
 
 Every epoch counts the micro-ops on the commit port per thread, in the
-cycles from SETTLE to the end of the epoch. A write to MODE takes effect at
-the end of the current epoch, and the new mode starts from ``LEVEL_INIT``
-with a first epoch. The level algorithms are specified in
+cycles from SETTLE to the end of the epoch. Counts saturate at ``2^32 - 1``.
+A change of MODE takes effect at the end of the first epoch whose last cycle
+sees it in CTRL, or in the next cycle while EPOCH is 0. MODE 2 and 3 are the
+same mode, and a write that keeps the mode changes nothing. The new mode
+starts from ``LEVEL_INIT`` (FIXED_LEVEL in fixed mode) with a first epoch. The level algorithms are specified in
 :doc:`units/gw_capctl`. The reset values of EPOCH, THRESHOLD, SETTLE and GUARD
 are provisional.
 

@@ -3,9 +3,9 @@ gw_capctl
 
 ``gw_capctl`` holds the cap level of every thread and turns it into the caps
 of the seven structures. It counts the micro-ops committed by each thread in a
-window at the end of every epoch of EPOCH cycles and, at the end of each
-epoch, moves the levels in global or per-thread mode. The algorithms compare
-counts over equal windows, so no divider is needed.
+window of every epoch of EPOCH cycles and, at the end of each epoch, moves the
+levels in global or per-thread mode. The algorithms compare counts over equal
+windows, so no divider is needed.
 
 Levels and caps
 ---------------
@@ -13,54 +13,85 @@ Levels and caps
 The level in force for thread t is FIXED_LEVEL[t] in fixed mode, the shared
 level in global mode, and in per-thread mode the thread's accepted level or,
 while it is moved by a trial, its trial level. Each cycle the caps
-``min(level * ratio / 8, size)`` and the miss caps
-``min(MISS_LEVEL * ratio / 8, size)`` are registered, so a level or register
-change reaches ``gw_acct`` one cycle later. ``o_level`` is registered in the
-same way and is what the LEVEL status register reads. Both registers take the
-values of the reset configuration (LEVEL_INIT and its caps) in reset.
+``max(1, min(level * ratio / 8, size))`` and the miss caps
+``max(1, min(MISS_LEVEL * ratio / 8, size))`` are registered, so a level or
+register change reaches ``gw_acct`` one cycle later. ``o_level`` is registered
+in the same way and is what the LEVEL status register reads. Both registers
+take the values of the reset configuration (LEVEL_INIT and its caps) in reset.
+
+Every cap is at least 1, whatever the level and ratio. A checkpoint cap of 0
+would stop a thread at its next branch for good, so a level below 8 would
+hang the thread in any mode.
 
 Epochs and the counting window
 ------------------------------
 
-The epoch counter c counts cycles from 0. The epoch ends in the cycle in which
-c is EPOCH - 1 or more, so lowering EPOCH in mid-epoch ends the epoch at once.
-In per-thread mode an EPOCH of 1 or 2 acts as 3, because the per-thread
-evaluation takes three cycles (see below). With EPOCH 0 the counter stays at
-zero, no epoch ends and no level moves.
+The epoch counter c counts cycles from 0. The EPOCH in force is the register
+value, except that in per-thread mode a value of 1 or 2 acts as 3. The SETTLE
+in force is the register value, except that in per-thread mode a value below
+3 acts as 3. The epoch ends in the cycle in which c is the EPOCH in force
+minus 1 or more, so lowering EPOCH in mid-epoch ends the epoch at once. The
+mode that decides both minimums is the mode in force in that cycle.
+
+The per-thread minimums follow from the evaluation latency. The evaluation
+takes three cycles, and the levels it chooses reach the caps in cycle 3 of
+the next epoch (see `Timing`_). With SETTLE at 3 or more the first counted
+cycle therefore runs at the caps of the trial or of the reference.
 
 In every mode the unit keeps one count per thread and a total. A micro-op on
-commit slot k in a cycle with c at or above SETTLE is added to the count of
-its thread and to the total. Commits in cycles with c below SETTLE are not
-counted. The counts of an epoch therefore cover cycles SETTLE to EPOCH - 1,
-the last cycle included, and restart from zero in the first cycle of the next
-epoch. When SETTLE is EPOCH or more, no cycle is counted and every count is
-zero. Counts are 32 bits and wrap.
+commit slot k in a cycle with c at or above the SETTLE in force is added to
+the count of its thread and to the total. Commits in cycles with c below it
+are not counted. The counts of an epoch therefore cover cycles SETTLE to
+EPOCH - 1, the last cycle included, and restart from zero in the first cycle
+of the next epoch. Each count and the total are 32 bits and saturate at
+``2^32 - 1``.
 
 A lowered cap does not reclaim anything, so a thread whose level falls only
 stops allocating until its holdings drain below the new caps. The uncounted
-start of the epoch takes that drain, and the count shows the lowered
-configuration once it has settled. Global mode counts the same window, so both
-adaptive modes compare equal windows.
+start of the epoch takes that drain. Global mode counts the same window, so
+both adaptive modes compare equal windows.
+
+EPOCH 0 stops adaptation. In every cycle in which EPOCH is 0 the epoch
+counter, the counts, the total and the park record are held at zero, no epoch
+ends, and in per-thread mode the epoch kind becomes reference (see
+`Per-thread mode`_). When EPOCH is written above zero again, an epoch starts
+from c = 0.
+
+Park state
+~~~~~~~~~~
+
+Thread t is parked in cycle c when ``i_park_active[t]`` is high in c.
+``i_park_active`` is the engine's ``i_park`` registered once by ``gw_flush``,
+so it is high in c when ``i_park`` was high in c - 1, and low in the first
+cycle after reset. The park state changes in cycle c when ``i_park_active``
+of any thread in c differs from its value in c - 1, where the value before
+the first cycle after reset is taken as low. Every epoch keeps a park record,
+which is set when the park state changes in any cycle of the epoch, its first
+and last cycles included.
 
 Bounds and steps
 ----------------
 
-The bounds are LOW and HIGH, swapped when LOW is above HIGH.
+The bounds are LOW and HIGH, swapped when LOW is above HIGH. Level
+arithmetic is exact. A sum or difference of a level and STEP is formed one
+bit wider than a level, a difference below zero is taken as zero, and only
+then is the result compared with the bounds. STEP 0 leaves every level
+unchanged in both adaptive modes, also when it lies outside the bounds.
 
 Global mode keeps the step rule of the reference climber. A step moves the
 level by STEP in its direction and the result is compared with the bounds. A
 result at or above HIGH becomes HIGH with the direction down. A result at or
 below LOW becomes LOW with the direction up. STEP 0 leaves the level and the
-direction unchanged. The same rule brings a level that lies outside the bounds
-onto a bound at its first step.
+direction unchanged. With a non-zero STEP the same rule brings a level that
+lies outside the bounds onto a bound at its first step.
 
 Per-thread mode uses a step that never turns a direction by itself. A level is
 blocked upward when it is HIGH or more, and blocked downward when it is LOW or
 less. A step of an unblocked level is ``clamp(level + STEP)`` upward and
-``clamp(level - STEP)`` downward, where a difference below zero is taken as
-zero and clamp limits a value to LOW..HIGH. A blocked level keeps its value.
-A level outside the bounds is therefore brought inside by its first step that
-is not blocked.
+``clamp(level - STEP)`` downward, where clamp limits a value to LOW..HIGH. A
+blocked level keeps its value, and so does every level when STEP is 0. A level
+outside the bounds is therefore brought inside by its first step that is not
+blocked and not of size 0.
 
 Global mode
 -----------
@@ -69,8 +100,9 @@ Global mode is the hill climber of the reference paper (Güngörer and Küçük,
 "Dynamic Capping of Physical Register Files in Simultaneous Multi-threading
 Processors for Performance", section 2 and Algorithm 1), with the bounds and
 grace rules fixed. The count used is the total of the epoch's window. An
-improvement is a total that exceeds the stored total by more than THRESHOLD.
-In the last cycle of an epoch:
+improvement is a total that exceeds the stored total by more than THRESHOLD,
+which is counted in micro-ops per counted window. In the last cycle of an
+epoch:
 
 1. In a grace period, the grace count is decremented and the level holds.
    When it reaches zero the next evaluation is a first epoch.
@@ -82,15 +114,18 @@ In the last cycle of an epoch:
 The evaluation uses the register values of the last cycle, and the new level
 is in force from the next cycle.
 
+When no improvement is possible, because THRESHOLD exceeds every total or
+no cycle is counted (SETTLE at or above the EPOCH in force), the climber still
+steps on every first epoch. The level then takes one step every GRACE + 2
+epochs and moves from bound to bound.
+
 Per-thread mode
 ---------------
 
 Per-thread mode searches for a level per thread with trials. A trial moves
 one thread (a thread trial) or every unparked thread (a joint trial) by one
 step for one epoch, and is judged against the reference epoch run just before
-it at the accepted levels. Reference and trial epochs alternate, so a trial
-is compared with the configuration it came from under nearly the same program
-phase, and slow phase changes cancel in the difference.
+it at the accepted levels.
 
 Rules
 ~~~~~
@@ -98,24 +133,27 @@ Rules
 The rules answer four faults seen with the earlier per-thread rules:
 
 * Noise. A count over one epoch varied by 7% to 30% while one step of every
-  thread changed the total by 10.6% at most. A trial is now decided on the
-  difference of two adjacent epochs, in which slow phases cancel, and
-  THRESHOLD is set above the spread of that difference. A difference of
-  adjacent epochs with no level change has the spread of the epochs' fast
-  noise, which falls as the window grows, so EPOCH and SETTLE set how much
+  thread changed the total by 10.6% at most. A trial is decided on the
+  difference between its epoch and the adjacent reference epoch. That
+  difference still holds the drift of the program from one epoch to the
+  next, so THRESHOLD must cover the drift as well as the noise. THRESHOLD is
+  chosen from the measured spread of the difference of adjacent epochs run at
+  the same levels, which includes the drift, and EPOCH and SETTLE set how much
   signal a decision rests on.
 * Drain. A lowered level showed its cost inside its own epoch and its gain
   only later. The counting window starts SETTLE cycles into every epoch, so
-  a lowered level is counted after its drain.
+  a lowered level is counted after its drain when the drain is shorter than
+  SETTLE.
 * Speed. With five round-robin candidates a joint step came at most every
   fifth epoch. After reset and after every mode change, trials are joint
   steps until a joint step has been refused in both directions. An accepted
   joint step takes two epochs, so the levels leave LEVEL_INIT at one step per
-  two epochs.
+  two epochs. The joint phase returns when thread trials keep being accepted
+  in one direction, or keep being refused.
 * Trading. The total counted a gain of one thread against the loss of
-  another, and a trial that took from one neighbor to give to another was kept
-  on noise. A trial is now kept only if no guarded thread falls by more than
-  one part in ``2^GUARD`` of its reference count.
+  another, and a trial that took from one thread to give to another was kept
+  on noise. A trial is now kept only if no unparked thread, the thread on
+  trial included, falls below a floor derived from its reference count.
 
 The reference epoch after the trial is not used. For noise that is
 independent from epoch to epoch, averaging the references on both sides of a
@@ -156,6 +194,10 @@ State
    * - refusal count
      - 0
      - thread trials refused in a row, saturating at ``2 * NUM_THREADS``
+   * - accepted run count and direction
+     - 0, up
+     - thread trials accepted in a row, all in the run's direction,
+       saturating at ``NUM_THREADS``
    * - turn pointer
      - thread 0
      - first thread considered for the next thread trial
@@ -168,63 +210,79 @@ State
        threads it moved and their trial levels
    * - stored bar and floors
      - not set
-     - ``R_total + THRESHOLD`` and, per thread,
-       ``R[u] - (R[u] >> GUARD)`` of the last reference epoch, always set
+     - bar and per-thread floors of the last reference epoch, always set
        before a trial is judged
-
-A thread is unparked in a cycle when ``i_park_active`` is low for it in that
-cycle.
 
 End of a reference epoch
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Let R[u] be thread u's count of the reference epoch and R_total its total.
 The unit stores the bar ``R_total + THRESHOLD`` (33 bits, so it does not
-wrap) and, for every thread, the floor ``R[u] - (R[u] >> GUARD)``. GUARD 0
-gives a floor of zero, which turns the guard off. It then chooses the next
-epoch:
+wrap) and, for every thread, the floor
 
-1. If fewer than two threads are unparked, the next epoch is a reference
-   epoch and the choice changes no other state. The caps do not apply then, so a trial
-   could not be measured.
-2. If the phase is thread and the refusal count has reached twice the number
-   of unparked threads, the phase becomes joint, the joint reversed flag is
-   cleared and the refusal count becomes 0. The joint direction is kept.
-3. In the joint phase the next epoch runs a joint trial. If every unparked
-   thread is blocked in the joint direction, the trial is forced: the joint
-   direction turns and the joint reversed flag is set. Every unparked thread
-   then takes one step in the joint direction (a blocked level keeps its
-   value). The threads it moves are the unparked threads.
-4. In the thread phase the threads are considered in turn from the turn
-   pointer, wrapping after the last thread. A parked thread is passed over.
-   A thread with a grace count above zero is passed over and its grace count
-   is decremented. The first unparked thread with a grace count of zero is
-   chosen, and the turn pointer moves to the thread after it. If the chosen
-   thread is blocked in its own direction, the trial is forced: its direction
-   turns and its reversed flag is set. The thread then takes one step in its
-   direction. If no thread is chosen, every unparked thread has been passed
-   over, the turn pointer stays, and the next epoch is a reference epoch.
+``R[u] - (R[u] >> SHIFT) - SLACK``, taken as 0 when it is negative,
+
+where SHIFT and SLACK are the fields of GUARD. SHIFT 0 gives a floor of 0,
+which turns the guard off.
+
+The unit then makes the choice of the next epoch. The threads unparked at the
+choice are those with ``i_park_active`` low in the last cycle of the
+reference epoch, and u is their number.
+
+1. If u is below 2, the next epoch is a reference epoch and the choice changes
+   no other state. The caps do not apply then, so a trial could not be
+   measured.
+2. In the thread phase, if the refusal count is 2u or more, the joint phase is
+   entered with the joint direction kept.
+3. Otherwise, in the thread phase, if the accepted run count is u or more, the
+   joint phase is entered with the run's direction as the joint direction.
+4. On entering the joint phase in step 2 or 3, the joint reversed flag is
+   cleared and the refusal count and accepted run count become 0.
+5. In the joint phase the next epoch runs a joint trial. If every unparked
+   thread is blocked in the joint direction, the trial is forced. A forced
+   joint trial with the joint reversed flag already set is not run (step 6).
+   Otherwise a forced trial turns the joint direction and sets the joint
+   reversed flag. Every unparked thread then takes one step in the joint
+   direction, and the threads it moves are the unparked threads.
+6. A joint trial that is not run counts as refused in both directions. The
+   thread phase starts as after a refused joint trial (see below) with the
+   joint direction as it stands, and the choice goes on at step 7.
+7. In the thread phase the threads are considered in turn from the turn
+   pointer, wrapping after the last thread, for exactly one lap of
+   NUM_THREADS threads. A parked thread is passed over. A thread with a grace
+   count above zero is passed over and its grace count is decremented. A
+   thread that is blocked in its own direction while its reversed flag is set
+   is not run. It counts as refused in both directions, so its direction is
+   kept, its reversed flag is cleared, its grace count becomes GRACE, the
+   refusal count is incremented, the accepted run count becomes 0, and it is
+   passed over. The first thread in the lap that is not passed over is
+   chosen, and the turn pointer moves to the thread after it. If the chosen thread is blocked in its own
+   direction, the trial is forced, so its direction turns and its reversed
+   flag is set. The thread then takes one step in its direction, which is
+   the direction of the trial. If no thread is chosen in the lap, the turn
+   pointer stays and the next epoch is a reference epoch.
 
 A forced trial sets the reversed flag because the direction past the bound
-cannot be tried, so it counts as tried and refused. A refusal of a forced trial
-therefore ends the joint phase or starts the thread's grace at once, instead
-of spending a second trial on the same move. A trial runs at the accepted
-levels only when no step can change them (STEP 0, or LOW equal to HIGH with
-the levels on the bound).
+cannot be tried, so it counts as tried and refused. A refusal of a forced
+trial therefore ends the joint phase or starts the thread's grace at once.
+A trial runs at the accepted levels only when no step can change them (STEP
+0, or LOW equal to HIGH with the levels on the bound).
 
 End of a trial epoch
 ~~~~~~~~~~~~~~~~~~~~
 
-Let T[u] be thread u's count of the trial epoch and T_total its total. The
-trial is accepted when both hold:
+A trial is void when the park record of its reference epoch or of its trial
+epoch is set. A void trial has no outcome. The accepted levels return, the
+next epoch is a reference epoch, and no other state changes. Changes made at
+its choice (grace counts, the turn pointer, the turn of a forced trial and
+the effects of candidates that were not run) stand.
+
+Otherwise, let T[u] be thread u's count of the trial epoch and T_total its
+total. The guarded threads are the threads unparked at the choice, which
+includes the thread of a thread trial. The trial is accepted when both hold:
 
 * ``T_total`` is greater than the stored bar, and
 * ``T[u]`` is at least the stored floor of u for every guarded thread u.
-
-For a thread trial every thread except the one on trial is guarded. For a
-joint trial every thread is guarded. A thread for which ``i_park_active`` was
-high in any cycle of the reference epoch or of the trial epoch is not
-guarded, because its counts then measure its park and not the trial.
 
 The outcome is applied as follows, and the next epoch is a reference epoch.
 
@@ -239,37 +297,44 @@ The outcome is applied as follows, and the next epoch is a reference epoch.
        joint reversed flag is cleared. The joint direction is kept, so the
        next joint trial goes the same way.
      - The joint direction turns. If the joint reversed flag was clear it is
-       set. If it was set, both directions have been refused, so the phase
-       becomes thread, the flag is cleared and the refusal count becomes 0.
+       set. If it was set, both directions have been refused and the thread
+       phase starts.
    * - thread
      - The thread takes its trial level as its accepted level, its reversed
-       flag is cleared and the refusal count becomes 0.
+       flag is cleared and the refusal count becomes 0. If the accepted run
+       count is above 0 and the run's direction is the trial's direction, the
+       count is incremented. Otherwise the count becomes 1 and the run takes
+       the trial's direction.
      - The thread's direction turns. If its reversed flag was clear it is set.
        If it was set, it is cleared and the grace count becomes GRACE. The
-       refusal count is incremented.
+       refusal count is incremented and the accepted run count becomes 0.
+
+When the thread phase starts, every thread's direction is set to the joint
+direction as it stands after the refusal (after two plain refusals, this is
+the direction of the last accepted joint step, or up when none was
+accepted), every reversed flag and
+the joint reversed flag are cleared, and the refusal count and accepted run
+count become 0. Grace counts are kept.
 
 Joint trials leave the directions, reversed flags and grace counts of the
 threads unchanged, and they move threads that rest in grace. The thread phase
-runs until ``2 * u`` thread trials in a row have been refused, with u the
-number of unparked threads at the choice, which gives every thread the chance
-to be refused in both directions. The joint phase is then entered again, so
-the levels follow a phase change that moves the best level of every thread
-the same way.
+runs until 2u thread trials in a row have been refused, or u in a row have
+been accepted in the same direction, with u taken at the choice that checks
+it. The first gives every thread the chance to be refused in both directions.
+The second hands a common move of every thread back to joint steps.
 
 Timing
 ~~~~~~
 
 Let E be the last cycle of an epoch. The per-thread evaluation uses the counts
-of the epoch (the commits of E included), ``i_park_active`` of E, and LOW,
-HIGH, STEP and GRACE of E. THRESHOLD and GUARD enter through the bar and the
-floors, and are taken in the last cycle of the reference epoch. The
-evaluation is pipelined over cycles E+1 and E+2, and its result (accepted
-levels, the next epoch kind and the trial levels) is in force from cycle
-E+3, the third cycle of the next epoch. In cycles E+1 and E+2 the levels in
-force of the ended epoch still apply. ``o_level`` and the caps follow one
-cycle later, from E+4. A trial therefore reaches the caps in cycle 3 of its
-epoch, and the accepted levels return in cycle 3 of the reference epoch
-after it, both inside the uncounted start when SETTLE is 3 or more.
+of the epoch (the commits of E included), the park record of the epoch (a
+change in E included), ``i_park_active`` of E, and LOW, HIGH, STEP, GRACE,
+THRESHOLD and GUARD of E. The evaluation is pipelined over cycles E+1 and
+E+2, and its result (accepted levels, the next epoch kind and the trial
+levels) is in force from cycle E+3, the third cycle of the next epoch. In
+cycles E+1 and E+2 the levels in force of the ended epoch still apply.
+``o_level`` and the caps follow one cycle later, from E+4, which is cycle 3 of
+the epoch.
 
 .. list-table:: Per-thread evaluation pipeline
    :header-rows: 1
@@ -278,51 +343,66 @@ after it, both inside the uncounted start when SETTLE is 3 or more.
      - End of a reference epoch
      - End of a trial epoch
    * - E
-     - final counts registered
-     - final counts registered
+     - final counts, park record and settings registered
+     - final counts, park record and settings registered
    * - E+1
-     - bar and floors computed and registered
-     - trial judged, outcome registered
+     - bar and ``R >> SHIFT`` registered, steps of every level in both
+       directions registered
+     - total compared with the bar and every count with its floor, compare
+       results and void flag registered
    * - E+2
-     - next trial chosen, trial levels registered
-     - outcome applied
+     - floors registered, next trial chosen and trial levels registered
+     - trial accepted or refused, outcome applied
    * - E+3
      - trial levels in force
      - accepted levels in force
 
-An evaluation in flight is completed even if EPOCH is written to 0 in the
-meantime. A mode change cancels it.
+An evaluation is dropped without effect when EPOCH is 0 in E+1 or E+2, or
+when the mode changes in one of those cycles.
 
 Special cases
 ~~~~~~~~~~~~~
 
 * A thread parked at a choice is not moved by the trial and keeps its accepted
-  level. A thread that parks during a trial keeps the trial level in force
-  until the trial ends and is then judged as above.
+  level. A park or unpark in the reference or trial epoch makes the trial
+  void.
 * With one unparked thread, or none, no trial is chosen and every epoch is a
-  reference epoch. A trial already running is still judged.
+  reference epoch. A trial already running is void, because a park changed
+  in its epoch.
 * A THRESHOLD larger than any count refuses every trial, because the bar does
-  not wrap. The levels never move, while the phases, flags and grace counts
-  go on as for refused trials.
-* A drain longer than SETTLE is partly counted. It lowers the count of a trial
-  that lowers a level, so such a trial is judged on the cautious side and
-  tends to be refused.
+  not wrap. The same holds when no cycle is counted. The levels never move,
+  while the phases, flags and grace counts go on as for refused trials.
 * STEP 0 runs every trial at the accepted levels. The levels hold, and the
   decisions move only the phases, flags and grace counts.
-* EPOCH 0 holds the epoch counter, the counts and the record of parked
-  threads at zero. The epoch kind and
-  a trial in force are kept, and when EPOCH is written above zero again the
-  same epoch runs on from cycle 0.
+* While EPOCH is 0 the accepted levels are in force, and the epoch that starts
+  when EPOCH becomes non-zero is a reference epoch. A trial running when
+  EPOCH is written to 0 is dropped without a judgement and changes no state.
+
+Limitations
+~~~~~~~~~~~
+
+The guard bounds the loss of a thread in one trial only. Successive accepted
+trials can each cost a thread up to its guard margin, so the losses compound
+over a run of trials.
 
 Mode changes
 ------------
 
-A write of MODE takes effect at the end of the current epoch, or in the next
-cycle when EPOCH is 0. No per-thread evaluation is made for the epoch in
-which the mode changes, so a trial running then is dropped. The new mode
-starts with every level at LEVEL_INIT (in force from the next cycle) and the
-state of the table above, and global mode starts with a first epoch. MODE 3 is
-per-thread mode.
+The mode changes at the end of a cycle that is the last cycle of an epoch, or
+in which EPOCH is 0, when the MODE field of CTRL in that cycle names another
+mode than the mode in force. MODE 2 and 3 are the same mode. A CTRL write that
+leaves the mode as it is changes nothing in the unit, and so does a change of
+MODE that is written back before the epoch ends. A CTRL write takes effect at
+the end of its access phase, so a write whose access phase is the last cycle
+of an epoch is taken at the end of the next epoch.
+
+No per-thread evaluation is made for the epoch in which the mode changes, and
+an evaluation in flight is dropped. The new mode's levels are in force from
+the cycle after the change (FIXED_LEVEL in fixed mode, LEVEL_INIT in both
+adaptive modes), and ``o_level`` and the caps follow one cycle later. The
+adaptive state takes the values of the table above, and global mode starts
+with a first epoch. In fixed mode a write of FIXED_LEVEL[t] is in force from
+the cycle after its access phase.
 
 Registers
 ---------
@@ -337,9 +417,10 @@ Registers
    * - SETTLE
      - first counted cycle of every epoch
    * - THRESHOLD
-     - margin by which a total must exceed its reference
+     - margin by which a total must exceed its reference, in micro-ops per
+       counted window of EPOCH - SETTLE cycles
    * - GUARD
-     - per-thread guard of per-thread mode, as a shift (0 turns it off)
+     - SHIFT and SLACK of the per-thread floor (SHIFT 0 turns the guard off)
    * - GRACE
      - epochs of rest in global mode, turns of rest in per-thread mode
    * - LOW, HIGH, STEP, LEVEL_INIT
@@ -351,9 +432,10 @@ have not yet been chosen from measured spread.
 Assertions
 ----------
 
-The unit asserts that a global step stays within the bounds, that trials run
-only in per-thread mode, that a thread trial moves its own thread alone, that
-no trial moves a thread parked at its choice, that a thread in grace is never
-on trial, that a reversed flag and a grace count are never both set, that no
-trial level lies outside the bounds unless it equals the accepted level, and
-that no cap exceeds its structure size.
+The unit asserts that a global step of non-zero size stays within the bounds,
+that trials run only in per-thread mode, that the evaluation pipeline is empty
+at every per-thread epoch end, that a thread trial moves its own thread alone,
+that no trial moves a thread parked at its choice, that the thread of a
+thread trial is not in grace, that a reversed flag and a grace count are never
+both set, that no trial level lies outside the bounds unless it equals the
+accepted level, and that every cap lies between 1 and its structure size.
