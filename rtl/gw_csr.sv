@@ -92,6 +92,7 @@ module gw_csr
   logic [APB_DATA_W-1:0] ctrl_image;
   logic [APB_DATA_W-1:0] ratio0_image;
   logic [APB_DATA_W-1:0] ratio1_image;
+  logic [APB_DATA_W-1:0] guard_image;
 
   always_comb begin
     ctrl_image = '0;
@@ -100,6 +101,9 @@ module gw_csr
     ctrl_image[CTRL_HOLD_BIT] = cfg_r.miss_hold_en;
     ratio0_image = '0;
     ratio1_image = '0;
+    guard_image = '0;
+    guard_image[GUARD_SHIFT_W-1:0] = cfg_r.guard_shift;
+    guard_image[GUARD_SLACK_LSB+:GUARD_SLACK_W] = cfg_r.guard_slack;
     for (int r = 0; r < NUM_RES; r++) begin
       if (r < RATIO0_FIELDS) begin
         ratio0_image[RATIO_W*r+:RATIO_W] = cfg_r.ratio[r];
@@ -185,8 +189,9 @@ module gw_csr
         end
         ADDR_SETTLE:    cfg_nxt.settle = merge(cfg_r.settle, i_pwdata, i_pstrb);
         ADDR_GUARD: begin
-          written       = merge(APB_DATA_W'(cfg_r.guard), i_pwdata, i_pstrb);
-          cfg_nxt.guard = written[GUARD_W-1:0];
+          written             = merge(guard_image, i_pwdata, i_pstrb);
+          cfg_nxt.guard_shift = written[GUARD_SHIFT_W-1:0];
+          cfg_nxt.guard_slack = written[GUARD_SLACK_LSB+:GUARD_SLACK_W];
         end
         ADDR_MISS_LEVEL: begin
           written            = merge(APB_DATA_W'(cfg_r.miss_level), i_pwdata, i_pstrb);
@@ -315,7 +320,7 @@ module gw_csr
         ADDR_RATIO0:       o_prdata = ratio0_image;
         ADDR_RATIO1:       o_prdata = ratio1_image;
         ADDR_SETTLE:       o_prdata = cfg_r.settle;
-        ADDR_GUARD:        o_prdata = APB_DATA_W'(cfg_r.guard);
+        ADDR_GUARD:        o_prdata = guard_image;
         ADDR_ID:           o_prdata = ID_VALUE;
         default: begin
           if (fixed_hit) begin

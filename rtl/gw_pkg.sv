@@ -86,7 +86,9 @@ package gw_pkg;
   localparam int COUNTER_W = 32;
   localparam int RATIO_W = 8;
   localparam int GRACE_W = 8;
-  localparam int GUARD_W = 5;
+  localparam int GUARD_SHIFT_W = 5;
+  localparam int GUARD_SLACK_W = 16;
+  localparam int GUARD_SLACK_LSB = 16;
   localparam int HOLD_W = 16;
   localparam int STARVE_W = 8;
 
@@ -361,7 +363,8 @@ package gw_pkg;
     logic [COUNTER_W-1:0]                threshold;
     logic [GRACE_W-1:0]                  grace;
     logic [COUNTER_W-1:0]                settle;
-    logic [GUARD_W-1:0]                  guard;
+    logic [GUARD_SHIFT_W-1:0]            guard_shift;
+    logic [GUARD_SLACK_W-1:0]            guard_slack;
     logic [NUM_RES-1:0][RATIO_W-1:0]     ratio;
     level_t                              miss_level;
     logic [HOLD_W-1:0]                   miss_hold;
@@ -384,7 +387,8 @@ package gw_pkg;
       threshold: COUNTER_W'(655),
       grace: GRACE_W'(5),
       settle: COUNTER_W'(16384),
-      guard: GUARD_W'(3),
+      guard_shift: GUARD_SHIFT_W'(3),
+      guard_slack: GUARD_SLACK_W'(64),
       ratio: {
         RATIO_W'(1), RATIO_W'(3), RATIO_W'(4), RATIO_W'(4), RATIO_W'(12), RATIO_W'(4), RATIO_W'(8)
       },

@@ -58,7 +58,13 @@
 #define GW_RATIO_MASK         0xFFu
 
 #define GW_LEVEL_MASK        0x1FFu
-#define GW_GUARD_MASK        0x1Fu
+
+/* GUARD fields */
+#define GW_GUARD_SHIFT_SHIFT 0u
+#define GW_GUARD_SHIFT_MASK  0x1Fu
+#define GW_GUARD_SLACK_SHIFT 16u
+#define GW_GUARD_SLACK_MASK  0xFFFFu
+
 #define GW_ID_VALUE          0x47570100u
 
 /* reset values */
@@ -71,7 +77,7 @@
 #define GW_THRESHOLD_RESET   655u
 #define GW_GRACE_RESET       5u
 #define GW_SETTLE_RESET      16384u
-#define GW_GUARD_RESET       3u
+#define GW_GUARD_RESET       0x00400003u
 #define GW_MISS_LEVEL_RESET  8u
 #define GW_MISS_HOLD_RESET   64u
 #define GW_MISS_DELAY_RESET  48u
