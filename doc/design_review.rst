@@ -183,7 +183,7 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
        its baseline while another rose to 1.383.
      - missed target
      - A trial is refused when a guarded thread falls below
-       ``R - (R >> GUARD)`` of its reference count.
+       ``R - (R >> SHIFT) - SLACK`` of its reference count R (R4-1, R4-6).
      - ``make measure-isolation``, not yet run on these rules.
    * - R3-4
      - Joint steps reach LOW. The next joint step cannot go lower and is
