@@ -581,11 +581,11 @@ without an error. Bits not listed read as zero and ignore writes.
    * - 0x014
      - EPOCH
      - EPOCH[31:0], cycles
-     - 65536
+     - 4096
    * - 0x018
      - THRESHOLD
      - THRESHOLD[31:0], committed micro-ops per counted window
-     - 655
+     - 300
    * - 0x01C
      - GRACE
      - GRACE[7:0], epochs or turns
@@ -617,11 +617,11 @@ without an error. Bits not listed read as zero and ignore writes.
    * - 0x038
      - SETTLE
      - SETTLE[31:0], cycles
-     - 16384
+     - 1024
    * - 0x03C
      - GUARD
      - SHIFT[4:0], SLACK[31:16], committed micro-ops
-     - 0x00400003
+     - 0x01000003
    * - 0x040 + 4t
      - FIXED_LEVEL[t]
      - LEVEL[8:0]
@@ -723,8 +723,7 @@ A change of MODE takes effect at the end of the first epoch whose last cycle
 sees it in CTRL, or in the next cycle while EPOCH is 0. MODE 2 and 3 are the
 same mode, and a write that keeps the mode changes nothing. The new mode
 starts from ``LEVEL_INIT`` (FIXED_LEVEL in fixed mode) with a first epoch. The level algorithms are specified in
-:doc:`units/gw_capctl`. The reset values of EPOCH, THRESHOLD, SETTLE and GUARD
-are provisional.
+:doc:`units/gw_capctl`.
 
 A thread whose reorder buffer head has been a load that missed for more than
 MISS_DELAY cycles is held at the caps of MISS_LEVEL while that lasts and for

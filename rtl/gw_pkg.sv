@@ -383,12 +383,12 @@ package gw_pkg;
       high: level_t'(128),
       step: level_t'(8),
       init_level: level_t'(40),
-      epoch: COUNTER_W'(65536),
-      threshold: COUNTER_W'(655),
+      epoch: COUNTER_W'(4096),
+      threshold: COUNTER_W'(300),
       grace: GRACE_W'(5),
-      settle: COUNTER_W'(16384),
+      settle: COUNTER_W'(1024),
       guard_shift: GUARD_SHIFT_W'(3),
-      guard_slack: GUARD_SLACK_W'(64),
+      guard_slack: GUARD_SLACK_W'(256),
       ratio: {
         RATIO_W'(1), RATIO_W'(3), RATIO_W'(4), RATIO_W'(4), RATIO_W'(12), RATIO_W'(4), RATIO_W'(8)
       },

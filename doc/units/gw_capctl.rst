@@ -426,8 +426,48 @@ Registers
    * - LOW, HIGH, STEP, LEVEL_INIT
      - bounds, step and starting level of both adaptive modes
 
-The reset values of EPOCH, THRESHOLD, SETTLE and GUARD are provisional. They
-have not yet been chosen from measured spread.
+Reset values
+~~~~~~~~~~~~
+
+The reset values of EPOCH, SETTLE, THRESHOLD and GUARD were chosen from the
+spread of the fixed-level runs of ``make measure-caps-fixed`` (every level
+from 8 to 128 in STEP 8 on the ten cap mixes, commits per thread printed in
+blocks of 128 cycles, seeds 1 and 2, seed 1 alone for four mixes), before any
+adaptive run. The spread is the RMS
+difference of the counts of two adjacent windows at one fixed level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Reset
+     - Reason
+   * - EPOCH
+     - 4096
+     - With 3,072 counted cycles the spread of the total is 0.7% to 4% of the
+       window on the mixes whose best level stands clearly above its
+       neighbors, where one STEP moves the total by 11% to 35%. At 1,024
+       counted cycles two standard deviations are 3% to 17%.
+   * - SETTLE
+     - 1024
+     - After a one-STEP move the total settles within 128 cycles in most
+       mixes. The slowest measured case stays low for about 900 cycles.
+   * - THRESHOLD
+     - 300
+     - Above two standard deviations of the total's spread (31 to 142
+       micro-ops) on five of the ten mixes, and well below the 1,000 to
+       1,600 micro-ops of one STEP on the mixes with a clear best level.
+   * - GUARD
+     - SHIFT 3, SLACK 256
+     - One eighth is the largest power-of-two fraction within the 15% that
+       the isolation target lets a neighbor lose. SLACK covers two standard
+       deviations (up to 264 micro-ops) of every thread that commits fewer
+       than 1,000 micro-ops per window, where one eighth is below its noise.
+
+With these values every thread of the ten mixes has a floor at least two
+standard deviations below its reference count, except thread 3 of
+``chain_mixed`` (673 micro-ops RMS of 3,995), where the guard can refuse a
+trial on noise.
 
 Assertions
 ----------

@@ -73,11 +73,11 @@
 #define GW_LEVEL_HIGH_RESET  128u
 #define GW_LEVEL_STEP_RESET  8u
 #define GW_LEVEL_INIT_RESET  40u
-#define GW_EPOCH_RESET       65536u
-#define GW_THRESHOLD_RESET   655u
+#define GW_EPOCH_RESET       4096u
+#define GW_THRESHOLD_RESET   300u
 #define GW_GRACE_RESET       5u
-#define GW_SETTLE_RESET      16384u
-#define GW_GUARD_RESET       0x00400003u
+#define GW_SETTLE_RESET      1024u
+#define GW_GUARD_RESET       0x01000003u
 #define GW_MISS_LEVEL_RESET  8u
 #define GW_MISS_HOLD_RESET   64u
 #define GW_MISS_DELAY_RESET  48u
