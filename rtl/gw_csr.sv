@@ -43,6 +43,8 @@ module gw_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_STARVE_LIMIT = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] ADDR_RATIO0 = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_RATIO1 = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SETTLE = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GUARD = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] ADDR_FIXED_LEVEL = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h0FC;
   localparam logic [APB_ADDR_W-1:0] ADDR_THREAD_BASE = 12'h100;
@@ -90,6 +92,7 @@ module gw_csr
   logic [APB_DATA_W-1:0] ctrl_image;
   logic [APB_DATA_W-1:0] ratio0_image;
   logic [APB_DATA_W-1:0] ratio1_image;
+  logic [APB_DATA_W-1:0] guard_image;
 
   always_comb begin
     ctrl_image = '0;
@@ -98,6 +101,9 @@ module gw_csr
     ctrl_image[CTRL_HOLD_BIT] = cfg_r.miss_hold_en;
     ratio0_image = '0;
     ratio1_image = '0;
+    guard_image = '0;
+    guard_image[GUARD_SHIFT_W-1:0] = cfg_r.guard_shift;
+    guard_image[GUARD_SLACK_LSB+:GUARD_SLACK_W] = cfg_r.guard_slack;
     for (int r = 0; r < NUM_RES; r++) begin
       if (r < RATIO0_FIELDS) begin
         ratio0_image[RATIO_W*r+:RATIO_W] = cfg_r.ratio[r];
@@ -136,7 +142,7 @@ module gw_csr
     case (i_paddr)
       ADDR_CTRL, ADDR_LEVEL_LOW, ADDR_LEVEL_HIGH, ADDR_LEVEL_STEP, ADDR_LEVEL_INIT, ADDR_EPOCH,
       ADDR_THRESHOLD, ADDR_GRACE, ADDR_MISS_LEVEL, ADDR_MISS_HOLD, ADDR_MISS_DELAY,
-      ADDR_STARVE_LIMIT, ADDR_RATIO0, ADDR_RATIO1, ADDR_ID:
+      ADDR_STARVE_LIMIT, ADDR_RATIO0, ADDR_RATIO1, ADDR_SETTLE, ADDR_GUARD, ADDR_ID:
       config_hit = 1'b1;
       default: config_hit = 1'b0;
     endcase
@@ -175,11 +181,17 @@ module gw_csr
           written            = merge(APB_DATA_W'(cfg_r.init_level), i_pwdata, i_pstrb);
           cfg_nxt.init_level = written[LEVEL_W-1:0];
         end
-        ADDR_EPOCH: cfg_nxt.epoch = merge(cfg_r.epoch, i_pwdata, i_pstrb);
+        ADDR_EPOCH:     cfg_nxt.epoch = merge(cfg_r.epoch, i_pwdata, i_pstrb);
         ADDR_THRESHOLD: cfg_nxt.threshold = merge(cfg_r.threshold, i_pwdata, i_pstrb);
         ADDR_GRACE: begin
           written       = merge(APB_DATA_W'(cfg_r.grace), i_pwdata, i_pstrb);
           cfg_nxt.grace = written[GRACE_W-1:0];
+        end
+        ADDR_SETTLE:    cfg_nxt.settle = merge(cfg_r.settle, i_pwdata, i_pstrb);
+        ADDR_GUARD: begin
+          written             = merge(guard_image, i_pwdata, i_pstrb);
+          cfg_nxt.guard_shift = written[GUARD_SHIFT_W-1:0];
+          cfg_nxt.guard_slack = written[GUARD_SLACK_LSB+:GUARD_SLACK_W];
         end
         ADDR_MISS_LEVEL: begin
           written            = merge(APB_DATA_W'(cfg_r.miss_level), i_pwdata, i_pstrb);
@@ -307,6 +319,8 @@ module gw_csr
         ADDR_STARVE_LIMIT: o_prdata = APB_DATA_W'(cfg_r.starve_limit);
         ADDR_RATIO0:       o_prdata = ratio0_image;
         ADDR_RATIO1:       o_prdata = ratio1_image;
+        ADDR_SETTLE:       o_prdata = cfg_r.settle;
+        ADDR_GUARD:        o_prdata = guard_image;
         ADDR_ID:           o_prdata = ID_VALUE;
         default: begin
           if (fixed_hit) begin

@@ -86,6 +86,9 @@ package gw_pkg;
   localparam int COUNTER_W = 32;
   localparam int RATIO_W = 8;
   localparam int GRACE_W = 8;
+  localparam int GUARD_SHIFT_W = 5;
+  localparam int GUARD_SLACK_W = 16;
+  localparam int GUARD_SLACK_LSB = 16;
   localparam int HOLD_W = 16;
   localparam int STARVE_W = 8;
 
@@ -359,6 +362,9 @@ package gw_pkg;
     logic [COUNTER_W-1:0]                epoch;
     logic [COUNTER_W-1:0]                threshold;
     logic [GRACE_W-1:0]                  grace;
+    logic [COUNTER_W-1:0]                settle;
+    logic [GUARD_SHIFT_W-1:0]            guard_shift;
+    logic [GUARD_SLACK_W-1:0]            guard_slack;
     logic [NUM_RES-1:0][RATIO_W-1:0]     ratio;
     level_t                              miss_level;
     logic [HOLD_W-1:0]                   miss_hold;
@@ -377,9 +383,12 @@ package gw_pkg;
       high: level_t'(128),
       step: level_t'(8),
       init_level: level_t'(40),
-      epoch: COUNTER_W'(65536),
-      threshold: COUNTER_W'(655),
+      epoch: COUNTER_W'(4096),
+      threshold: COUNTER_W'(300),
       grace: GRACE_W'(5),
+      settle: COUNTER_W'(1024),
+      guard_shift: GUARD_SHIFT_W'(3),
+      guard_slack: GUARD_SLACK_W'(256),
       ratio: {
         RATIO_W'(1), RATIO_W'(3), RATIO_W'(4), RATIO_W'(4), RATIO_W'(12), RATIO_W'(4), RATIO_W'(8)
       },
