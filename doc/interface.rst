@@ -720,10 +720,10 @@ or ratio never stops a thread for good.
 Every epoch counts the micro-ops on the commit port per thread, in the
 cycles from SETTLE to the end of the epoch. Counts saturate at ``2^32 - 1``.
 A change of MODE takes effect at the end of the first epoch whose last cycle
-sees it in CTRL, or in the next cycle while EPOCH is 0. MODE 2 and 3 are the
-same mode, and a write that keeps the mode changes nothing. The new mode
-starts from ``LEVEL_INIT`` (FIXED_LEVEL in fixed mode) with a first epoch. The level algorithms are specified in
-:doc:`units/gw_capctl`.
+sees it in CTRL, and while EPOCH is 0 as given under cap timing below. MODE 2
+and 3 are the same mode. The new mode starts from ``LEVEL_INIT``
+(FIXED_LEVEL in fixed mode) with a first epoch. The level algorithms are
+specified in :doc:`units/gw_capctl`.
 
 A thread whose reorder buffer head has been a load that missed for more than
 MISS_DELAY cycles is held at the caps of MISS_LEVEL while that lasts and for
