@@ -241,6 +241,37 @@ int main(int argc, char **argv) {
       }
       cfg.caps->block_cycles = std::strtoull(v, nullptr, 0);
     }
+    if (const char *v = value("--reg-write=")) {
+      char *next = nullptr;
+      unsigned long addr = std::strtoul(v, &next, 0);
+      unsigned long long cycle = 0;
+      if (!cfg.caps || *next != '=') {
+        std::fprintf(stderr, "--reg-write needs a caps test and ADDR=DATA or ADDR=DATA@CYCLE\n");
+        return 2;
+      }
+      unsigned long data = std::strtoul(next + 1, &next, 0);
+      if (*next == '@') cycle = std::strtoull(next + 1, &next, 0);
+      if (*next != '\0') {
+        std::fprintf(stderr, "cannot read --reg-write=%s\n", v);
+        return 2;
+      }
+
+      // after the plan's own writes of the same cycle, so that this one wins
+      auto &writes = cfg.caps->writes;
+      auto later =
+          std::find_if(writes.begin(), writes.end(), [&](const TimedWrite &write) { return write.cycle > cycle; });
+      writes.insert(later, TimedWrite{cycle, uint32_t(addr), uint32_t(data)});
+    }
+    if (const char *v = value("--window-cycles=")) {
+      if (!cfg.caps || !cfg.caps->count_to) {
+        std::fprintf(stderr, "--window-cycles needs a caps test with a counting window\n");
+        return 2;
+      }
+      uint64_t end = cfg.caps->count_from + std::strtoull(v, nullptr, 0);
+      cfg.stop_at = cfg.stop_at + end - cfg.caps->count_to;
+      cfg.max_cycles = cfg.max_cycles + end - cfg.caps->count_to;
+      cfg.caps->count_to = end;
+    }
   }
   if (cfg.iss) choose_programs(cfg, iss_dir);
   if (!cfg.skipped_checks.empty()) std::printf("skipped checks: %s\n", cfg.skipped_checks.c_str());
