@@ -6,7 +6,7 @@ CAPS_KNOWN := dv/caps/known_failing.txt
 TOP_CAPS := caps-trace:1 caps-hold:1 caps-uncapped:1 caps-thread-bounds:1
 CAPS_ISOLATION_CI := --kinds alu l2 fp two --seeds 1
 
-.PHONY: test-top-caps measure-caps measure-isolation
+.PHONY: test-top-caps measure-caps measure-caps-fixed measure-caps-spread measure-isolation
 
 # a run listed in $(CAPS_KNOWN) may fail without failing the target
 test-top-caps: $(TOP_BIN)
@@ -28,21 +28,45 @@ test-top-caps: $(TOP_BIN)
 	python3 dv/caps/measure_caps.py isolation --binary $(TOP_BIN) --logs $(CAPS_LOGS) --jobs 2 $(CAPS_ISOLATION_CI)
 
 # outside CI: the level sweep of every mix in STEP 8 on three seeds, and isolation with the controller acting
-JOBS ?= 6
+JOBS ?= 5
 CAPS_NICE ?= 10
-CAPS_EPOCH ?= 512
-ISOLATION_EPOCH ?= 1024
+
+# fixed levels: epoch 0 at LEVEL_INIT, then commits per 128-cycle block over the rest of the run
+FIXED_EPOCH ?= 1024
+FIXED_EPOCHS ?= 12
+CAPS_BLOCK ?= 128
+
+# adaptive runs and isolation share EPOCH, THRESHOLD, SETTLE and GUARD, chosen from the spread of the fixed runs
+CAPS_EPOCH ?= 4096
+CAPS_EPOCHS ?= 320
+CAPS_THRESHOLD ?= 300
+CAPS_SETTLE ?= 1024
+CAPS_GUARD ?= 1
 CAPS_SWEEP_FLAGS ?=
 ISOLATION_FLAGS ?=
 
+CAPS_LEVELS := --low 8 --high 128 --step 8 --init 40 --seeds 1 2 3
+CAPS_FIXED := --fixed-epoch $(FIXED_EPOCH) --fixed-epochs $(FIXED_EPOCHS) --block-cycles $(CAPS_BLOCK)
+CAPS_ADAPTIVE := --threshold $(CAPS_THRESHOLD) --settle $(CAPS_SETTLE) --guard $(CAPS_GUARD)
+
+measure-caps-fixed: $(TOP_BIN)
+	python3 dv/caps/measure_caps.py sweep --binary $(TOP_BIN) --logs $(CAPS_LOGS) --jobs $(JOBS) --nice $(CAPS_NICE) \
+	  --adaptive $(CAPS_LEVELS) $(CAPS_FIXED) --report $(CAPS_OUT)/measure-caps-fixed.txt $(CAPS_SWEEP_FLAGS)
+	python3 dv/caps/measure_caps.py spread --logs $(CAPS_LOGS) $(CAPS_LEVELS) --report $(CAPS_OUT)/spread.txt
+
+measure-caps-spread:
+	python3 dv/caps/measure_caps.py spread --logs $(CAPS_LOGS) $(CAPS_LEVELS) --report $(CAPS_OUT)/spread.txt
+
+# the fixed runs of measure-caps-fixed are kept when their window matches, and run otherwise
 measure-caps: $(TOP_BIN)
 	python3 dv/caps/measure_caps.py sweep --binary $(TOP_BIN) --logs $(CAPS_LOGS) --jobs $(JOBS) --nice $(CAPS_NICE) \
-	  --epoch $(CAPS_EPOCH) --epochs 101 --low 8 --high 128 --step 8 --init 40 --seeds 1 2 3 \
+	  --epoch $(CAPS_EPOCH) --epochs $(CAPS_EPOCHS) $(CAPS_ADAPTIVE) $(CAPS_LEVELS) $(CAPS_FIXED) --reuse-fixed \
 	  --report $(CAPS_OUT)/measure-caps.txt $(CAPS_SWEEP_FLAGS)
 
 # both modes run even when the first misses
 measure-isolation: $(TOP_BIN)
 	@status=0; for mode in thread global; do \
 	  python3 dv/caps/measure_caps.py isolation --binary $(TOP_BIN) --logs $(CAPS_LOGS) --jobs $(JOBS) \
-	    --nice $(CAPS_NICE) --cap-mode $$mode --isolation-epoch $(ISOLATION_EPOCH) $(ISOLATION_FLAGS) || status=1; \
+	    --nice $(CAPS_NICE) --cap-mode $$mode --isolation-epoch $(CAPS_EPOCH) $(CAPS_ADAPTIVE) $(ISOLATION_FLAGS) \
+	    || status=1; \
 	done; exit $$status

@@ -7,10 +7,14 @@ import subprocess
 import sys
 import time
 
-CAPS_LINE = re.compile(r"^CAPS mix=(\S+) commits=(\d+) t0=(\d+) t1=(\d+) t2=(\d+) t3=(\d+) .*level_errors=(\d+)")
+CAPS_LINE = re.compile(r"^CAPS mix=(\S+) commits=(\d+) t0=(\d+) t1=(\d+) t2=(\d+) t3=(\d+) from=(\d+) to=(\d+) "
+                       r".*level_errors=(\d+)")
+BLOCKS_LINE = re.compile(r"^BLOCKS t(\d+) cycles=(\d+) from=(\d+) blocks=(\d+):(.*)")
 COUNTS = re.compile(r" (stall_cap|miss_hold|hold_unsure)=([-0-9,]+)")
 
 KNOWN_FAILING = "dv/harness/known_failing.txt"
+REGS_HEADER = "sw/include/gw_regs.h"
+ISOLATION_WINDOW = 32000
 
 
 def known_checks():
@@ -23,27 +27,45 @@ def known_checks():
 
 def parse(log, status, seconds):
     result = {"status": status, "log": log, "commits": None, "threads": None, "level_errors": None, "levels": [],
-              "counts": {}, "seconds": seconds}
+              "counts": {}, "seconds": seconds, "window": None, "blocks": {}, "block_cycles": None}
     with open(log) as text:
         for line in text:
             found = CAPS_LINE.match(line)
+            blocks = BLOCKS_LINE.match(line)
             if found:
                 result["commits"] = int(found.group(2))
                 result["threads"] = [int(found.group(k)) for k in range(3, 7)]
-                result["level_errors"] = int(found.group(7))
+                result["window"] = (int(found.group(7)), int(found.group(8)))
+                result["level_errors"] = int(found.group(9))
                 for name, values in COUNTS.findall(line):
                     result["counts"][name] = [int(value) for value in values.split(",")]
+            elif blocks:
+                counts = [int(word) for word in blocks.group(5).split()]
+                if len(counts) != int(blocks.group(4)):
+                    raise ValueError("%s: BLOCKS line of t%s holds %d counts, not %s" % (
+                        log, blocks.group(1), len(counts), blocks.group(4)))
+                result["blocks"][int(blocks.group(1))] = counts
+                result["block_cycles"] = int(blocks.group(2))
             elif line.startswith("LEVELS epoch"):
                 result["levels"].append(line.split(":", 1)[1].split())
     return result
 
 
-def run(binary, log, arguments, nice, reuse=False):
-    # a passing log of the same run is taken as it is, so that a cut sweep can go on
+def rate(result):
+    start, end = result["window"]
+    return result["commits"] / (end - start) if end > start else 0.0
+
+
+def run(binary, log, arguments, nice, reuse=False, window=None):
+    # a passing log of the same run and window is taken as it is, so that a cut sweep can go on
     if reuse and os.path.exists(log):
         with open(log) as text:
-            if any(line.startswith("PASS test=") for line in text):
-                return parse(log, 0, 0.0)
+            passed = any(line.startswith("PASS test=") for line in text)
+        if passed:
+            result = parse(log, 0, 0.0)
+            if window is None or result["window"] == window:
+                result["reused"] = True
+                return result
     coverage = "+verilator+coverage+file+" + os.path.splitext(log)[0] + ".dat"
     command = (["nice", "-n", str(nice)] if nice else []) + [binary] + arguments + known_checks() + [coverage]
     start = time.time()
@@ -75,21 +97,25 @@ def known_missed(path):
 def judge(options, levels, labels, results, name, seed):
     mine = {label: results[(name, seed, label)] for label in labels}
     outcome = {"name": name, "seed": seed, "broken": [label for label, result in mine.items() if not usable(result)]}
-    curve = [(level, mine["fixed%d" % level]["commits"]) for level in levels if usable(mine["fixed%d" % level])]
-    outcome["curve"] = curve
-    if outcome["broken"] or not curve:
+    fixed = [(level, mine["fixed%d" % level]) for level in levels if usable(mine["fixed%d" % level])]
+    outcome["curve"] = [(level, result["commits"]) for level, result in fixed]
+    if outcome["broken"] or not fixed:
         return outcome
-    best_level, best = max(curve, key=lambda point: point[1])
-    at = dict(curve)
-    outcome.update(best_level=best_level, best=best)
+    # commits per cycle, which is the total over equal windows
+    best_level, best_result = max(fixed, key=lambda point: rate(point[1]))
+    best = rate(best_result)
+    at = {level: rate(result) for level, result in fixed}
+    outcome.update(best_level=best_level, best=best_result["commits"], best_rate=best)
     # the best level counts as discriminating only where it beats both LEVEL_INIT and HIGH by more than 3%
     if options.init in at and options.high in at:
         outcome["spread"] = best / max(at[options.init], at[options.high]) - 1
     for label in ("global", "thread"):
         if label in mine:
             outcome[label] = mine[label]["commits"]
-            outcome[label + "_ratio"] = mine[label]["commits"] / best if best else 0.0
+            outcome[label + "_ratio"] = rate(mine[label]) / best if best else 0.0
             outcome[label + "_errors"] = mine[label]["level_errors"]
+            outcome["adaptive_window"] = mine[label]["window"]
+    outcome["fixed_window"] = best_result["window"]
     if "thread" in mine:
         outcome["within"] = outcome["thread_ratio"] >= 0.97
         outcome["levels"] = mine["thread"]["levels"]
@@ -103,7 +129,8 @@ def describe(outcome):
         lines.append("  FAIL %s" % label)
     if "best" not in outcome:
         return lines
-    text = "  best fixed %d at level %d" % (outcome["best"], outcome["best_level"])
+    text = "  best fixed %d (%.4f per cycle) at level %d" % (outcome["best"], outcome["best_rate"],
+                                                            outcome["best_level"])
     if "spread" in outcome:
         text += ", %+.1f%% over the better of LEVEL_INIT and HIGH" % (100 * outcome["spread"])
     if "global" in outcome:
@@ -118,19 +145,57 @@ def describe(outcome):
     return lines
 
 
+def register_writes(options):
+    writes = []
+    if options.threshold is not None:
+        writes.append("--reg-write=%#x=%d" % (register_address("GW_THRESHOLD"), options.threshold))
+    if options.settle is not None:
+        writes.append("--reg-write=%#x=%d" % (register_address("GW_SETTLE"), options.settle))
+    if options.guard is not None:
+        writes.append("--reg-write=%#x=%d" % (register_address("GW_GUARD"), options.guard))
+    return writes
+
+
+def register_address(name):
+    with open(REGS_HEADER) as text:
+        for line in text:
+            words = line.split()
+            if len(words) >= 3 and words[0] == "#define" and words[1] == name:
+                return int(words[2].rstrip("uU"), 0)
+    sys.exit("%s has no %s, so the RTL that has that register has not landed" % (REGS_HEADER, name))
+
+
 def sweep(options):
     names = options.mix or mix_names(options.mixes)
     levels = options.levels or list(range(options.low, options.high, options.step)) + [options.high]
     labels = ["fixed%d" % level for level in levels] + options.adaptive
-    common = ["--test=caps-mix", "--mix-file=" + options.mixes, "--epoch=%d" % options.epoch,
-              "--epochs=%d" % options.epochs, "--low=%d" % options.low, "--high=%d" % options.high,
-              "--step=%d" % options.step, "--init=%d" % options.init]
-    extra = {label: ["--cap-mode=fixed", "--level=%s" % label[5:]] for label in labels if label.startswith("fixed")}
-    extra["global"] = ["--cap-mode=global"]
-    extra["thread"] = ["--cap-mode=thread", "--print-levels=1"]
-    print("sweep of %d mixes on seeds %s: levels %s, %s, EPOCH %d, %d epochs, %d runs" % (
-        len(names), " ".join(map(str, options.seeds)), " ".join(map(str, levels)), " ".join(options.adaptive),
-        options.epoch, options.epochs, len(names) * len(labels) * len(options.seeds)), flush=True)
+    fixed_epoch = options.fixed_epoch or options.epoch
+    fixed_epochs = options.fixed_epochs or options.epochs
+    bounds = ["--low=%d" % options.low, "--high=%d" % options.high, "--step=%d" % options.step,
+              "--init=%d" % options.init]
+    if options.block_cycles:
+        bounds.append("--block-cycles=%d" % options.block_cycles)
+    common = ["--test=caps-mix", "--mix-file=" + options.mixes] + bounds
+    adaptive = ["--epoch=%d" % options.epoch, "--epochs=%d" % options.epochs] + register_writes(options)
+    fixed = ["--epoch=%d" % fixed_epoch, "--epochs=%d" % fixed_epochs]
+    extra = {label: fixed + ["--cap-mode=fixed", "--level=%s" % label[5:]] for label in labels
+             if label.startswith("fixed")}
+    extra["global"] = adaptive + ["--cap-mode=global"]
+    extra["thread"] = adaptive + ["--cap-mode=thread", "--print-levels=1"]
+    # the window starts at the end of epoch 0 and ends with the run
+    windows = {label: (fixed_epoch, fixed_epoch * fixed_epochs) for label in labels if label.startswith("fixed")}
+    windows["global"] = windows["thread"] = (options.epoch, options.epoch * options.epochs)
+    print("sweep of %d mixes on seeds %s: levels %s, %s, %d runs" % (
+        len(names), " ".join(map(str, options.seeds)), " ".join(map(str, levels)),
+        " ".join(options.adaptive) or "no adaptive mode", len(names) * len(labels) * len(options.seeds)), flush=True)
+    print("fixed runs: EPOCH %d, %d epochs, window %d to %d" % ((fixed_epoch, fixed_epochs) + windows["fixed%d" %
+                                                                                               levels[0]]))
+    if options.adaptive:
+        print("adaptive runs: EPOCH %d, %d epochs, window %d to %d, %s" % (
+            options.epoch, options.epochs, options.epoch, options.epoch * options.epochs,
+            " ".join(register_writes(options)) or "THRESHOLD scaled from EPOCH"))
+        if options.epoch * (options.epochs - 1) != fixed_epoch * (fixed_epochs - 1):
+            print("the windows differ in length, so modes are compared as commits per cycle")
 
     # seed by seed, so that a cut run still has whole seeds
     results = {}
@@ -142,8 +207,9 @@ def sweep(options):
                 for label in labels:
                     log = os.path.join(options.logs, "caps-%s-%d-%s.log" % (name, seed, label))
                     arguments = common + ["--seed=%d" % seed, "--mix=" + name] + extra[label]
-                    futures[pool.submit(run, options.binary, log, arguments, options.nice, options.reuse)] = (
-                        name, seed, label)
+                    reuse = options.reuse or (options.reuse_fixed and label.startswith("fixed"))
+                    futures[pool.submit(run, options.binary, log, arguments, options.nice, reuse,
+                                        windows[label])] = (name, seed, label)
         for future in concurrent.futures.as_completed(futures):
             name, seed, label = futures[future]
             result = future.result()
@@ -157,6 +223,9 @@ def sweep(options):
     failed = False
     met = {}
     print("summary")
+    reused = sorted(key[2] for key, result in results.items() if result.get("reused"))
+    if reused:
+        print("%d runs taken from the passing logs of an earlier sweep in %s" % (len(reused), options.logs))
     for seed in options.seeds:
         for name in names:
             outcome = outcomes[(name, seed)]
@@ -185,8 +254,11 @@ def sweep(options):
 
 def write_report(options, names, outcomes):
     with open(options.report, "w") as out:
-        out.write("EPOCH %d, %d epochs, THRESHOLD scaled, LOW %d, HIGH %d, STEP %d, LEVEL_INIT %d\n" % (
-            options.epoch, options.epochs, options.low, options.high, options.step, options.init))
+        out.write("adaptive EPOCH %d, %d epochs, %s, fixed EPOCH %d, %d epochs, LOW %d, HIGH %d, STEP %d, "
+                  "LEVEL_INIT %d\n" % (options.epoch, options.epochs,
+                                       " ".join(register_writes(options)) or "THRESHOLD scaled from EPOCH",
+                                       options.fixed_epoch or options.epoch, options.fixed_epochs or options.epochs,
+                                       options.low, options.high, options.step, options.init))
         for seed in options.seeds:
             for name in names:
                 outcome = outcomes[(name, seed)]
@@ -194,6 +266,157 @@ def write_report(options, names, outcomes):
                 if outcome.get("levels"):
                     out.write("  per-thread LEVEL reads, one epoch per group: %s\n" % " ".join(
                         "/".join(group) for group in outcome["levels"]))
+
+
+def epoch_counts(blocks, size, skip):
+    counts = blocks[skip:]
+    return [sum(counts[k:k + size]) for k in range(0, len(counts) - size + 1, size)]
+
+
+def pooled(series):
+    # standard deviation of the epoch counts about each run's own mean, and of the difference of adjacent epochs
+    square = 0.0
+    freedom = 0
+    differences = []
+    total = 0
+    count = 0
+    for counts in series:
+        if len(counts) < 2:
+            continue
+        mean = sum(counts) / len(counts)
+        square += sum((value - mean) ** 2 for value in counts)
+        freedom += len(counts) - 1
+        differences += [later - earlier for earlier, later in zip(counts, counts[1:])]
+        total += sum(counts)
+        count += len(counts)
+    if not freedom:
+        return None
+    mean = total / count
+    sigma = (square / freedom) ** 0.5
+    sigma_difference = (sum(value * value for value in differences) / len(differences)) ** 0.5
+    return {"mean": mean, "sigma": sigma, "sigma_difference": sigma_difference, "pairs": len(differences)}
+
+
+def spread(options):
+    names = options.mix or mix_names(options.mixes)
+    levels = options.levels or list(range(options.low, options.high, options.step)) + [options.high]
+    broken = []
+    tables = []
+    for name in names:
+        runs = {}
+        for seed in options.seeds:
+            for level in levels:
+                log = os.path.join(options.logs, "caps-%s-%d-fixed%d.log" % (name, seed, level))
+                result = parse(log, 0, 0.0) if os.path.exists(log) else None
+                passed = result is not None and any(line.startswith("PASS test=") for line in open(log))
+                if not passed or not usable(result) or len(result["blocks"]) != 4:
+                    broken.append(log)
+                    continue
+                runs[(seed, level)] = result
+        if not runs:
+            continue
+        block = next(iter(runs.values()))["block_cycles"]
+        skip = options.skip // block
+
+        # per seed: best level by commits per block over the analysed blocks, and the one-STEP change near it
+        near = []
+        steps = []
+        best_levels = []
+        for seed in options.seeds:
+            curve = {}
+            for level in levels:
+                if (seed, level) in runs:
+                    blocks = runs[(seed, level)]["blocks"]
+                    totals = [sum(blocks[t][k] for t in range(4)) for k in range(skip, len(blocks[0]))]
+                    curve[level] = sum(totals) / len(totals) if totals else 0.0
+            if not curve:
+                continue
+            best = max(curve, key=curve.get)
+            best_levels.append(best)
+            around = [level for level in curve if abs(level - best) <= options.near * options.step]
+            near += [(seed, level) for level in around]
+            pairs = [(low, high) for low, high in zip(around, around[1:]) if high - low == options.step]
+            steps += [abs(curve[high] - curve[low]) / curve[best] for low, high in pairs]
+            neighbors = [curve[level] for level in (best - options.step, best + options.step) if level in curve]
+            if neighbors:
+                steps_at_best = (curve[best] - max(neighbors)) / curve[best]
+                blocks = runs[(seed, best)]["blocks"]
+                threads = [sum(blocks[t][skip:]) / (block * (len(blocks[t]) - skip)) for t in range(4)]
+                tables.append(("best", name, seed, best, curve[best] * 1.0 / block, steps_at_best, threads))
+        step_change = sum(steps) / len(steps) if steps else None
+        tables.append(("step", name, best_levels, step_change))
+
+        # epoch 0 runs at LEVEL_INIT, so the first blocks of the window show the move by one STEP to the fixed level
+        for level in (options.init - options.step, options.init + options.step):
+            profile = []
+            for seed in options.seeds:
+                if (seed, level) not in runs:
+                    continue
+                blocks = runs[(seed, level)]["blocks"]
+                totals = [sum(blocks[t][k] for t in range(4)) for k in range(len(blocks[0]))]
+                steady = totals[skip:]
+                mean = sum(steady) / len(steady)
+                sigma = (sum((value - mean) ** 2 for value in steady) / (len(steady) - 1)) ** 0.5
+                profile.append(([value / mean - 1 for value in totals[:options.transient]], sigma / mean))
+            if profile:
+                average = [sum(item[0][k] for item in profile) / len(profile) for k in range(options.transient)]
+                noise = (sum(item[1] ** 2 for item in profile) / len(profile)) ** 0.5 / len(profile) ** 0.5
+                tables.append(("transient", name, level, average, noise))
+
+        # spread at each epoch length over the runs near the best level
+        for length in options.lengths:
+            if length % block:
+                sys.exit("epoch length %d is not a whole number of %d-cycle blocks" % (length, block))
+            size = length // block
+            totals = []
+            threads = [[] for _ in range(4)]
+            for key in near:
+                blocks = runs[key]["blocks"]
+                whole = [sum(blocks[t][k] for t in range(4)) for k in range(len(blocks[0]))]
+                totals.append(epoch_counts(whole, size, skip))
+                for t in range(4):
+                    threads[t].append(epoch_counts(blocks[t], size, skip))
+            tables.append(("spread", name, length, pooled(totals), [pooled(series) for series in threads]))
+
+    lines = ["spread of the fixed runs: %d-cycle blocks, first %d cycles of each window left out, levels within %d "
+             "STEP of the best of each seed pooled" % (block, options.skip, options.near)]
+    lines.append("best level per seed (commits per cycle, best less its better neighbor, per cycle of each thread)")
+    for row in tables:
+        if row[0] == "best":
+            lines.append("  %-14s seed %d level %3d  %.3f per cycle  %+.2f%%  %s" % (
+                row[1], row[2], row[3], row[4], 100 * row[5], "/".join("%.3f" % value for value in row[6])))
+    lines.append("one-STEP change between adjacent levels near the best, mean relative to the best")
+    for row in tables:
+        if row[0] == "step":
+            lines.append("  %-14s best %s  %s" % (row[1], "/".join(map(str, row[2])),
+                                                  "none" if row[3] is None else "%.2f%%" % (100 * row[3])))
+    lines.append("per-epoch spread: L, mean total, sigma total (rel), sigma of adjacent difference (uops, rel), "
+                 "pairs, per thread sigma of adjacent difference relative to the thread mean t0/t1/t2/t3")
+    for row in tables:
+        if row[0] != "spread":
+            continue
+        name, length, total, threads = row[1:]
+        if total is None:
+            lines.append("  %-14s L %5d  too few epochs" % (name, length))
+            continue
+        per_thread = "/".join("-" if item is None or not item["mean"] else "%.1f" % (
+            100 * item["sigma_difference"] / item["mean"]) for item in threads)
+        lines.append("  %-14s L %5d  mean %8.0f  sigma %6.1f (%.2f%%)  diff %6.1f (%.2f%%)  pairs %3d  threads %s%%" % (
+            name, length, total["mean"], total["sigma"], 100 * total["sigma"] / total["mean"],
+            total["sigma_difference"], 100 * total["sigma_difference"] / total["mean"], total["pairs"], per_thread))
+    lines.append("first blocks after the move from LEVEL_INIT %d to the fixed level, total relative to the rest of the "
+                 "window, mean of the seeds, and the standard error of that mean for one block" % options.init)
+    for row in tables:
+        if row[0] == "transient":
+            lines.append("  %-14s level %3d  %s  (block noise %.1f%%)" % (
+                row[1], row[2], " ".join("%+.1f" % (100 * value) for value in row[3]), 100 * row[4]))
+    for log in broken:
+        lines.append("FAIL no passing run with blocks: %s" % log)
+    print("\n".join(lines))
+    if options.report:
+        with open(options.report, "w") as out:
+            out.write("\n".join(lines) + "\n")
+    return 1 if broken else 0
 
 
 def level_range(levels, thread):
@@ -207,7 +430,10 @@ def isolation(options):
     if options.cap_mode:
         arguments.append("--cap-mode=" + options.cap_mode)
     if options.isolation_epoch:
-        arguments += ["--epoch=%d" % options.isolation_epoch, "--print-levels=1"]
+        arguments += ["--epoch=%d" % options.isolation_epoch, "--print-levels=1"] + register_writes(options)
+        # at least 20 epoch ends in the window, wherever it falls against the epochs
+        if 21 * options.isolation_epoch > ISOLATION_WINDOW:
+            arguments.append("--window-cycles=%d" % (21 * options.isolation_epoch))
     suffix = "-" + options.cap_mode if options.cap_mode else ""
     runs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
@@ -278,7 +504,7 @@ def isolation(options):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("what", choices=["sweep", "isolation"])
+    parser.add_argument("what", choices=["sweep", "isolation", "spread"])
     parser.add_argument("--binary", default="build/top/obj/Vgw_tb_top")
     parser.add_argument("--logs", default="build/caps/logs")
     parser.add_argument("--jobs", type=int, default=6)
@@ -294,15 +520,27 @@ def main():
     parser.add_argument("--step", type=int, default=8)
     parser.add_argument("--init", type=int, default=40)
     parser.add_argument("--seeds", nargs="+", type=int, default=[1, 2, 3])
+    parser.add_argument("--fixed-epoch", type=int, help="EPOCH of the fixed runs, which sets their window")
+    parser.add_argument("--fixed-epochs", type=int, help="length of the fixed runs in epochs")
+    parser.add_argument("--threshold", type=int, help="THRESHOLD of the adaptive runs, else scaled from EPOCH")
+    parser.add_argument("--settle", type=int, help="SETTLE of the adaptive runs")
+    parser.add_argument("--guard", type=int, help="GUARD of the adaptive runs")
+    parser.add_argument("--block-cycles", type=int, help="print commits per block of this many cycles")
+    parser.add_argument("--lengths", nargs="+", type=int, default=[512, 1024, 2048, 3072, 4096, 8192])
+    parser.add_argument("--skip", type=int, default=1024, help="cycles of the fixed window left out of the spread")
+    parser.add_argument("--transient", type=int, default=12, help="blocks shown after the move from LEVEL_INIT")
+    parser.add_argument("--near", type=int, default=2, help="levels pooled for the spread, in STEPs from the best")
     parser.add_argument("--report")
     parser.add_argument("--reuse", action="store_true", help="keep the passing logs of an earlier sweep")
+    parser.add_argument("--reuse-fixed", action="store_true", help="keep passing fixed-level logs of the same window")
     parser.add_argument("--kinds", nargs="+", default=["alu", "l2", "fp", "two"])
     parser.add_argument("--cap-mode", choices=["thread", "global"])
     parser.add_argument("--isolation-epoch", type=int)
     parser.add_argument("--known", default="dv/harness/known_missed.txt")
     options = parser.parse_args()
     os.makedirs(options.logs, exist_ok=True)
-    sys.exit(sweep(options) if options.what == "sweep" else isolation(options))
+    actions = {"sweep": sweep, "isolation": isolation, "spread": spread}
+    sys.exit(actions[options.what](options))
 
 
 if __name__ == "__main__":
