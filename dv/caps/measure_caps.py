@@ -313,6 +313,10 @@ def spread(options):
                     broken.append(log)
                     continue
                 runs[(seed, level)] = result
+        # a seed without every level has no best level, so none of its runs is used
+        for seed in options.seeds:
+            if any((seed, level) not in runs for level in levels):
+                runs = {key: result for key, result in runs.items() if key[0] != seed}
         if not runs:
             continue
         block = next(iter(runs.values()))["block_cycles"]
