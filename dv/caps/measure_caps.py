@@ -528,7 +528,7 @@ def main():
     parser.add_argument("--fixed-epochs", type=int, help="length of the fixed runs in epochs")
     parser.add_argument("--threshold", type=int, help="THRESHOLD of the adaptive runs, else scaled from EPOCH")
     parser.add_argument("--settle", type=int, help="SETTLE of the adaptive runs")
-    parser.add_argument("--guard", type=int, help="GUARD of the adaptive runs")
+    parser.add_argument("--guard", type=lambda text: int(text, 0), help="GUARD of the adaptive runs (SHIFT and SLACK fields)")
     parser.add_argument("--block-cycles", type=int, help="print commits per block of this many cycles")
     parser.add_argument("--lengths", nargs="+", type=int, default=[512, 1024, 2048, 3072, 4096, 8192])
     parser.add_argument("--skip", type=int, default=1024, help="cycles of the fixed window left out of the spread")
