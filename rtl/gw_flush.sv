@@ -153,29 +153,31 @@ module gw_flush
     end
   end
 
-  // recovery commands, valids gated with reset so they are low from the first reset cycle on
+  // recovery commands
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_flush[t].valid = (trap_go[t] || park_go[t] || mispredict_go[t]) && i_rst_n;
+      o_flush[t].valid = trap_go[t] || park_go[t] || mispredict_go[t];
       o_flush[t].full  = trap_go[t] || park_go[t];
       o_flush[t].seq   = mispredict_go[t] ? mispredict_sel[t].seq : oldest_seq[t];
       o_flush[t].ckpt  = mispredict_go[t] ? mispredict_sel[t].ckpt : '0;
-      o_flush_pend[t]  = pend[t] && i_rst_n;
+      o_flush_pend[t]  = pend[t];
     end
 
     // one resolution port per restore port
     o_restore = '0;
     for (int r = 0; r < NUM_RESOLVE; r++) begin
-      o_restore[r].valid  = mispredict_win[r] && !o_flush[mispredict_r[r].thread].full && i_rst_n;
+      o_restore[r].valid  = mispredict_win[r] && !o_flush[mispredict_r[r].thread].full;
       o_restore[r].thread = mispredict_r[r].thread;
       o_restore[r].ckpt   = mispredict_r[r].ckpt;
     end
   end
 
   // flush and trap ports
+  // only the valids that leave the engine are gated with reset, because every unit that reads
+  // the flush and restore commands is in reset itself in that cycle
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_flush_valid[t]         = o_flush[t].valid;
+      o_flush_valid[t]         = o_flush[t].valid && i_rst_n;
       o_flush_port[t].kind     = FLUSH_MISPREDICT;
       o_flush_port[t].seq      = '0;
       o_flush_port[t].ftag     = '0;

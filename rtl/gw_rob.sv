@@ -587,12 +587,7 @@ module gw_rob
 
   assign o_pre_valid = pre_valid_r;
   assign o_pre_row   = pre_row_r;
-
-  // gated with reset so the port is quiet from the first reset cycle on
-  always_comb begin
-    o_commit = commit_r;
-    for (int j = 0; j < COMMIT_WIDTH; j++) o_commit[j].valid = commit_r[j].valid && i_rst_n;
-  end
+  assign o_commit    = commit_r;
 
 `ifndef SYNTHESIS
   // a valid DS slot never lost its entry, so DS writes need no ownership check

@@ -143,8 +143,10 @@ module gw_top
       rq_head_ftag[t]  = head_uop[t][0].ftag;
       sched_occ[t]     = SCHED_CNT_W'(occ[t][RES_SCHED]);
     end
+    // only the commit port is gated with reset, because every unit that reads commit is in
+    // reset itself in that cycle
     for (int c = 0; c < COMMIT_WIDTH; c++) begin
-      o_cmt_valid[c]     = commit[c].valid;
+      o_cmt_valid[c]     = commit[c].valid && i_rst_n;
       o_cmt[c].thread    = commit[c].thread;
       o_cmt[c].rob       = commit[c].rob;
       o_cmt[c].seq       = commit[c].seq;
