@@ -41,31 +41,18 @@ run_row() {
   IFS=$'\t' read -r _ file line kind old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   local work=$out/lane$lane
   local log=$out/$id
-  mkdir -p "$work" "$log"
 
-  # A fresh copy gets the current time on every file, so each row verilates again and an earlier
-  # row's fault is never left in a build. ccache keeps the compile of unchanged objects short.
-  find "$work" -mindepth 1 -maxdepth 1 ! -name build -exec rm -rf {} +
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$work" -xmf -
-
-  # the drawn text is followed when later edits move it, and the row is gone once the text is
-  local current matches indent
-  current=$(sed -n "${line}p" "$work/rtl/$file" | sed 's/^ *//; s/ *$//')
-  if [ "$current" != "$old" ]; then
-    matches=$(sed 's/^ *//; s/ *$//' "$work/rtl/$file" | grep -nxF -- "$old" | cut -d: -f1)
-    if [ -z "$matches" ]; then
-      printf '%s\tgone\t%s\ttext not found in %s\n' "$id" "$test" "$file"
-      return
-    fi
-    # of several copies of the text, the one nearest the drawn line
-    line=$(printf '%s\n' $matches | awk -v want="$line" \
-      '{d = $1 - want; if (d < 0) d = -d; if (best == "" || d < best) {best = d; pick = $1}} END {print pick}')
+  # the row is gone once its text is
+  local applied
+  bash "$root/dv/mutants/apply.sh" "$root" "$work" "$file" "$line" "$old" "$new" "$log"
+  applied=$?
+  if [ $applied -eq 3 ]; then
+    printf '%s\tgone\t%s\ttext not found in %s\n' "$id" "$test" "$file"
+    return
+  elif [ $applied -ne 0 ]; then
+    printf '%s\tno-apply\t%s\tcopy of the tree failed\n' "$id" "$test"
+    return
   fi
-  indent=$(sed -n "${line}p" "$work/rtl/$file" | sed 's/[^ ].*//')
-  printf '%s%s\n' "$indent" "$new" > "$log/line.txt"
-  sed -i "${line}{r $log/line.txt
-d}" "$work/rtl/$file"
-  diff -u "$root/rtl/$file" "$work/rtl/$file" > "$log/diff.txt"
 
   if ! make -C "$work" -s GW_ROOT="$work" "${build_target[$test]}" > "$log/build.log" 2>&1; then
     printf '%s\tno-build\t%s\tsee %s\n' "$id" "$test" "$log/build.log"
@@ -73,9 +60,27 @@ d}" "$work/rtl/$file"
   fi
 
   # a time-out is not a kill, while the testbench's own cycle watchdog is
-  local status first
-  timeout "$limit" make -C "$work" -s GW_ROOT="$work" "$test" > "$log/test.log" 2>&1
-  status=$?
+  local status first runs="" run
+  [ "$test" != test-top-small ] ||
+    runs=$(make -C "$work" -s --no-print-directory GW_ROOT="$work" --eval 'list-runs: ; @echo $(TOP_SMALL)' list-runs)
+
+  # The runs of the small build go one at a time and stop at the first failure, since any failing
+  # run is a kill. A row that survives still runs every one of them.
+  if [ -n "$runs" ]; then
+    : > "$log/test.log"
+    local start left
+    start=$(date +%s)
+    for run in $runs; do
+      left=$((limit - ($(date +%s) - start)))
+      [ $left -gt 0 ] || { status=124; break; }
+      timeout "$left" make -C "$work" -s GW_ROOT="$work" "$test" TOP_SMALL="$run" TOP_JOBS=1 >> "$log/test.log" 2>&1
+      status=$?
+      [ $status -eq 0 ] || break
+    done
+  else
+    timeout "$limit" make -C "$work" -s GW_ROOT="$work" "$test" > "$log/test.log" 2>&1
+    status=$?
+  fi
   first=$(grep -m1 -E '^(FAIL|ERROR|%Error)|Assertion failed|check failed' "$log/test.log" | cut -c1-200)
   if [ $status -eq 124 ]; then
     printf '%s\ttimeout\t%s\tno result within %ss\n' "$id" "$test" "$limit"
