@@ -10,7 +10,7 @@ YOSYS     ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
 .PHONY: all ci lint elab test model formal formal-cover formal-owner-prove formal-ckpt-prove formal-owner-steps coverage mutants \
-  mutants-ci mutant-eqy synth pnr clean
+  mutants-ci mutant-eqy sva-faults synth pnr clean
 
 all: lint elab test
 
@@ -130,6 +130,15 @@ mutants: $(MUTANT_BUILDS)
 	  $(BUILD)/mutants/waived.ids $(BUILD)/mutants/results.tsv
 
 mutants-ci: mutants
+
+# planted faults, one per assertion, each in its own copy of the tree (make sva-faults FAULTS=F3)
+# The runs must first pass on the unchanged tree, or a failure under a fault would prove nothing.
+FAULT_JOBS ?= 2
+FAULT_RUNS = $(shell tail -n +2 dv/sva/faults.tsv | cut -f7 | sort -u)
+
+sva-faults:
+	$(MAKE) --no-print-directory test-top-small TOP_SMALL="$(FAULT_RUNS)"
+	FAULT_JOBS=$(FAULT_JOBS) bash dv/sva/faults.sh dv/sva/faults.tsv $(FAULTS)
 
 # eqy of one row on its own unit, outside CI (make mutant-eqy MUTANT=M19)
 MUTANT_BUILD ?= small
