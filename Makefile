@@ -134,11 +134,11 @@ mutants-ci: mutants
 # planted faults, one per assertion, each in its own copy of the tree (make sva-faults FAULTS=F3)
 # The runs must first pass on the unchanged tree, or a failure under a fault would prove nothing.
 FAULT_JOBS ?= 2
-FAULT_RUNS = $(shell tail -n +2 dv/sva/faults.tsv | cut -f7 | sort -u)
+FAULT_RUNS = $(shell tail -n +2 dv/faults/faults.tsv | cut -f7 | sort -u)
 
 sva-faults:
 	$(MAKE) --no-print-directory test-top-small TOP_SMALL="$(FAULT_RUNS)"
-	FAULT_JOBS=$(FAULT_JOBS) bash dv/sva/faults.sh dv/sva/faults.tsv $(FAULTS)
+	FAULT_JOBS=$(FAULT_JOBS) bash dv/faults/run.sh dv/faults/faults.tsv $(FAULTS)
 
 # eqy of one row on its own unit, outside CI (make mutant-eqy MUTANT=M19)
 MUTANT_BUILD ?= small

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: faults.sh TABLE [ID ...]
+# usage: run.sh TABLE [ID ...]
 # FAULT_JOBS rows run at once, FAULT_TIMEOUT seconds of wall clock per run
 set -uo pipefail
 table=$(realpath "$1")
