@@ -115,11 +115,10 @@ formal-%:
 formal_sby = $(subst -$(lastword $(subst -, ,$(1))),,$(1)).sby
 
 # deliberate one-line faults, each applied to a copy of the tree and run against its row's test.
-# The builds of this tree come first, so that the copies find their unchanged objects in ccache.
+# The copies build their models with their own flags, so no build of this tree comes first.
 MUTANT_JOBS ?= 4
-MUTANT_BUILDS := top-small-build test-rename-build test-sched-build test-capctl-build test-csr-build
 
-mutants: $(MUTANT_BUILDS)
+mutants:
 	MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh dv/mutants/mutants.tsv
 	@cut -f1 dv/mutants/waived.tsv > $(BUILD)/mutants/waived.ids
 	@awk -F'\t' 'NR == FNR {waived[$$1] = 1; next} \

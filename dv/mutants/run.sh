@@ -15,13 +15,18 @@ limit=${MUTANT_TIMEOUT:-1800}
 # a few times slower, which costs far less than an optimized compile.
 export TOP_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
+# A gw_sched row builds and runs the small configuration of the testbench alone, whose seeds kill
+# every such row. The full configuration is taken as built (make -o) and given no seeds.
 declare -A build_target=(
   [test-top-smoke]=top-build
   [test-top-small]=top-small-build
   [test-rename]=test-rename-build
-  [test-sched]=test-sched-build
+  [test-sched]=build/vsched/small/Vgw_sched_tb
   [test-capctl]=test-capctl-build
   [test-csr]=test-csr-build
+)
+declare -A test_args=(
+  [test-sched]="-o build/vsched/full/Vgw_sched_tb SCHED_SEEDS="
 )
 
 # rows to run, in table order
@@ -54,7 +59,7 @@ run_row() {
     return
   fi
 
-  if ! make -C "$work" -s GW_ROOT="$work" "${build_target[$test]}" > "$log/build.log" 2>&1; then
+  if ! make -C "$work" -s GW_ROOT="$work" ${build_target[$test]} > "$log/build.log" 2>&1; then
     printf '%s\tno-build\t%s\tsee %s\n' "$id" "$test" "$log/build.log"
     return
   fi
@@ -78,10 +83,10 @@ run_row() {
       [ $status -eq 0 ] || break
     done
   else
-    timeout "$limit" make -C "$work" -s GW_ROOT="$work" "$test" > "$log/test.log" 2>&1
+    timeout "$limit" make -C "$work" -s GW_ROOT="$work" ${test_args[$test]:-} "$test" > "$log/test.log" 2>&1
     status=$?
   fi
-  first=$(grep -m1 -E '^(FAIL|ERROR|%Error)|Assertion failed|check failed' "$log/test.log" | cut -c1-200)
+  first=$(grep -m1 -E '^ *(FAIL|ERROR|%Error)|Assertion failed|check failed' "$log/test.log" | cut -c1-200)
   if [ $status -eq 124 ]; then
     printf '%s\ttimeout\t%s\tno result within %ss\n' "$id" "$test" "$limit"
   elif [ $status -eq 0 ]; then
