@@ -147,9 +147,9 @@ mutant-eqy:
 # CI runs every part below, several at once, and ends on the line "N passed, M failed".
 # Parts that share a build wait for it, and a part whose build failed counts as failed.
 CI_JOBS ?= 4
-# The two longest parts come first. The mutants build plain models of their own, because the
-# test parts run on the coverage builds, so they start at once.
-CI_PARTS := top-build mutants-ci lint elab top-small-build $(TEST_TARGETS) formal
+# The three longest parts come first. The mutants build their models in their own copies of the
+# tree, so they start at once.
+CI_PARTS := top-build mutants-ci test-sched lint elab top-small-build $(filter-out test-sched,$(TEST_TARGETS)) formal
 CI_TOP_PARTS := $(filter test-top-%,$(filter-out test-top-small%,$(CI_PARTS)))
 
 $(addprefix ci-,$(CI_TOP_PARTS)): ci-top-build
