@@ -1,5 +1,11 @@
 # line coverage with branch arms and the cover properties, never toggle coverage
 COVERAGE_VFLAGS = --coverage-line --coverage-user
+
+# The slow files of a top-level coverage model are compiled without optimization. The largest is
+# one function that registers every coverage point and runs once, and gcc takes longest on it.
+ifneq ($(COVERAGE),)
+TOP_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+endif
 COVERAGE_BINDS := $(wildcard dv/coverage/gw_*_cover.sv)
 COVERAGE_OUT := build/coverage
 
