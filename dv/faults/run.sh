@@ -32,7 +32,9 @@ run_row() {
   fi
 
   # the run must fail on this assertion, other assertions of the same cycle are listed
+  # Logs of earlier runs in the copy are removed, so that only this run can show a firing.
   [ "$options" != - ] || options=""
+  rm -rf "$work/build/top-small/logs"
   (cd "$work" && timeout "$limit" python3 dv/harness/top_runs.py --bin build/top-small/obj/Vgw_tb_top \
     --logs build/top-small/logs --jobs 1 $options "$run") > "$log/test.log" 2>&1
   local status=$? fired
