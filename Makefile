@@ -10,7 +10,7 @@ YOSYS     ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
 .PHONY: all ci lint elab test model formal formal-cover formal-owner-prove formal-ckpt-prove formal-owner-steps coverage mutants \
-  mutants-ci mutant-eqy synth pnr clean
+  mutants-ci mutant-eqy sva-faults synth pnr clean
 
 all: lint elab test
 
@@ -115,11 +115,10 @@ formal-%:
 formal_sby = $(subst -$(lastword $(subst -, ,$(1))),,$(1)).sby
 
 # deliberate one-line faults, each applied to a copy of the tree and run against its row's test.
-# The builds of this tree come first, so that the copies find their unchanged objects in ccache.
+# The copies build their models with their own flags, so no build of this tree comes first.
 MUTANT_JOBS ?= 4
-MUTANT_BUILDS := top-small-build test-rename-build test-sched-build test-capctl-build test-csr-build
 
-mutants: $(MUTANT_BUILDS)
+mutants:
 	MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh dv/mutants/mutants.tsv
 	@cut -f1 dv/mutants/waived.tsv > $(BUILD)/mutants/waived.ids
 	@awk -F'\t' 'NR == FNR {waived[$$1] = 1; next} \
@@ -131,6 +130,15 @@ mutants: $(MUTANT_BUILDS)
 
 mutants-ci: mutants
 
+# planted faults, one per assertion, each in its own copy of the tree (make sva-faults FAULTS=F3)
+# The runs must first pass on the unchanged tree, or a failure under a fault would prove nothing.
+FAULT_JOBS ?= 2
+FAULT_RUNS = $(shell tail -n +2 dv/faults/faults.tsv | cut -f7 | sort -u)
+
+sva-faults:
+	$(MAKE) --no-print-directory test-top-small TOP_SMALL="$(FAULT_RUNS)"
+	FAULT_JOBS=$(FAULT_JOBS) bash dv/faults/run.sh dv/faults/faults.tsv $(FAULTS)
+
 # eqy of one row on its own unit, outside CI (make mutant-eqy MUTANT=M19)
 MUTANT_BUILD ?= small
 mutant-eqy:
@@ -139,9 +147,9 @@ mutant-eqy:
 # CI runs every part below, several at once, and ends on the line "N passed, M failed".
 # Parts that share a build wait for it, and a part whose build failed counts as failed.
 CI_JOBS ?= 4
-# The two longest parts come first. The mutants build plain models of their own, because the
-# test parts run on the coverage builds, so they start at once.
-CI_PARTS := top-build mutants-ci lint elab top-small-build $(TEST_TARGETS) formal
+# The three longest parts come first. The mutants build their models in their own copies of the
+# tree, so they start at once.
+CI_PARTS := top-build mutants-ci test-sched lint elab top-small-build $(filter-out test-sched,$(TEST_TARGETS)) formal
 CI_TOP_PARTS := $(filter test-top-%,$(filter-out test-top-small%,$(CI_PARTS)))
 
 $(addprefix ci-,$(CI_TOP_PARTS)): ci-top-build
