@@ -9,7 +9,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
-.PHONY: all ci lint elab test model formal formal-cover formal-owner-prove formal-ckpt-prove formal-owner-steps coverage mutants \
+.PHONY: all ci lint elab test model formal formal-cover formal-owner-prove formal-ckpt-prove formal-owner-steps formal-owner-deep coverage mutants \
   mutants-ci mutant-eqy synth pnr clean
 
 all: lint elab test
@@ -90,21 +90,27 @@ formal:
 formal-cover:
 	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_COVER))
 
-# the unbounded ownership proof does not close within the time of CI, listed in doc/known_issues.rst
-formal-owner-prove: formal-gw_owner-prove
+# ownership at the proof sizes of formal/cfg: the base case, then the induction step of each
+# assertion on its own, which together make the unbounded proof
+formal-owner-prove: formal-gw_owner-base formal-owner-steps
 
 formal-ckpt-prove: formal-gw_ckpt_hold-prove
 
-# the induction step of each ownership assertion on its own, to find the invariants that do not close
-STEP_TIMEOUT ?= 600
-OWNER_SOURCES := ../rtl/cfg/small/gw_cfg.svh ../rtl/gw_pkg.sv ../rtl/gw_freelist_file.sv ../rtl/gw_freelist.sv \
+# ownership from reset through a whole register lifetime, and the covers that show it fits
+formal-owner-deep: formal-gw_owner-deep formal-gw_owner-life
+
+# Each group of assertion ids is one query: the harness and invariant rows, the old registers of
+# each thread, the snapshots of each checkpoint, and the RTL assertions. Every id must be in a group.
+STEP_TIMEOUT ?= 1500
+OWNER_STEP_GROUPS := 0-10 11-22 23-36 37-50 51-66 67-82 83-93 94-104
+OWNER_SOURCES := cfg/gw_cfg.svh ../rtl/gw_pkg.sv ../rtl/gw_freelist_file.sv ../rtl/gw_freelist.sv \
   ../rtl/gw_rat_ckpt.sv ../rtl/gw_rat.sv gw_formal_reset.sv gw_owner.sv
 
 formal-owner-steps:
 	@mkdir -p $(BUILD)/formal
-	cd formal && nice -n 10 ./gw_step_check.sh $(BUILD)/formal/gw_owner-steps $(STEP_TIMEOUT) $(FORMAL_JOBS) gw_owner \
-	  "read_slang -U SYNTHESIS -D FORMAL -D GW_OWNER_INVARIANTS $(notdir $(OWNER_SOURCES:%.svh=)) --top gw_owner" \
-	  $(OWNER_SOURCES)
+	cd formal && STEP_GROUPS='$(OWNER_STEP_GROUPS)' nice -n 10 ./gw_step_check.sh $(BUILD)/formal/gw_owner-steps \
+	  $(STEP_TIMEOUT) $(FORMAL_JOBS) gw_owner "read_slang -U SYNTHESIS -D FORMAL -D GW_OWNER_INVARIANTS \
+	  $(notdir $(OWNER_SOURCES:%.svh=)) --top gw_owner" $(OWNER_SOURCES)
 
 formal-%:
 	@mkdir -p $(BUILD)/formal

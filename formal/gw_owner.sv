@@ -1,7 +1,11 @@
 module gw_owner
   import gw_pkg::*;
 #(
+`ifdef GW_OWNER_WINDOW
+    parameter  int LIMIT    = `GW_OWNER_WINDOW,
+`else
     parameter  int LIMIT    = ROB_ENTRIES + COMMIT_WIDTH,
+`endif
     localparam int WINDOW   = LIMIT,
     localparam int WINDOW_W = $clog2(WINDOW)
 ) (
@@ -460,12 +464,12 @@ module gw_owner
 
   logic [NUM_THREADS-1:0] count_bad;
   logic [NUM_THREADS-1:0] item_bad;
-  logic [NUM_THREADS-1:0] old_bad;
+  logic [NUM_THREADS-1:0][ENTRIES-1:0] old_bad;
   logic [NUM_THREADS-1:0] spec_bad;
   logic [NUM_THREADS-1:0] int_inflight_bad;
   logic [NUM_THREADS-1:0] fp_inflight_bad;
   logic [NUM_CHECKPOINTS-1:0] claim_bad;
-  logic [NUM_CHECKPOINTS-1:0] snap_bad;
+  logic [NUM_CHECKPOINTS-1:0][1:0][ARCH_REGS-1:0] snap_bad;
   logic [NUM_CHECKPOINTS-1:0] int_mask_bad;
   logic [NUM_CHECKPOINTS-1:0] fp_mask_bad;
   logic cmt_range_bad;
@@ -491,7 +495,7 @@ module gw_owner
 
       // destinations in range, owned once, old registers from the maps before
       item_bad[t] = 1'b0;
-      old_bad[t] = 1'b0;
+      old_bad[t] = '0;
       int_vec = '0;
       fp_vec = '0;
       int_count = 0;
@@ -505,12 +509,12 @@ module gw_owner
               int'(item[t][i].preg) >= INT_PREGS)) ||
               (item[t][i].fp_dst && int'(item[t][i].preg) >= FP_PREGS);
           if (item[t][i].int_dst) begin
-            old_bad[t] = old_bad[t] || item[t][i].old_preg != prior.int_map[item[t][i].areg];
+            old_bad[t][i] = item[t][i].old_preg != prior.int_map[item[t][i].areg];
             int_vec[item[t][i].preg] = 1'b1;
             int_count++;
           end
           if (item[t][i].fp_dst) begin
-            old_bad[t] = old_bad[t] || item[t][i].old_preg != prior.fp_map[item[t][i].areg];
+            old_bad[t][i] = item[t][i].old_preg != prior.fp_map[item[t][i].areg];
             fp_vec[item[t][i].preg] = 1'b1;
             fp_count++;
           end
@@ -534,7 +538,7 @@ module gw_owner
       logic [FP_PREGS-1:0] fp_younger;
       logic held;
       claims = 0;
-      snap_bad[k] = 1'b0;
+      snap_bad[k] = '0;
       int_younger = '0;
       fp_younger = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -546,7 +550,12 @@ module gw_owner
             if (item[t][i].branch && item[t][i].ckpt == ckpt_idx_t'(k)) begin
               claims++;
               held = 1'b1;
-              if (i < R2_BASE) snap_bad[k] = snap_maps[k] != maps_after[t][i];
+              if (i < R2_BASE) begin
+                for (int a = 0; a < ARCH_REGS; a++) begin
+                  snap_bad[k][0][a] = snap_maps[k].int_map[a] != maps_after[t][i].int_map[a];
+                  snap_bad[k][1][a] = snap_maps[k].fp_map[a] != maps_after[t][i].fp_map[a];
+                end
+              end
             end
           end
         end
@@ -628,12 +637,10 @@ module gw_owner
       assert (!u_freelist.u_fp.pre_bad && !u_freelist.u_fp.supply_short);
       assert (count_bad == '0);
       assert (item_bad == '0);
-      assert (old_bad == '0);
       assert (spec_bad == '0);
       assert (int_inflight_bad == '0);
       assert (fp_inflight_bad == '0);
       assert (claim_bad == '0);
-      assert (snap_bad == '0);
       assert (int_mask_bad == '0);
       assert (fp_mask_bad == '0);
       assert (!cmt_range_bad);
@@ -643,6 +650,103 @@ module gw_owner
     end
   end
 
+  // old registers per entry and snapshots per mapping, so that each induction step is small
+  always_comb begin
+    if (rst_n) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          assert (!old_bad[t][i]);
+        end
+      end
+      for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
+        for (int a = 0; a < ARCH_REGS; a++) begin
+          assert (!snap_bad[k][0][a]);
+          assert (!snap_bad[k][1][a]);
+        end
+      end
+    end
+  end
+
+`endif
+
+`ifdef GW_OWNER_LIFE
+  // lifetime of one integer register
+  typedef enum logic [2:0] {
+    LIFE_IDLE,
+    LIFE_ALLOCATED,
+    LIFE_DISPATCHED,
+    LIFE_COMMITTED,
+    LIFE_FREED,
+    LIFE_AGAIN
+  } life_e;
+
+  life_e   life_r;
+  preg_t   watch_r;
+  thread_t watch_thread_r;
+  logic    life_ckpt_r;
+  logic    life_restore_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      life_r         <= LIFE_IDLE;
+      life_ckpt_r    <= 1'b0;
+      life_restore_r <= 1'b0;
+    end else begin
+      case (life_r)
+        LIFE_IDLE: begin
+          if (r1[0].valid && r1[0].int_dst) begin
+            life_r         <= LIFE_ALLOCATED;
+            watch_r        <= r1[0].preg;
+            watch_thread_r <= r1[0].thread;
+          end
+        end
+        LIFE_ALLOCATED: begin
+          for (int s = 0; s < RENAME_WIDTH; s++) begin
+            if (ds[s].valid && ds[s].dst_valid && !ds[s].dst_tag.fp &&
+                ds[s].dst_tag.preg == watch_r) begin
+              life_r <= LIFE_DISPATCHED;
+            end
+          end
+        end
+        LIFE_DISPATCHED: begin
+          for (int c = 0; c < COMMIT_WIDTH; c++) begin
+            if (commit[c].valid && commit[c].dst_valid && !commit[c].dst_fp &&
+                commit[c].dst_preg == watch_r) begin
+              life_r <= LIFE_COMMITTED;
+            end
+          end
+        end
+        LIFE_COMMITTED: begin
+          if (int_free[watch_r]) life_r <= LIFE_FREED;
+        end
+        LIFE_FREED: begin
+          for (int s = 0; s < RENAME_WIDTH; s++) begin
+            if (r1[s].valid && r1[s].int_dst && r1[s].preg == watch_r) life_r <= LIFE_AGAIN;
+          end
+        end
+        default: ;
+      endcase
+
+      // a checkpoint of the same thread taken and restored within the lifetime
+      if (life_r inside {LIFE_ALLOCATED, LIFE_DISPATCHED, LIFE_COMMITTED}) begin
+        for (int s = 0; s < RENAME_WIDTH; s++) begin
+          if (r1[s].valid && r1[s].takes_ckpt && r1[s].thread == watch_thread_r) begin
+            life_ckpt_r <= 1'b1;
+          end
+        end
+      end
+      if (life_r != LIFE_IDLE && life_r != LIFE_AGAIN && life_ckpt_r && mispredict[watch_thread_r]) begin
+        life_restore_r <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (life_r == LIFE_AGAIN);
+      cover (life_r == LIFE_AGAIN && life_restore_r);
+    end
+  end
 `endif
 
   // reachability of the interesting cases

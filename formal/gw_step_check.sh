@@ -1,7 +1,10 @@
 #!/bin/bash
 # One-step induction of each assertion of a harness on its own, assuming all of them in the step
 # before. usage: gw_step_check.sh out_dir timeout_s jobs top "read_slang ..." source...
-# Prints one line per assertion and fails unless every step is unsat.
+# Prints one line per assertion and fails unless every step is unsat. STEP_FILTER (an extended
+# regular expression) keeps only the lines "id name" that match, STEP_GROUP=1 asks one query for all of
+# them together, and STEP_SOLVER picks bitwuzla (default), yices or boolector. STEP_GROUPS lists id
+# ranges ("0-10 11-22 ...") that are each asked as one query, and every assertion must be in one range.
 set -euo pipefail
 out=$1
 limit=$2
@@ -45,7 +48,7 @@ SCRIPT
 (cd src && yosys -ql ../model.log ../model.ys)
 
 step() {
-  local id=$1 name=$2 query=steps/$1.smt2 start result
+  local id=$1 name=$2 query=steps/$1.smt2 start result solver
   {
     echo "(set-logic QF_AUFBV)"
     grep -v '^(set-logic' model.smt2
@@ -54,20 +57,53 @@ step() {
     echo "(assert (|${top}_t| s0 s1))"
     echo "(assert (and (|${top}_h| s0) (|${top}_h| s1) (|${top}_u| s0) (|${top}_u| s1)))"
     echo "(assert (|${top}_a| s0))"
-    echo "(assert (not (|${top}_a $id| s1)))"
+    echo "(assert (not (and true$(for i in ${id//,/ }; do echo -n " (|${top}_a $i| s1)"; done))))"
     echo "(check-sat)"
   } > "$query"
   start=$(date +%s)
-  result=$(timeout "$limit" bitwuzla "$query" 2>&1 | head -n 1) || true
+  case ${STEP_SOLVER:-bitwuzla} in
+    yices) solver=(yices-smt2) ;;
+    boolector) solver=(boolector --smt2) ;;
+    *) solver=(bitwuzla) ;;
+  esac
+  result=$(timeout "$limit" "${solver[@]}" "$query" 2>&1 | head -n 1) || true
   rm -f "$query"
+  id=${id//,/+}
   echo "a$id $name ${result:-timeout} $(($(date +%s) - start)) s"
 }
 export -f step
-export top limit
+export top limit STEP_SOLVER
 
-grep '^; yosys-smt2-assert ' model.smt2 | awk '{print $3, ($5 != "" ? $5 : $4)}' |
-  xargs -P "$jobs" -L 1 bash -c 'step "$0" "$1"' | tee steps.txt
+grep '^; yosys-smt2-assert ' model.smt2 | awk '{print $3, ($5 != "" ? $5 : $4)}' > asserts.txt
+
+# ranges of ids asked together
+if [ -n "${STEP_GROUPS:-}" ]; then
+  awk -v groups="$STEP_GROUPS" '
+    BEGIN {n = split(groups, range, " ")}
+    {id[NR] = $1}
+    END {
+      for (g = 1; g <= n; g++) {
+        split(range[g], bound, "-")
+        ids = ""
+        for (i = bound[1]; i <= bound[2]; i++) {ids = ids (ids == "" ? "" : ",") i; seen[i]++}
+        print ids, "group" range[g]
+      }
+      for (i = 1; i <= NR; i++) if (seen[id[i]] != 1) {print "assertion " id[i] " not in exactly one group" > "/dev/stderr"; bad = 1}
+      for (i in seen) if (i + 0 >= NR) {print "group id " i " out of range" > "/dev/stderr"; bad = 1}
+      exit bad
+    }' asserts.txt > queries.txt
+else
+  grep -E -- "${STEP_FILTER:-.}" asserts.txt > queries.txt || true
+fi
+
+cat queries.txt |
+  if [ -n "${STEP_GROUP:-}" ]; then
+    awk '{ids = ids sep $1; sep = ","} END {if (ids != "") print ids, "group"}'
+  else
+    cat
+  fi |
+  xargs -r -P "$jobs" -L 1 bash -c 'step "$0" "$1"' | tee steps.txt
 total=$(wc -l < steps.txt)
 proved=$(grep -c ' unsat ' steps.txt || true)
 echo "$proved of $total steps unsat"
-test "$proved" -eq "$total"
+test "$total" -gt 0 && test "$proved" -eq "$total"
