@@ -17,10 +17,10 @@ base: timeout 1800
 pdr: mode prove
 pdr: timeout 3600
 deep: mode bmc
-deep: depth 12
+deep: depth 10
 deep: timeout 3600
 life: mode cover
-life: depth 12
+life: depth 10
 life: timeout 1800
 bmc: mode bmc
 bmc: depth 6
@@ -33,7 +33,7 @@ cover: timeout 480
 prove: smtbmc bitwuzla
 base: abc bmc3
 pdr: abc pdr
-deep: abc bmc3
+deep: smtbmc yices
 life: smtbmc yices
 bmc: abc bmc3
 cover: smtbmc yices

@@ -709,12 +709,7 @@ module gw_owner
           end
         end
         LIFE_DISPATCHED: begin
-          for (int c = 0; c < COMMIT_WIDTH; c++) begin
-            if (commit[c].valid && commit[c].dst_valid && !commit[c].dst_fp &&
-                commit[c].dst_preg == watch_r) begin
-              life_r <= LIFE_COMMITTED;
-            end
-          end
+          if (int_mapped[watch_r]) life_r <= LIFE_COMMITTED;
         end
         LIFE_COMMITTED: begin
           if (int_free[watch_r]) life_r <= LIFE_FREED;
@@ -735,7 +730,8 @@ module gw_owner
           end
         end
       end
-      if (life_r != LIFE_IDLE && life_r != LIFE_AGAIN && life_ckpt_r && mispredict[watch_thread_r]) begin
+      if (life_r != LIFE_IDLE && life_r != LIFE_AGAIN && life_ckpt_r &&
+          mispredict[watch_thread_r]) begin
         life_restore_r <= 1'b1;
       end
     end

@@ -3,8 +3,9 @@
 # before. usage: gw_step_check.sh out_dir timeout_s jobs top "read_slang ..." source...
 # Prints one line per assertion and fails unless every step is unsat. STEP_FILTER (an extended
 # regular expression) keeps only the lines "id name" that match, STEP_GROUP=1 asks one query for all of
-# them together, and STEP_SOLVER picks bitwuzla (default), yices or boolector. STEP_GROUPS lists id
-# ranges ("0-10 11-22 ...") that are each asked as one query, and every assertion must be in one range.
+# them together, and STEP_SOLVER picks bitwuzla (default), yices or boolector. STEP_GROUPS lists
+# ranges or single ids ("0 1 2-10 ...") that are each asked as one query, and every assertion must
+# be in exactly one of them.
 set -euo pipefail
 out=$1
 limit=$2
@@ -83,7 +84,7 @@ if [ -n "${STEP_GROUPS:-}" ]; then
     {id[NR] = $1}
     END {
       for (g = 1; g <= n; g++) {
-        split(range[g], bound, "-")
+        if (split(range[g], bound, "-") == 1) bound[2] = bound[1]
         ids = ""
         for (i = bound[1]; i <= bound[2]; i++) {ids = ids (ids == "" ? "" : ",") i; seen[i]++}
         print ids, "group" range[g]
