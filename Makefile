@@ -101,9 +101,10 @@ formal-owner-deep: formal-gw_owner-deep formal-gw_owner-life
 
 # Each group of assertion ids is one query. Ids 0 to 22 are the window rules and invariants, 23 to 50
 # the old registers, 51 to 82 the snapshots and 83 to 104 the RTL assertions. Every id must be in a group.
+# The first and last are asked one at a time, because groups of them time out.
 STEP_TIMEOUT ?= 1500
-OWNER_STEP_GROUPS := 0 1 2 3 4 5 6 7 8 9 10 11-22 23-36 37-50 51-54 55-58 59-62 63-66 67-70 71-74 \
-  75-78 79-82 83-93 94-104
+OWNER_STEP_GROUPS := $(shell seq 0 22) 23-36 37-50 51-54 55-58 59-62 63-66 67-70 71-74 75-78 79-82 \
+  $(shell seq 83 104)
 OWNER_SOURCES := cfg/gw_cfg.svh ../rtl/gw_pkg.sv ../rtl/gw_freelist_file.sv ../rtl/gw_freelist.sv \
   ../rtl/gw_rat_ckpt.sv ../rtl/gw_rat.sv gw_formal_reset.sv gw_owner.sv
 

@@ -46,44 +46,15 @@ Such states are checked only by the bounded proof on the small build.
 Properties
 ----------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Property", "Statement", "Harness", "Simulation check"
    :widths: 18 40 20 22
 
-   * - Property
-     - Statement
-     - Harness
-     - Simulation check
-   * - Register ownership
-     - Every physical register of each file is exactly one of free
-       (pre-selected included), mapped in some committed map (integer
-       register 0 included) or in one thread's in-flight mask.
-     - ``formal/gw_owner.sv``
-     - ``a_owner_unique`` of ``gw_freelist_file``
-   * - Checkpoint holding
-     - Every checkpoint is free or held by exactly one thread, whose branch
-       that took it is still in flight and unresolved or resolved as a
-       mispredict.
-     - ``formal/gw_ckpt_hold.sv``
-     - ``a_ckpt_held`` and ``a_owner_ckpt_step`` of ``gw_owner_sva``
-   * - Reorder buffer chains
-     - Every row is free or on exactly one thread's chain. Each chain of a
-       bank runs from the head through the thread's live sequence numbers of
-       that bank, four apart, and ends at the tail.
-     - ``formal/gw_rob_chain.sv``
-     - ``a_rob_row_owned_once`` and ``a_rob_chain_in_order`` of
-       ``gw_rob_sva``
-   * - Live poison
-     - Every poison bit of a delay-line stage, a delayed broadcast and a
-       selected load names a live shadow slot.
-     - ``formal/gw_poison_live.sv``
-     - ``a_poison_live`` of ``gw_sched_ready``, ``gw_sched_delay`` and
-       ``gw_busy``, ``a_poison_names_live_slot`` of ``gw_top_sva``
-   * - Head progress
-     - An entry that requests on its port in every cycle is granted within
-       ``SCHED_ENTRIES - 1`` cycles.
-     - ``formal/gw_pick_progress.sv``
-     - ``a_head_progress`` of ``gw_top_sva``
+   "Register ownership", "Every physical register of each file is exactly one of free (pre-selected included), mapped in some committed map (integer register 0 included) or in one thread's in-flight mask.", "``formal/gw_owner.sv``", "``a_owner_unique`` of ``gw_freelist_file``"
+   "Checkpoint holding", "Every checkpoint is free or held by exactly one thread, whose branch that took it is still in flight and unresolved or resolved as a mispredict.", "``formal/gw_ckpt_hold.sv``", "``a_ckpt_held`` and ``a_owner_ckpt_step`` of ``gw_owner_sva``"
+   "Reorder buffer chains", "Every row is free or on exactly one thread's chain. Each chain of a bank runs from the head through the thread's live sequence numbers of that bank, four apart, and ends at the tail.", "``formal/gw_rob_chain.sv``", "``a_rob_row_owned_once`` and ``a_rob_chain_in_order`` of ``gw_rob_sva``"
+   "Live poison", "Every poison bit of a delay-line stage, a delayed broadcast and a selected load names a live shadow slot.", "``formal/gw_poison_live.sv``", "``a_poison_live`` of ``gw_sched_ready``, ``gw_sched_delay`` and ``gw_busy``, ``a_poison_names_live_slot`` of ``gw_top_sva``"
+   "Head progress", "An entry that requests on its port in every cycle is granted within ``SCHED_ENTRIES - 1`` cycles.", "``formal/gw_pick_progress.sv``", "``a_head_progress`` of ``gw_top_sva``"
 
 Register ownership harness
 --------------------------
@@ -191,8 +162,8 @@ Ownership and shares
    The ownership property and the share order of R2, read in the same cycle,
    because the clocked RTL assertions see the state a cycle late.
 
-The committed maps and the last four invariants are stated on engine signals only,
-and every top-level simulation checks them too. The harness reads the checks
+The committed maps and the last four invariants are stated on engine signals
+only, and every top-level simulation checks them too. The harness reads the checks
 that ``gw_rat`` and ``gw_freelist_file`` compute for their own assertions
 (``r2_shares_ok``, ``cmt_dup``, ``owner_bad``, ``pre_bad`` and
 ``supply_short``) and adds the range checks, which those units leave out. The
@@ -215,9 +186,8 @@ reachable state.
 
 The model has 105 assertions. Ids 0 to 22 are the window rules of the harness
 and the invariants other than old registers and snapshots. Ids 23 to 50 are
-the old registers, thread 0 first, fourteen list entries each (six window,
-four DS, four R2). Ids 51 to 82 are the snapshots, checkpoint 0 first, sixteen
-mappings each. Ids 83 to 104 are the clocked assertions of
+the old registers, fourteen list entries per thread (six window, four DS,
+four R2). Ids 51 to 82 are the snapshots, sixteen mappings per checkpoint. Ids 83 to 104 are the clocked assertions of
 ``gw_freelist_file`` and ``gw_rat``.
 
 Register lifetime
@@ -297,7 +267,46 @@ Results
 
 ``make formal`` runs the tasks below, two at a time (``FORMAL_JOBS``), each
 under the time limit of its ``.sby`` file. A failed, undecided or timed-out
-task fails the target. Times are wall times on the shared eight-core machine
-at a load of about 25, where each solver gets about a third of a core.
+task fails the target. ``make formal-cover`` reaches the cover points of the
+unit harnesses outside CI. Times are wall times on the shared eight-core
+machine at a load of about 25, where each solver gets about a third of a core.
 
-RESULTS-TABLE
+.. csv-table:: ``make formal``, commit 8db2dc4
+   :header: "Task", "Engine", "Depth", "Result", "Wall time"
+   :widths: 24 22 14 22 18
+
+   "``gw_owner`` bmc", "``abc bmc3``", "6 steps", "pass", "87 s"
+   "``gw_owner`` cover", "``smtbmc yices``", "8 steps", "all 6 cover points reached", "31 s"
+   "``gw_pick_progress`` prove", "``smtbmc yices``", "k = 1", "proved, unbounded", "15 s"
+   "``gw_ckpt_hold`` prove", "``smtbmc bitwuzla``", "k = 1", "proved, unbounded", "68 s"
+   "``gw_rob_chain`` bmc", "``abc bmc3``", "5 steps", "pass", "52 s"
+   "``gw_poison_live`` bmc", "``abc bmc3``", "6 steps", "pass", "10 s"
+
+The whole target took 270 s with one job (``make formal FORMAL_JOBS=1``).
+
+The ownership proofs at the proof sizes run outside CI, because none of them
+finishes within the time of CI. The groups of ``make formal-owner-steps`` were
+run as separate jobs with the same queries (``STEP_FILTER`` and ``STEP_GROUP``
+of the script), so the target has not been run in one piece. Ownership is
+proved unbounded at the proof sizes only when every group is unsat, and
+OPEN-SENTENCE
+
+.. csv-table:: Ownership at the proof sizes
+   :header: "Make target and part", "Engine", "Result", "Commit"
+   :widths: 32 18 34 16
+
+   "``formal-gw_owner-base``, 2 steps", "``abc bmc3``", "pass in 185 s", "8db2dc4"
+   "``formal-owner-steps``, ids 0 to 22, one at a time", "bitwuzla", "STEPS-A", "8db2dc4"
+   "``formal-owner-steps``, ids 23 to 36", "bitwuzla", "unsat in 748 s", "174b3b1 [#]_"
+   "``formal-owner-steps``, ids 37 to 50", "bitwuzla", "unsat in 1,109 s", "174b3b1"
+   "``formal-owner-steps``, ids 51 to 82 in groups of four", "bitwuzla", "all unsat, 127 s to 235 s each", "8db2dc4"
+   "``formal-owner-steps``, ids 83 to 104, one at a time", "bitwuzla", "STEPS-B", "8db2dc4"
+   "``formal-gw_owner-prove``, all assertions in one induction step", "``smtbmc bitwuzla``", "base case passed, induction step undecided after 32 minutes, stopped", "174b3b1"
+   "``formal-gw_owner-pdr``", "``abc pdr``", "frame 3 after 28 minutes with 9 of 105 outputs proved, stopped", "174b3b1 [#]_"
+   "``formal-gw_owner-life``, 10 steps", "``smtbmc yices``", "all 8 cover points reached, both lifetimes in step 8, 44 s", "8db2dc4"
+   "``formal-gw_owner-deep``, 10 steps", "``smtbmc yices``", "steps 0 to 5 pass (step 5 in 200 s), step 6 undecided after 17 minutes, stopped", "8db2dc4"
+   "``formal-gw_owner-deep``, 10 steps", "``abc bmc3``", "steps 0 to 5 pass in about a minute, step 6 undecided after 11 minutes, stopped", "8db2dc4 with this engine"
+
+.. [#] With the lifetime observer compiled in, which drives nothing that the
+   assertions read.
+.. [#] As the row before.

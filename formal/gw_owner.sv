@@ -1,3 +1,7 @@
+// the window limit of the proof sizes comes from the configuration header, which slang reads
+// into each file's own compilation unit
+`include "gw_cfg.svh"
+
 module gw_owner
   import gw_pkg::*;
 #(

@@ -1,11 +1,10 @@
 #!/bin/bash
-# One-step induction of each assertion of a harness on its own, assuming all of them in the step
-# before. usage: gw_step_check.sh out_dir timeout_s jobs top "read_slang ..." source...
-# Prints one line per assertion and fails unless every step is unsat. STEP_FILTER (an extended
-# regular expression) keeps only the lines "id name" that match, STEP_GROUP=1 asks one query for all of
-# them together, and STEP_SOLVER picks bitwuzla (default), yices or boolector. STEP_GROUPS lists
-# ranges or single ids ("0 1 2-10 ...") that are each asked as one query, and every assertion must
-# be in exactly one of them.
+# One-step induction of the assertions of a harness, one query per assertion or group, assuming all
+# of them in the step before. Fails unless every query is unsat.
+# usage: gw_step_check.sh out_dir timeout_s jobs top "read_slang ..." source...
+# STEP_GROUPS lists ranges or single ids ("0 1 2-10 ...") and must hold every assertion exactly once.
+# Without it, STEP_FILTER (an extended regular expression on "id name") picks assertions, asked one
+# at a time or, with STEP_GROUP=1, together. STEP_SOLVER is bitwuzla (default), yices or boolector.
 set -euo pipefail
 out=$1
 limit=$2
