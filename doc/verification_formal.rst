@@ -199,68 +199,44 @@ map, free again, and allocated again. It also notes a checkpoint taken by the
 same thread after the allocation and a mispredict of that thread before the
 second allocation. The ``life`` task covers both lifetimes, with and without
 the restore. The ``deep`` task checks ownership from reset to 10 steps, which
-holds the traces that the ``life`` task finds.
+holds the traces that the ``life`` task finds. It does not finish within the
+time of CI, so it runs only in its own target (``make formal-owner-deep``,
+with the ``life`` task).
 
 Other harnesses
 ---------------
 
-``formal/gw_ckpt_hold.sv`` runs ``gw_acct_ckpt`` alone. The harness keeps each
-thread's window as a head and a next sequence number at most ``ROB_ENTRIES``
-apart, and a record of every branch that was given a checkpoint. Branches are
-renamed in order with any gaps, up to four per cycle from either thread, on
-the offered entries only. A correct resolution names a recorded branch, a
-mispredict names a recorded branch of its thread and the window restarts after
-it, and a full flush empties the thread's window. Commit never passes a
-recorded branch. Its assertions are inductive as they stand (k = 1).
+``formal/gw_ckpt_hold.sv`` runs ``gw_acct_ckpt`` alone, with each thread's
+window kept as a head and a next sequence number and a record of every branch
+given a checkpoint. Resolutions and mispredicts name recorded branches, a full
+flush empties the window, and commit never passes a recorded branch.
 
-``formal/gw_rob_chain.sv`` runs ``gw_rob`` alone. The harness gives each rename
-slot the next sequence number of its thread and an offered row of its bank,
-and sends every slot to DS two cycles later unless its thread is flushed.
-Completions are free. A mispredict names a dispatched branch with a checkpoint
-that has not reached the commit decide stage. A full flush sets the next
-sequence number to the head after that cycle's commits. Flush pending is free
-and always raised in the flush cycle, as ``gw_flush`` asserts.
+``formal/gw_rob_chain.sv`` runs ``gw_rob`` alone. Each rename slot takes the
+next sequence number of its thread and an offered row of its bank, and reaches
+DS two cycles later unless its thread is flushed. A mispredict names a
+dispatched branch that has not reached the commit decide stage.
 
 ``formal/gw_poison_live.sv`` runs ``gw_replay`` and ``gw_sched_delay``. The
-LSU reports exactly one status four cycles after each load issue. A load is
-selected only into a free shadow slot. The poison of a selected load or a
-delayed write is a subset of the live slots of older loads of its own thread,
-closed over the poison those loads carried. Sequence numbers of a thread stay
-within ``ROB_ENTRIES`` of a base taken at reset.
+LSU reports exactly one status four cycles after each load issue, and the
+poison of a selected load is a subset of the live slots of older loads of its
+thread, closed over their own poison.
 
-``formal/gw_pick_progress.sv`` runs the age matrix and picker ``gw_sched_age``
-of one port. Entries are written only when free, several per cycle with the
-higher index younger, and request only while valid. A granted entry does not
-request again until it is released and written anew. The head of a thread in
-the whole engine is checked only in simulation (``a_head_progress``, bound
-``HEAD_BOUND = 4 + 32 * SCHED_ENTRIES`` cycles).
+``formal/gw_pick_progress.sv`` runs the age matrix and picker of one port.
+Entries are written only when free and request only while valid, and a
+granted entry does not request again until it is written anew.
 
 Simulation checks
 -----------------
 
-``dv/sva/gw_sva.f`` lists the bind modules, and both top-level builds compile
-them with the RTL, so every top-level test runs them with assertions on.
-
-- ``gw_owner_sva`` (bound into ``gw_top``) keeps a window of dispatched
-  micro-ops per thread, fed from the DS slots, the commit port and the flush,
-  and checks the assumptions of the ownership harness and checkpoint holding
-  against it.
-- ``gw_rename_sva`` (``gw_top``) checks the committed and speculative maps in
-  range, every speculative mapping committed or in flight on its thread,
-  offers in range, and the mask of every valid checkpoint inside its owner's
-  in-flight mask.
-- ``gw_rob_sva`` (``gw_rob``) checks the chain property of the reorder buffer.
-- ``gw_top_sva`` (``gw_top``) checks live poison on the issue ports, the
-  wakeup buses and the DS lookups, and head progress.
-
-An issue whose poison meets ``o_spec_cancel`` of its cycle is dropped by the
-execution units and is left out of the poison check. ``HEAD_BOUND`` (260
-cycles in the small build, 2,052 in the full build) allows four cycles from R1
-to the first select and 32 cycles of the port for each other scheduler entry,
-which covers a DIV or FDIV behind the unit busy of the testbench models. A head
-that has issued, or a missed load at the head, is not counted until a cancel
-returns it to waiting. ``make test-top-small`` passed all 12 runs with these
-checks on commit 05d364f.
+``dv/sva/gw_sva.f`` lists the bind modules, which both top-level builds
+compile, so every top-level test runs them. ``gw_owner_sva`` keeps the
+ownership window from the DS slots, the commit port and the flush, and checks
+the harness assumptions and checkpoint holding against it. ``gw_rename_sva``
+checks the map ranges, speculative mappings in flight, offers in range and
+masks in flight. ``gw_rob_sva`` checks the reorder buffer chains, and
+``gw_top_sva`` live poison and head progress within ``HEAD_BOUND`` (260 cycles
+in the small build, 2,052 in the full build). ``make test-top-small`` passed
+all 12 runs with these checks on commit 05d364f.
 
 Results
 -------
@@ -285,28 +261,38 @@ machine at a load of about 25, where each solver gets about a third of a core.
 The whole target took 270 s with one job (``make formal FORMAL_JOBS=1``).
 
 The ownership proofs at the proof sizes run outside CI, because none of them
-finishes within the time of CI. The groups of ``make formal-owner-steps`` were
-run as separate jobs with the same queries (``STEP_FILTER`` and ``STEP_GROUP``
-of the script), so the target has not been run in one piece. Ownership is
-proved unbounded at the proof sizes only when every group is unsat, and
-OPEN-SENTENCE
+finishes within the time of CI. Each group of ``make formal-owner-steps`` was
+run as a job of its own with the same query (``STEP_FILTER`` and
+``STEP_GROUP`` of the script, with ``-G LIMIT=6`` in place of the header
+define), on commits 174b3b1 and 8db2dc4. Their models equal that of commit
+79dfcf4 apart from source line numbers, except the one marked [#]_, so the
+target has not been run in one piece. Ownership is proved unbounded at the
+proof sizes only when every group is unsat, and it is not proved yet. Every
+old register and snapshot step is unsat, ids 13 (speculative maps) and 14
+(integer in-flight masks) are undecided, and the RTL assertions and the rest
+of the first rows are not yet solved.
 
 .. csv-table:: Ownership at the proof sizes
    :header: "Make target and part", "Engine", "Result", "Commit"
-   :widths: 32 18 34 16
+   :widths: 34 18 34 14
 
-   "``formal-gw_owner-base``, 2 steps", "``abc bmc3``", "pass in 185 s", "8db2dc4"
-   "``formal-owner-steps``, ids 0 to 22, one at a time", "bitwuzla", "STEPS-A", "8db2dc4"
-   "``formal-owner-steps``, ids 23 to 36", "bitwuzla", "unsat in 748 s", "174b3b1 [#]_"
+   "``formal-gw_owner-base``, 2 steps", "``abc bmc3``", "pass in 125 s", "79dfcf4"
+   "``formal-owner-steps``, ids 0 to 4", "bitwuzla", "each unsat, 38 s to 53 s", "8db2dc4"
+   "``formal-owner-steps``, id 5", "bitwuzla", "stopped after 144 s, undecided", "8db2dc4"
+   "``formal-owner-steps``, ids 6 to 10", "bitwuzla", "not run", ""
+   "``formal-owner-steps``, ids 11 and 12", "bitwuzla", "each unsat, 58 s and 71 s", "8db2dc4"
+   "``formal-owner-steps``, ids 13 and 14", "bitwuzla", "each undecided at the 400 s limit", "8db2dc4"
+   "``formal-owner-steps``, ids 15 to 22 and 83 to 104", "bitwuzla", "not run", ""
+   "``formal-owner-steps``, ids 23 to 36", "bitwuzla", "unsat in 748 s", "174b3b1"
    "``formal-owner-steps``, ids 37 to 50", "bitwuzla", "unsat in 1,109 s", "174b3b1"
    "``formal-owner-steps``, ids 51 to 82 in groups of four", "bitwuzla", "all unsat, 127 s to 235 s each", "8db2dc4"
-   "``formal-owner-steps``, ids 83 to 104, one at a time", "bitwuzla", "STEPS-B", "8db2dc4"
-   "``formal-gw_owner-prove``, all assertions in one induction step", "``smtbmc bitwuzla``", "base case passed, induction step undecided after 32 minutes, stopped", "174b3b1"
-   "``formal-gw_owner-pdr``", "``abc pdr``", "frame 3 after 28 minutes with 9 of 105 outputs proved, stopped", "174b3b1 [#]_"
-   "``formal-gw_owner-life``, 10 steps", "``smtbmc yices``", "all 8 cover points reached, both lifetimes in step 8, 44 s", "8db2dc4"
-   "``formal-gw_owner-deep``, 10 steps", "``smtbmc yices``", "steps 0 to 5 pass (step 5 in 200 s), step 6 undecided after 17 minutes, stopped", "8db2dc4"
-   "``formal-gw_owner-deep``, 10 steps", "``abc bmc3``", "steps 0 to 5 pass in about a minute, step 6 undecided after 11 minutes, stopped", "8db2dc4 with this engine"
+   "``formal-gw_owner-life``, 10 steps", "``smtbmc yices``", "all 8 cover points reached, both lifetimes in step 8, 56 s", "79dfcf4"
+   "``formal-gw_owner-deep``, 10 steps", "``smtbmc yices``", "steps 0 to 5 pass, step 6 undecided after 7 minutes, stopped", "79dfcf4"
 
-.. [#] With the lifetime observer compiled in, which drives nothing that the
-   assertions read.
-.. [#] As the row before.
+.. [#] Ids 23 to 36 ran with the lifetime observer compiled in, which drives
+   nothing that the assertions read.
+
+The whole induction step as one query (``formal-gw_owner-prove``) was
+undecided after 32 minutes, and ``abc pdr`` (``formal-gw_owner-pdr``) reached
+frame 3 in 28 minutes with 9 of the 105 outputs proved. Both were stopped.
+They ran on the same sizes and invariants before commit 174b3b1.
