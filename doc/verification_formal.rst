@@ -247,18 +247,18 @@ task fails the target. ``make formal-cover`` reaches the cover points of the
 unit harnesses outside CI. Times are wall times on the shared eight-core
 machine at a load of about 25, where each solver gets about a third of a core.
 
-.. csv-table:: ``make formal``, commit 8db2dc4
+.. csv-table:: ``make formal``, commit 79dfcf4
    :header: "Task", "Engine", "Depth", "Result", "Wall time"
    :widths: 24 22 14 22 18
 
-   "``gw_owner`` bmc", "``abc bmc3``", "6 steps", "pass", "87 s"
-   "``gw_owner`` cover", "``smtbmc yices``", "8 steps", "all 6 cover points reached", "31 s"
-   "``gw_pick_progress`` prove", "``smtbmc yices``", "k = 1", "proved, unbounded", "15 s"
-   "``gw_ckpt_hold`` prove", "``smtbmc bitwuzla``", "k = 1", "proved, unbounded", "68 s"
-   "``gw_rob_chain`` bmc", "``abc bmc3``", "5 steps", "pass", "52 s"
-   "``gw_poison_live`` bmc", "``abc bmc3``", "6 steps", "pass", "10 s"
+   "``gw_owner`` bmc", "``abc bmc3``", "6 steps", "pass", "119 s"
+   "``gw_owner`` cover", "``smtbmc yices``", "8 steps", "all 6 cover points reached", "39 s"
+   "``gw_pick_progress`` prove", "``smtbmc yices``", "k = 1", "proved, unbounded", "30 s"
+   "``gw_ckpt_hold`` prove", "``smtbmc bitwuzla``", "k = 1", "proved, unbounded", "102 s"
+   "``gw_rob_chain`` bmc", "``abc bmc3``", "5 steps", "pass", "56 s"
+   "``gw_poison_live`` bmc", "``abc bmc3``", "6 steps", "pass", "7 s"
 
-The whole target took 270 s with one job (``make formal FORMAL_JOBS=1``).
+The whole target took 184 s with two jobs.
 
 The ownership proofs at the proof sizes run outside CI, because none of them
 finishes within the time of CI. Each group of ``make formal-owner-steps`` was
