@@ -9,8 +9,8 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
-.PHONY: all ci lint elab test model formal formal-cover formal-owner-prove formal-ckpt-prove formal-owner-steps coverage mutants \
-  mutants-ci mutant-eqy sva-faults synth pnr clean
+.PHONY: all ci lint elab test model formal formal-cover formal-owner-prove formal-ckpt-prove formal-owner-steps \
+  formal-owner-deep coverage mutants mutants-ci mutant-eqy sva-faults synth pnr clean
 
 all: lint elab test
 
@@ -90,21 +90,29 @@ formal:
 formal-cover:
 	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_COVER))
 
-# the unbounded ownership proof does not close within the time of CI, listed in doc/known_issues.rst
-formal-owner-prove: formal-gw_owner-prove
+# ownership at the proof sizes of formal/cfg: the base case, then the induction step of each group
+# of assertions, which together make the unbounded proof
+formal-owner-prove: formal-gw_owner-base formal-owner-steps
 
 formal-ckpt-prove: formal-gw_ckpt_hold-prove
 
-# the induction step of each ownership assertion on its own, to find the invariants that do not close
-STEP_TIMEOUT ?= 600
-OWNER_SOURCES := ../rtl/cfg/small/gw_cfg.svh ../rtl/gw_pkg.sv ../rtl/gw_freelist_file.sv ../rtl/gw_freelist.sv \
+# ownership from reset through a whole register lifetime, and the covers that show it fits
+formal-owner-deep: formal-gw_owner-deep formal-gw_owner-life
+
+# Each group of assertion ids is one query. Ids 0 to 22 are the window rules and invariants, 23 to 50
+# the old registers, 51 to 82 the snapshots and 83 to 104 the RTL assertions. Every id must be in a group.
+# The first and last are asked one at a time, because groups of them time out.
+STEP_TIMEOUT ?= 1500
+OWNER_STEP_GROUPS := $(shell seq 0 22) 23-36 37-50 51-54 55-58 59-62 63-66 67-70 71-74 75-78 79-82 \
+  $(shell seq 83 104)
+OWNER_SOURCES := cfg/gw_cfg.svh ../rtl/gw_pkg.sv ../rtl/gw_freelist_file.sv ../rtl/gw_freelist.sv \
   ../rtl/gw_rat_ckpt.sv ../rtl/gw_rat.sv gw_formal_reset.sv gw_owner.sv
 
 formal-owner-steps:
 	@mkdir -p $(BUILD)/formal
-	cd formal && nice -n 10 ./gw_step_check.sh $(BUILD)/formal/gw_owner-steps $(STEP_TIMEOUT) $(FORMAL_JOBS) gw_owner \
-	  "read_slang -U SYNTHESIS -D FORMAL -D GW_OWNER_INVARIANTS $(notdir $(OWNER_SOURCES:%.svh=)) --top gw_owner" \
-	  $(OWNER_SOURCES)
+	cd formal && STEP_GROUPS='$(OWNER_STEP_GROUPS)' nice -n 10 ./gw_step_check.sh $(BUILD)/formal/gw_owner-steps \
+	  $(STEP_TIMEOUT) $(FORMAL_JOBS) gw_owner "read_slang -U SYNTHESIS -D FORMAL -D GW_OWNER_INVARIANTS \
+	  $(notdir $(OWNER_SOURCES:%.svh=)) --top gw_owner" $(OWNER_SOURCES)
 
 formal-%:
 	@mkdir -p $(BUILD)/formal
