@@ -154,10 +154,9 @@ Full build, worst hold, WC / BC            +73.8 / +36.7 ps                     
 Small build, cells, flops, area            130,068, 8,679, 15,347 um2                ``make small-sta``    fd66d05
 Small build, worst setup, WC / BC          +435.4 / +1097.9 ps, no failing endpoint  ``make small-sta``    fd66d05
 Small build, worst hold, WC / BC           +73.8 / +36.7 ps                          ``make small-sta``    fd66d05
-Small build placed, cells, flops, area     120,567, 8,497, 14,654 um2                ``make small-place``  fd66d05
-Small build placed, worst setup, WC / BC   -38.2 ps on 60 endpoints / +873.3 ps      ``make small-place``  fd66d05
-Small build placed, setup from a flop, WC  +195.4 ps                                 ``make small-place``  fd66d05
-Small build placed, worst hold, WC / BC    +73.9 / +36.7 ps                          ``make small-place``  fd66d05
+Small build placed, cells, flops, area     120,120, 8,497, 14,630.7 um2              ``make small-place``  df9fdb6
+Small build placed, worst setup, WC / BC   +123.1 / +937.5 ps, no failing endpoint  ``make small-place``  df9fdb6
+Small build placed, worst hold, WC / BC    +73.9 / +36.7 ps                          ``make small-place``  df9fdb6
 Unit layouts passing every check           4 of 11 (gw_csr, gw_replay, gw_flush,     ``make pnr-units``,   fd66d05
                                            gw_capctl), see below                     ``make pnr-check``
 Reset from X on the small netlist          pass, 195 checks, 0 errors                ``make gate-reset``   fd66d05
@@ -274,6 +273,7 @@ gw_csr       4,214    569.2        293.0 / 725.1   110.2 / 54.2  86c31cd
 gw_replay    2,479    323.3        119.9 / 490.6   104.1 / 51.5  86c31cd
 gw_flush     2,036    250.9        89.1 / 251.0    100.7 / 50.4  cebc706
 gw_capctl    10,968   1,328.0      483.7 / 618.6   109.0 / 50.3  cebc706
+gw_freelist  4,979    642.0        568.4 / 767.3   110.0 / 53.8  65d21ae
 ===========  =======  ===========  ==============  ============  =========
 
 Each of the four has every net routed and no router DRC violation, and passes
