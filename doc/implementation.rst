@@ -276,8 +276,9 @@ gw_capctl    10,968   1,328.0      483.7 / 618.6   109.0 / 50.3  cebc706
 gw_freelist  4,979    642.0        568.4 / 767.3   110.0 / 53.8  65d21ae
 ===========  =======  ===========  ==============  ============  =========
 
-Each of the four has every net routed and no router DRC violation, and passes
-``make pnr-check``. The other seven did not finish (see :doc:`known_issues`).
+Each unit of the table has every net routed and no router DRC violation, and
+passes ``make pnr-check``. The other units did not finish (see
+:doc:`known_issues`).
 After global route the worst setup slack at WC was +438.7 ps in gw_rat,
 +150.6 ps in gw_sched, +33.5 ps in gw_rob and +9.0 ps in gw_busy.
 
