@@ -155,7 +155,7 @@ Small build, cells, flops, area            130,068, 8,679, 15,347 um2           
 Small build, worst setup, WC / BC          +435.4 / +1097.9 ps, no failing endpoint  ``make small-sta``    fd66d05
 Small build, worst hold, WC / BC           +73.8 / +36.7 ps                          ``make small-sta``    fd66d05
 Small build placed, cells, flops, area     120,120, 8,497, 14,630.7 um2              ``make small-place``  df9fdb6
-Small build placed, worst setup, WC / BC   +123.1 / +937.5 ps, no failing endpoint  ``make small-place``  df9fdb6
+Small build placed, worst setup, WC / BC   +123.1 / +937.5 ps, 0 failing endpoints   ``make small-place``  df9fdb6
 Small build placed, worst hold, WC / BC    +73.9 / +36.7 ps                          ``make small-place``  df9fdb6
 Unit layouts passing every check           4 of 11 (gw_csr, gw_replay, gw_flush,     ``make pnr-units``,   fd66d05
                                            gw_capctl), see below                     ``make pnr-check``
