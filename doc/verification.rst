@@ -116,8 +116,6 @@ M07  ``gw_acct.sv``           control   ``test-top-small``    killed
      422
 M09  ``gw_sched.sv``          control   ``test-sched``        killed
      728
-M10  ``gw_capctl.sv``         control   ``test-capctl``       killed
-     178
 M11  ``gw_acct_share.sv``     control   ``test-top-small``    killed
      121
 M12  ``gw_capctl.sv`` 48      control   ``test-capctl``       killed
@@ -145,33 +143,87 @@ M28  ``gw_acct.sv`` 348       data      ``test-top-small``    killed
 M29  ``gw_acct.sv`` 158       data      ``test-top-small``    killed
 M31  ``gw_acct_ckpt.sv`` 204  control   ``test-top-small``    survived, proved equivalent by eqy
 M32  ``gw_busy.sv`` 169       control   ``test-sched``        killed
-M33  ``gw_capctl.sv`` 176     control   ``test-capctl``       killed
 M34  ``gw_acct_share.sv``     data      ``test-top-small``    killed
      216
-M35  ``gw_capctl.sv`` 247     data      ``test-capctl``       killed
 M36  ``gw_freelist_file.sv``  data      ``test-rename``       killed
      213
+M37  ``gw_busy.sv`` 183       control   ``test-sched``        killed
+M38  ``gw_capctl.sv`` 237     control   ``test-capctl``       not yet run
+M39  ``gw_capctl.sv`` 560     data      ``test-capctl``       not yet run
 ===  =======================  ========  ====================  ====================================
 
 Line numbers are those of the draw. M31 to M36 were added by a later draw,
-because M03, M08, M15, M16 and M30 lost their lines and M22 did not build
-(``dv/mutants/left.tsv``).
+because M03, M08, M15, M16 and M30 lost their lines and M22 did not build.
+M37 to M39 were drawn on commit 0c46b58, because the lines of M10, M33 and M35
+left ``gw_capctl`` with the per-thread rules of :doc:`units/gw_capctl`. Every
+row that left is in ``dv/mutants/left.tsv`` with its reason.
 
-===============================  ==============================================  ==============  ============
-Check                            Result                                          Make target     Commit
-===============================  ==============================================  ==============  ============
-all 30 rows                      27 killed, M19 and M31 equivalent, M01 waived,  ``mutants-ci``  ce16fa1
-                                 3,459 s
-M01 on ``gw_tsel``, small        counterexample only from a queue count of 10    ``mutant-eqy``  not recorded
+Every copy builds at ``-O0``, because a mutant copy is built once and its
+runs are short. Rows of ``gw_sched`` build and run only the small
+configuration of the ``gw_sched`` testbench, and a row of ``test-top-small``
+stops at its first failing run.
+
+===============================  ==============================================  ================  ============
+Check                            Result                                          Make target       Commit
+===============================  ==============================================  ================  ============
+the 27 rows up to M36            24 killed, M19 and M31 equivalent, M01 waived,  ``mutants-ci``    ce16fa1
+                                 3,459 s for the table of that commit
+M36                              killed by ``dr02_ckpt_order``                   ``test-rename``   5ed02fd
+M37                              killed by ``dr04_lookup``                       ``test-sched``    5ed02fd
+M38, M39                         not yet run                                     ``mutants-ci``    not yet run
+M01 on ``gw_tsel``, small        counterexample only from a queue count of 10    ``mutant-eqy``    not recorded
                                  with a take of 4, which the queue of 8 cannot
                                  hold, 982 of 990 partitions proved
-M19 on ``gw_acct_share``, small  equivalent, 2,904 partitions by SAT             ``mutant-eqy``  not recorded
-M31 on ``gw_acct_ckpt``, small   equivalent, 195 partitions by SAT               ``mutant-eqy``  not recorded
-M31 on ``gw_acct_ckpt``, full    stopped after 48 of 715 partitions, none        ``mutant-eqy``  not recorded
+M19 on ``gw_acct_share``, small  equivalent, 2,904 partitions by SAT             ``mutant-eqy``    not recorded
+M31 on ``gw_acct_ckpt``, small   equivalent, 195 partitions by SAT               ``mutant-eqy``    not recorded
+M31 on ``gw_acct_ckpt``, full    stopped after 48 of 715 partitions, none        ``mutant-eqy``    not recorded
                                  failed
-===============================  ==============================================  ==============  ============
+===============================  ==============================================  ================  ============
 
 The reason of every accepted survivor is in ``dv/mutants/waived.tsv``.
+
+Planted faults
+--------------
+
+The reorder buffer chain checks and the range checks of ``dv/sva`` are shown
+to fire on deliberate faults, because no test reaches the states they guard. ``make sva-faults`` first runs every run of
+the table on the unchanged small build, where it must pass. It then applies
+each row of ``dv/faults/faults.tsv`` to its own copy of the tree under
+``build/sva-faults`` with ``dv/mutants/apply.sh``, builds the small model at
+``-O0`` and runs the row's run. A row passes only when that run fails and its
+log holds the failure of the row's assertion. The logs of a copy are cleared
+before its run. The faults exist only in those copies, and ``make sva-faults
+FAULTS=F3`` runs one row. The target is not part of CI.
+
+===  ========================  ==============================================  ================
+Row  Assertion                 Fault                                           Also fired
+===  ========================  ==============================================  ================
+F1   ``a_rob_row_owned_once``  ``gw_rob.sv`` 402, a committed entry is         none
+                               released with ``1'b0`` instead of ``1'b1``
+F2   ``a_rob_chain_in_order``  ``gw_rob.sv`` 487, the link is written at       none
+                               ``head_r`` instead of ``tail_r``
+F3   ``a_cmt_range``           ``gw_rat.sv`` 355, ``cmt_r[t]`` reset to        ``a_cmt_unique``,
+                               ``'0`` instead of ``reset_maps(t)``             ``a_owner_unique``,
+                                                                               ``a_spec_owned``
+F4   ``a_spec_range``          ``gw_rat.sv`` 354, ``spec_r[t]`` reset to       ``a_spec_x0``
+                               ``'1`` instead of ``reset_maps(t)``
+F5   ``a_pre_range``           ``gw_freelist_file.sv`` 356, ``pre_r`` reset    ``a_pre_prefix``
+                               to ``'1`` instead of ``PRE_RESET``
+===  ========================  ==============================================  ================
+
+Every row runs ``smoke:1``. F3 runs with ``--skip-check=ownership``, because
+the harness ownership check otherwise fails the run one cycle before the
+assertion samples. In the full build ``INT_PREGS`` is 256 and fills
+``preg_t``, so the integer out-of-range terms of ``a_cmt_range``,
+``a_spec_range`` and ``a_pre_range`` cannot fail there. They can fail in the
+small build and for the FP file of the full build.
+
+==================================  ==========================  ===============  =======
+Check                               Result                      Make target      Commit
+==================================  ==========================  ===============  =======
+F1 to F5 on the small build         baseline passes, all five   ``sva-faults``   07b3beb
+                                    rows fire
+==================================  ==========================  ===============  =======
 
 Coverage
 --------
