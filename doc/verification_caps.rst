@@ -194,29 +194,96 @@ Mix               Threads
                   integer thread
 ================  ==================================================================
 
-Level sweep
-~~~~~~~~~~~
+Level sweep and adaptive settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make measure-caps`` runs ``dv/caps/measure_caps.py sweep`` outside CI. On
-seeds 1 to 3 it runs every mix in fixed mode at every level from LOW to HIGH in
-STEP, in global mode and in per-thread mode, with LOW 8, HIGH 128, STEP 8,
-LEVEL_INIT 40 and GRACE 5 (the reset values), EPOCH 512 and THRESHOLD 5 (the
-reset rate of 0.01 per cycle), 540 runs in all. A run lasts 101 epochs and its
-commits are counted over epochs 1 to 100, because a ``MODE`` write takes
-effect at the end of epoch 0. Per-thread mode is within 3% on a seed when it
-commits at least 0.97 times the best fixed total of that seed, and the figure
-is the number of mixes within 3% on the worst seed. ``JOBS`` (6) runs go at a
-time, ``CAPS_SWEEP_FLAGS="--reuse"`` keeps the logs of a sweep that was cut,
-and the report is ``build/caps/measure-caps.txt``.
+``make measure-caps-fixed`` runs ``dv/caps/measure_caps.py sweep`` outside CI
+on every mix in fixed mode at every level from LOW 8 to HIGH 128 in STEP 8, on
+seeds 1 to 3, 480 runs in all with every harness check on. A fixed run spends
+epoch 0 of 1,024 cycles at LEVEL_INIT 40, because a ``MODE`` write takes
+effect at the end of an epoch, and lasts 12 epochs (12,288 cycles). The
+monitor prints every thread's commits in each 128-cycle block of the window.
+The first 1,024 cycles after the move to the fixed level are left out, so
+10,240 cycles (80 blocks) of every run are analysed. Epochs of any multiple of
+128 cycles are built from the blocks, so one set of runs gives the spread at
+every candidate EPOCH.
+
+``make measure-caps-spread`` computes from those logs, for every mix:
+
+* the best level of each seed (highest commits per cycle), its margin over the
+  better neighbor and every thread's commits per cycle there,
+* the one-STEP change near the best, the mean of the change between adjacent
+  levels within 2 STEP of the best, relative to the best,
+* for every epoch length L, pooled over the runs within 2 STEP of the best level
+  of each seed, the standard deviation of the epoch total about its run mean
+  and the RMS difference of adjacent epochs, as a whole and per thread.
+
+The adjacent-epoch difference is the quantity that per-thread mode decides on,
+because a trial epoch is judged against the reference epoch just before it
+(:doc:`units/gw_capctl`). A seed is used for a mix only when all 16 of its
+levels passed.
+
+The reset values of EPOCH, SETTLE, THRESHOLD and GUARD (:doc:`interface`) were
+chosen from this spread.
+
+=========  ==========  ===================================================================
+Register   Value       Reason
+=========  ==========  ===================================================================
+EPOCH      4,096       At 3,072 counted cycles the adjacent-epoch difference is 0.7% to
+                       4% of the total on the mixes whose best level stands clearly above
+                       its neighbors (``l2_chains``, ``chain_serial``, ``div_hogs``,
+                       ``chain_mixed``), where one STEP changes the total by 11% to 35%.
+                       At 1,024 cycles two standard deviations are 3% to 17%, as large as
+                       the 3% margin of the target or larger.
+SETTLE     1,024       After a one-STEP move the total settles within one 128-cycle block
+                       in most mixes. The slowest, ``chain_mixed`` raised to 48, stays
+                       about 35% low for 7 blocks (about 900 cycles), and the 40-cycle
+                       chain threads drain 12 reorder buffer entries in about 550 cycles.
+THRESHOLD  300         Above two standard deviations of the adjacent-epoch difference of
+                       the total (31 to 142 micro-ops RMS) on ``l2_chains``,
+                       ``chain_serial``, ``div_hogs``, ``fp_alu_split`` and
+                       ``fdiv_queue``, and below the change of 1,000 to 1,600 micro-ops of
+                       one STEP on the clear mixes. ``chain_mixed`` (357 RMS),
+                       ``l2_alone`` (185), ``l2_pair`` (315), ``div_queue`` (220) and
+                       ``div_pair`` (298) are noisier than that, so false accepts are
+                       expected there.
+GUARD      SHIFT 3,    2^-3 (12.5%) is the largest power-of-two fraction within the 15%
+           SLACK 256   that the isolation target lets a neighbor lose. SLACK is two
+                       standard deviations (264, rounded to 256) of the adjacent-epoch
+                       difference of the noisiest thread that commits fewer than 1,000
+                       micro-ops per window (``div_queue`` thread 3, 132 RMS of 393).
+                       Every thread of the ten mixes then has a floor at least two
+                       standard deviations below its reference except ``chain_mixed``
+                       thread 3 (673 RMS of 3,995), where a guard refusal on noise is
+                       possible.
+=========  ==========  ===================================================================
+
+The noisy mixes stay at 3% to 22% at every measured length, because DIV, FDIV
+and miss bursts last hundreds of cycles. ``div_queue``, ``div_pair`` and
+``fdiv_queue`` have their best level at LOW with a one-STEP change of 4% to 9%
+of all four threads together, which no practical EPOCH resolves.
+``l2_alone``, ``l2_pair`` and ``fp_alu_split`` are flat near the best (one
+STEP 0.1% to 2%), so any level near the best is within 3%.
+
+``make measure-caps`` keeps the fixed logs of the same window, runs the missing
+ones, and then runs global and per-thread mode on seeds 1 to 3 with the reset
+values above for 320 epochs (1,310,720 cycles), counted from epoch 1. The fixed
+and adaptive runs differ in length, so the sweep compares commits per cycle.
+Per-thread mode is within 3% on a seed when it commits at least 0.97 times the
+best fixed rate of that seed, and the figure is the number of mixes within 3%
+on the worst seed. ``JOBS`` (5) runs go at a time at ``nice`` 10, and
+``CAPS_SWEEP_FLAGS="--reuse"`` keeps the logs of a sweep that was cut. The
+fixed runs are short, so the best of 16 levels is biased upward on the noisy
+mixes.
 
 ``make measure-isolation`` runs ``measure_caps.py isolation`` on seeds 1 to 3
-in per-thread and in global mode with EPOCH 1,024 and THRESHOLD 10, so that 32
-epochs end in the window. Thread 0 runs a chain of loads that miss for 300
-cycles, and the same seed again with thread 0 parked is the baseline. Each
-neighbor's commits over cycles 2,000 to 34,000 are divided by its baseline,
-and the lowest ratio over the seeds is reported. The variants are ``alu``
-(integer neighbors, all loads hit), ``l2`` (every load filled after 40
-cycles), ``fp`` (42% FPU, 14% loads) and ``two`` (thread 3 parked).
+in per-thread and in global mode with the same settings and a window of
+86,016 cycles (21 epochs), so that at least 20 epochs end in it. Thread 0 runs
+a chain of loads that miss for 300 cycles, and the same seed again with thread
+0 parked is the baseline. Each neighbor's commits over the window are divided
+by its baseline, and the lowest ratio over the seeds is reported. The variants
+are ``alu`` (integer neighbors, all loads hit), ``l2`` (every load filled
+after 40 cycles), ``fp`` (42% FPU, 14% loads) and ``two`` (thread 3 parked).
 
 Readings of the specification
 -----------------------------
@@ -269,110 +336,120 @@ STEP written during its epoch, or whether the epoch count survives EPOCH set to
 Results
 -------
 
-============================================  ================================  =====================  ================
-Run                                           Result                            Make target            Commit
-============================================  ================================  =====================  ================
-``gw_regs.h`` offsets, fields, reset values   114 checks, 0 errors              ``test-csr``           665b9e4
-register block, seeds 1 to 3                  186,000 to 187,000 checks per     ``test-csr``           665b9e4
+============================================  ================================  ======================  ================
+Run                                           Result                            Make target             Commit
+============================================  ================================  ======================  ================
+``gw_regs.h`` offsets, fields, reset values   114 checks, 0 errors              ``test-csr``            665b9e4
+register block, seeds 1 to 3                  186,000 to 187,000 checks per     ``test-csr``            665b9e4
                                               seed, 0 errors
-``COMMITTED`` wrap, 2^30 cycles               3 checks, 0 errors                ``test-csr-wrap``      665b9e4
-cap controller, full build, seeds 1 to 3      16,120,829 checks per seed, 0     ``test-capctl``        9c3aac1
-                                              errors
-cap controller, small build, seed 7           9,543,676 checks, 0 errors        ``test-capctl``        9c3aac1
-``caps-trace``                                pass, 160 ``LEVEL`` reads equal   ``test-top-caps``      9c3aac1
+``COMMITTED`` wrap, 2^30 cycles               3 checks, 0 errors                ``test-csr-wrap``       665b9e4
+cap controller, full build, seeds 1 to 3      16,120,829 checks per seed, 0     ``test-capctl``         9c3aac1
+                                              errors, earlier per-thread rules
+cap controller, small build, seed 7           9,543,676 checks, 0 errors,       ``test-capctl``         9c3aac1
+                                              earlier per-thread rules
+``caps-trace``                                pass, 160 ``LEVEL`` reads equal   ``test-top-caps``       9c3aac1
                                               to the model, 68,113 cap checks
-``caps-hold``                                 pass, 39,181 cap checks, 644      ``test-top-caps``      9c3aac1
+``caps-hold``                                 pass, 39,181 cap checks, 644      ``test-top-caps``       9c3aac1
                                               allocations past the miss caps
                                               before MISS_DELAY, 383 within
                                               them while held
-``caps-uncapped``                             pass, 12,896 uncapped cycles of   ``test-top-caps``      9c3aac1
+``caps-uncapped``                             pass, 12,896 uncapped cycles of   ``test-top-caps``       9c3aac1
                                               thread 0, 268 cap checks
-isolation at reset settings, seed 1           met, lowest 0.996 (``alu``),      ``test-top-caps``      9c3aac1
-                                              0.995 (``l2``), 1.000 (``fp``),
+isolation at the reset settings of that       met, lowest 0.996 (``alu``),      ``test-top-caps``       9c3aac1
+commit, seed 1                                0.995 (``l2``), 1.000 (``fp``),
                                               0.999 (``two``)
-per-thread within 3% of the best fixed level  missed, 5 of 10 mixes on the      ``measure-caps``       7b66bc8, 7f12961
-                                              worst seed (7 on seed 1, 6 on
-                                              seed 2, 5 on seed 3)
-isolation with the controller acting          missed, ``fp`` in per-thread      ``measure-isolation``  7b66bc8
-                                              mode at 0.804
-============================================  ================================  =====================  ================
+fixed levels, 10 mixes                        258 of 480 runs pass, none        ``measure-caps-fixed``  66531a4
+                                              failed, the sweep was stopped
+                                              (below)
+per-thread within 3% of the best fixed level  not yet measured on the present   ``measure-caps``        not yet run
+                                              per-thread rules
+isolation with the controller acting          not yet measured on the present   ``measure-isolation``   not yet run
+                                              per-thread rules
+per-thread within 3%, earlier per-thread      missed, 5 of 10 mixes on the      ``measure-caps``        7b66bc8
+rules, EPOCH 512, THRESHOLD 5                 worst seed (7, 6 and 5 on seeds
+                                              1 to 3)
+isolation with the controller acting,         missed, ``fp`` in per-thread      ``measure-isolation``   7b66bc8
+earlier per-thread rules, EPOCH 1,024         mode at 0.804
+============================================  ================================  ======================  ================
 
-The cap controller rows ran with ``rtl/gw_capctl.sv`` of commit c976330. Each
-random test of a seed reaches 12,643 to 20,261 epochs in the full build with
-424 to 634 accepted and 4,648 to 8,819 rejected trials, 1,732 to 3,041 joint
-trials (154 to 224 accepted) and 108 to 135 mode restarts. The adaptive runs of
-``measure-caps`` and every run of ``measure-isolation`` ran on commit 7b66bc8,
-and the 480 fixed-level runs on commit 7f12961, whose fixed mode is the same.
-Every ``LEVEL`` read of those runs agreed with the model.
+The cap controller rows ran with ``rtl/gw_capctl.sv`` of commit c976330, and
+the reference model and the top-level monitor still model the per-thread rules
+of that commit (see :doc:`known_issues`). Each random test of a seed reaches
+12,643 to 20,261 epochs in the full build with 424 to 634 accepted and 4,648 to
+8,819 rejected trials, 1,732 to 3,041 joint trials (154 to 224 accepted) and
+108 to 135 mode restarts.
 
-================  =====  =======  =========  ========  ========  ========  ===========  ======
-Mix               Seed   Best     Best       Level 40  Level     Global /  Per-thread   Within
-                         level    total                128       best      / best       3%
-================  =====  =======  =========  ========  ========  ========  ===========  ======
-``l2_chains``     1      32       131,641    61,408    8,851     0.071     1.368        yes
-``chain_serial``  1      32       171,063    156,804   10,318    0.145     1.053        yes
-``div_hogs``      1      32       126,712    82,101    36,245    0.297     1.024        yes
-``div_queue``     1      8        18,456     15,165    16,141    0.870     0.850        no
-``div_pair``      1      8        31,435     25,290    26,630    0.823     0.992        yes
-``l2_alone``      1      96       42,379     35,863    42,051    0.977     0.928        no
-``l2_pair``       1      112      52,171     44,643    52,135    0.986     0.980        yes
-``fp_alu_split``  1      48       204,685    204,606   183,698   0.931     0.999        yes
-``chain_mixed``   1      40       168,464    168,464   10,042    0.514     1.142        yes
-``fdiv_queue``    1      8        22,961     18,130    19,978    0.861     0.846        no
-``l2_chains``     2      32       131,178    61,120    8,753     0.070     1.364        yes
-``chain_serial``  2      32       170,496    155,956   10,374    0.157     1.054        yes
-``div_hogs``      2      32       125,979    83,233    36,084    0.339     1.077        yes
-``div_queue``     2      8        18,481     15,203    16,102    0.868     0.849        no
-``div_pair``      2      8        30,127     24,600    26,097    0.846     0.890        no
-``l2_alone``      2      104      41,998     35,970    41,897    0.994     0.968        no
-``l2_pair``       2      88       52,499     45,010    52,366    0.984     0.978        yes
-``fp_alu_split``  2      48       204,657    204,577   185,567   0.923     0.998        yes
-``chain_mixed``   2      40       169,176    169,176   9,533     0.482     1.169        yes
-``fdiv_queue``    2      8        22,930     19,063    20,829    0.892     0.886        no
-``l2_chains``     3      32       131,164    61,359    8,687     0.070     1.370        yes
-``chain_serial``  3      32       170,885    156,812   10,348    0.146     1.016        yes
-``div_hogs``      3      32       125,847    82,059    36,963    0.320     1.087        yes
-``div_queue``     3      8        18,327     15,373    15,794    0.860     0.858        no
-``div_pair``      3      8        30,302     24,697    25,871    0.849     0.933        no
-``l2_alone``      3      104      42,415     35,891    42,197    0.949     0.929        no
-``l2_pair``       3      88       53,184     45,023    52,974    0.986     0.954        no
-``fp_alu_split``  3      48       204,666    204,559   185,724   0.942     0.999        yes
-``chain_mixed``   3      40       168,346    168,346   9,677     0.514     1.175        yes
-``fdiv_queue``    3      8        22,766     18,963    20,771    0.904     0.878        no
-================  =====  =======  =========  ========  ========  ========  ===========  ======
+The fixed-level runs used the top-level model of commit 66531a4 (RTL of
+65d21ae), copied aside so that later builds did not change it during the
+sweep. Seed 1 is complete (160 runs). Seed 2 is complete for ``l2_chains``,
+``chain_serial``, ``div_hogs``, ``div_queue``, ``div_pair`` and ``l2_alone``
+(96 runs), and 2 runs of ``l2_pair`` seed 2 passed. The sweep was stopped
+after 2,857 s and seed 3 was not run. The tables below are from ``make
+measure-caps-spread`` restricted to seeds 1 and 2, so ``l2_pair``,
+``fp_alu_split``, ``chain_mixed`` and ``fdiv_queue`` rest on seed 1 alone.
 
-Totals are commits over epochs 1 to 100 from ``make measure-caps``. A trial is
-decided on the count of one 512-cycle epoch, which varies by 7% to 30% (one
-standard deviation over the epochs without a trial) in the missed mixes, while
-a step of all four threads changes the fixed total near the best level by
-10.6% or less, so trials are accepted at rates that do not follow the best
-level. In ``div_queue`` no thread ran at level 8 on any seed, and in
-``l2_alone`` thread 0 was never held above 72 against its best level of 96 or
-104.
+================  =====  =====  ==============  =========  ========================
+Mix               Seed   Best   Commits per     Margin     Per thread, t0/t1/t2/t3
+                         level  cycle
+================  =====  =====  ==============  =========  ========================
+``l2_chains``     1      32     2.564           +21.65%    0.022/0.022/0.022/2.497
+``l2_chains``     2      32     2.571           +21.99%    0.022/0.022/0.022/2.504
+``chain_serial``  1      32     3.339           +8.58%     0.022/0.022/1.636/1.659
+``chain_serial``  2      32     3.350           +8.56%     0.022/0.022/1.658/1.647
+``div_hogs``      1      32     2.485           +15.15%    0.077/0.083/0.080/2.246
+``div_hogs``      2      32     2.421           +13.89%    0.072/0.076/0.073/2.199
+``div_queue``     1      8      0.367           +12.94%    0.059/0.064/0.058/0.186
+``div_queue``     2      8      0.355           +9.54%     0.061/0.057/0.060/0.178
+``div_pair``      1      8      0.633           +6.31%     0.077/0.078/0.255/0.224
+``div_pair``      2      8      0.596           +8.35%     0.077/0.073/0.229/0.217
+``l2_alone``      1      120    0.837           +1.42%     0.686/0.049/0.049/0.053
+``l2_alone``      2      80     0.861           +0.42%     0.707/0.052/0.053/0.049
+``l2_pair``       1      128    1.029           +0.12%     0.457/0.472/0.051/0.049
+``fp_alu_split``  1      48     3.998           +0.04%     0.561/0.545/1.450/1.443
+``chain_mixed``   1      40     3.306           +2.65%     0.003/0.022/0.536/2.744
+``fdiv_queue``    1      8      0.456           +6.55%     0.066/0.069/0.072/0.249
+================  =====  =====  ==============  =========  ========================
 
-=======  ==========  =======  =======  =======  ==============================  ======
-Variant  Mode        Thread   Thread   Thread   Neighbors' ``STALL_CAP``        Result
-                     1        2        3        cycles, with the chain and
-                                                alone
-=======  ==========  =======  =======  =======  ==============================  ======
-``alu``  per-thread  0.999    0.998    0.998    12 to 45, 0 to 51               met
-``l2``   per-thread  0.981    1.007    0.929    7,244 to 17,149, 6,965 to       met
-                                                16,855
-``fp``   per-thread  0.807    1.028    0.804    254 to 27,396, 9,727 to 29,892  missed
-``two``  per-thread  0.989    1.005    parked   1,322 to 1,588, 100 to 1,776    met
-``alu``  global      0.998    0.999    0.997    0, 0                            met
-``l2``   global      0.984    0.986    0.982    177 to 364, 606 to 815          met
-``fp``   global      0.999    0.998    0.999    0 to 230, 120 to 874            met
-``two``  global      0.998    0.998    parked   1 to 7, 1 to 12                 met
-=======  ==========  =======  =======  =======  ==============================  ======
+The margin is the best level's commits over those of its better neighbor.
 
-Ratios are the lowest over seeds 1 to 3 from ``make measure-isolation`` on
-commit 7b66bc8. Thread 0 committed 105 loads of its chain in every window and
-was surely held at the miss caps in nearly all of it. In the ``fp`` variant the
-neighbors stop at a cap in most window cycles, and the climber takes different
-paths with the chain and in the baseline, so one neighbor falls to 0.804 while
-another rises to 1.383. The three neighbors together commit 0.999 to 1.001 of
-their baseline.
+================  ==========  ===========================  ============================
+Mix               One-STEP    Spread / adjacent-epoch       Adjacent-epoch difference
+                  change      difference at L 3,072, % of   at L 3,072, micro-ops of the
+                  near best   the mean total                mean total (pairs)
+================  ==========  ===========================  ============================
+``l2_chains``     34.74%      0.51 / 0.70                  31.5 of 4,508 (20)
+``chain_serial``  13.97%      0.65 / 1.04                  90.6 of 8,735 (20)
+``div_hogs``      25.13%      2.11 / 2.70                  141.6 of 5,252 (20)
+``div_queue``     8.12%       15.11 / 21.87                220.4 of 1,008 (12)
+``div_pair``      7.96%       11.57 / 17.03                297.8 of 1,749 (12)
+``l2_alone``      1.41%       4.79 / 7.25                  185.0 of 2,554 (18)
+``l2_pair``       0.07%       5.76 / 9.94                  315.4 of 3,173 (6)
+``fp_alu_split``  1.87%       1.03 / 1.05                  127.0 of 12,079 (10)
+``chain_mixed``   11.34%      3.14 / 4.00                  356.8 of 8,918 (10)
+``fdiv_queue``    4.45%       5.73 / 9.34                  127.0 of 1,359 (6)
+================  ==========  ===========================  ============================
+
+Spread and adjacent-epoch difference at other epoch lengths, in percent of the
+mean epoch total:
+
+================  =============  =============  =============  =============
+Mix               L 512          L 1,024        L 2,048        L 4,096
+================  =============  =============  =============  =============
+``l2_chains``     1.63 / 2.51    1.00 / 1.43    0.75 / 1.01    0.58 / 0.82
+``chain_serial``  1.83 / 2.48    1.33 / 2.16    0.85 / 1.22    0.40 / 0.57
+``div_hogs``      8.12 / 11.28   5.71 / 8.49    4.00 / 6.36    0.80 / 1.13
+``div_queue``     26.12 / 36.84  16.59 / 20.73  14.70 / 22.18  10.98 / 15.53
+``div_pair``      23.66 / 34.96  16.12 / 20.97  13.37 / 18.99  12.78 / 18.07
+``l2_alone``      13.17 / 18.82  9.84 / 14.72   6.37 / 8.77    2.21 / 3.12
+``l2_pair``       10.21 / 14.40  6.62 / 9.04    5.99 / 8.40    3.27 / 4.63
+``fp_alu_split``  1.65 / 2.09    1.34 / 1.85    0.95 / 0.65    0.65 / 0.92
+``chain_mixed``   4.44 / 4.21    3.98 / 3.71    3.62 / 4.08    2.95 / 4.18
+``fdiv_queue``    23.56 / 33.72  16.02 / 24.73  9.13 / 14.33   3.43 / 4.85
+================  =============  =============  =============  =============
+
+With 10,240 analysed cycles per run, L 4,096 gives one adjacent pair per run
+(3 to 10 pairs per mix), so that column is uncertain. Longer epochs give no
+pair and were not measured.
 
 The wrap of the stall counters is not run, because 2^32 cycles take over an
 hour. ``+wrap=N`` on the register block testbench counts every counter for N
