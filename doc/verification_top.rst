@@ -475,32 +475,39 @@ incomplete measurement and on a miss not listed in
 ``dv/harness/known_missed.txt``. The rate tests clear the ``STALL_*`` counters
 at the start of the window and print them at its end.
 
-=========================  ==========================================================  =============
-Name                       Setting                                                     Target
-=========================  ==========================================================  =============
-``rename_1t``              thread 0 alone, threads 1 to 3 parked from reset, no        at least 4.0
-                           mispredicts, misses or backpressure, 33% ALU, 16% branch,
-                           2% MUL, 28% loads, 4% stores, 17% FPU, 1% branch quads,
-                           transfers per cycle over cycles 2,000 to 102,000, failing
-                           without a group of three or of four checkpoints
-``rename_1t_35``           30% ALU, 35% branch, 3% MUL, 18% loads, 8% stores, 6% FPU,  at least 4.0
-                           no branch quads (``measure-1t-35``)
-``rename_1t_20``           as ``rename_1t_35`` with 45% ALU and 20% branch             at least 4.0
-                           (``measure-1t-20``)
-``rename_4t``              four threads, 55% ALU, 10% branch, 18% loads, 8% stores,    at least 3.6
-                           3% MUL, 6% FPU, cycles 2,000 to 102,000
-``mispredict_to_r1``       the ``rename_4t`` mix with 20% of the checkpointed          at most 4
-                           branches mispredicted, from the cycle of the mispredicting
-                           ``i_resolve`` to the first cycle in which ``r1_slot``
-                           holds a new-path micro-op of that thread, largest and mean
-``mispredict_lost_slots``  the same run and ``measure-mispredict-2t`` (threads 0 and   0
-                           1 only), other threads' lost slots in every cycle of the
-                           window
-``isolation``              threads 1 to 3 on the ``rename_4t`` mix, thread 0 on a      at least 0.85
-                           chain of loads each missing for 300 cycles, each thread's
-                           commits over cycles 6,000 to 10,000 against cycles 1,000
-                           to 5,000 with thread 0 parked, smallest ratio
-=========================  ==========================================================  =============
+=============================  ==========================================================  =============
+Name                           Setting                                                     Target
+=============================  ==========================================================  =============
+``rename_1t``                  thread 0 alone, threads 1 to 3 parked from reset, no        at least 4.0
+                               mispredicts, misses or backpressure, 33% ALU, 16% branch,
+                               2% MUL, 28% loads, 4% stores, 17% FPU, 1% branch quads,
+                               transfers per cycle over cycles 2,000 to 102,000, failing
+                               without a group of three or of four checkpoints
+``rename_1t_lost_with_room``   the same run, slots lost in window cycles in which a full   0
+                               group waited and every structure had room for it in the
+                               reference model's occupancy
+``rename_1t_free``             48% ALU, 10% branch, 2% MUL, 24% loads, 1% stores, 12%      at least 4.0
+                               FPU (``measure-1t-free``), failing in any cycle in which a
+                               structure of the reference model has no room for the next
+                               group
+``rename_1t_35``               30% ALU, 35% branch, 3% MUL, 18% loads, 8% stores, 6% FPU,  at least 4.0
+                               no branch quads (``measure-1t-35``)
+``rename_1t_20``               as ``rename_1t_35`` with 45% ALU and 20% branch             at least 4.0
+                               (``measure-1t-20``)
+``rename_4t``                  four threads, 55% ALU, 10% branch, 18% loads, 8% stores,    at least 3.6
+                               3% MUL, 6% FPU, cycles 2,000 to 102,000
+``mispredict_to_r1``           the ``rename_4t`` mix with 20% of the checkpointed          at most 4
+                               branches mispredicted, from the cycle of the mispredicting
+                               ``i_resolve`` to the first cycle in which ``r1_slot``
+                               holds a new-path micro-op of that thread, largest and mean
+``mispredict_lost_slots``      the same run and ``measure-mispredict-2t`` (threads 0 and   0
+                               1 only), other threads' lost slots in every cycle of the
+                               window
+``isolation``                  threads 1 to 3 on the ``rename_4t`` mix, thread 0 on a      at least 0.85
+                               chain of loads each missing for 300 cycles, each thread's
+                               commits over cycles 6,000 to 10,000 against cycles 1,000
+                               to 5,000 with thread 0 parked, smallest ratio
+=============================  ==========================================================  =============
 
 The mix of ``rename_1t`` was chosen from the port table of :doc:`interface`
 before it was run, so that at four micro-ops per cycle each group of ports
@@ -532,33 +539,37 @@ port waits, every ``STALL_POOL`` cycle with the free pools and the scheduler's
 holders, every ``STALL_CKPT`` cycle with the state of the held branches, the
 issues per port and cycle, and the mean and peak occupancies.
 
-=========================  =========  ================================================  =======  ============
-Name                       Seeds      Value                                             Result   Commit
-=========================  =========  ================================================  =======  ============
-``rename_1t``              1 to 3     3.999 on each seed (105, 97 and 110 slots short   missed   not recorded
-                                      of 400,000), every stall a full scheduler or all
-                                      16 checkpoints held
-``rename_1t_35``           1 to 3     3.970, 3.972, 3.967, every stall ``STALL_CKPT``   missed   not recorded
-``rename_1t_20``           1 to 3     3.998 on each seed, 45 to 75 ``STALL_CKPT`` and   missed   not recorded
-                                      24 to 54 ``STALL_POOL`` cycles
-``rename_4t``              1 to 3     4.000 on every seed                               met      not recorded
-``mispredict_to_r1``       1 to 3,    at most 4, mean 3.00 to 3.01, 967 of 967 within   met      not recorded
-                           four and   4
-                           two
-                           threads
-``mispredict_lost_slots``  1 to 3,    0 over 2,798 window cycles, 42 of them open       met      not recorded
-                           four and
-                           two
-                           threads
-``isolation``              1          0.994                                             met      not recorded
-=========================  =========  ================================================  =======  ============
+=============================  =========  ================================================  =======  ============
+Name                           Seeds      Value                                             Result   Commit
+=============================  =========  ================================================  =======  ============
+``rename_1t``                  1 to 3     3.999 on each seed (105, 97 and 110 slots short   missed   b1faceb
+                                          of 400,000), lost to a full scheduler (100, 89
+                                          and 107) or all 16 checkpoints held (5, 8 and 3)
+``rename_1t_lost_with_room``   1 to 3     0 on each seed                                    met      b1faceb
+``rename_1t_free``             1 to 3     4.000 on each seed                                met      b1faceb
+``rename_1t_35``               1 to 3     3.970, 3.972, 3.967, every stall ``STALL_CKPT``   missed   not recorded
+``rename_1t_20``               1 to 3     3.998 on each seed, 45 to 75 ``STALL_CKPT`` and   missed   not recorded
+                                          24 to 54 ``STALL_POOL`` cycles
+``rename_4t``                  1 to 3     4.000 on every seed                               met      b1faceb
+``mispredict_to_r1``           1 to 3,    at most 4, mean 3.00 to 3.01                      met      b1faceb
+                               four and
+                               two
+                               threads
+``mispredict_lost_slots``      1 to 3,    0                                                 met      b1faceb
+                               four and
+                               two
+                               threads
+``isolation``                  1          0.993                                             met      b1faceb
+=============================  =========  ================================================  =======  ============
 
-``rename_1t`` and ``rename_4t`` are from ``make test-top-measure``, the
-saturated rates from ``make measure-rate-saturated``. In ``rename_1t`` the
-ports issue 0.58 to 0.77 micro-ops per cycle, and every ``STALL_POOL`` cycle is
-a full scheduler while no other pool is short, in 125 of 159 cases with ready
-loads behind an older store that waits on its operands. In ``rename_1t_35`` P0
-and P1 issue 0.96 and 0.94 per cycle and the thread holds 8.9 checkpoints on
+The rows of commit b1faceb are from ``make test-top-measure`` with the harness
+of commit 0616bce, the saturated rates from ``make measure-rate-saturated``.
+``rename_1t`` misses as a whole-run figure only. Every slot it lost fell in a
+cycle in which the scheduler or the checkpoints had no room for the waiting
+group, and ``rename_1t_free``, whose structures never fill, renames four per
+cycle. The scheduler fills when ready loads wait behind an older store that
+waits on its operands (see :doc:`known_issues`). In ``rename_1t_35`` P0 and P1
+issue 0.96 and 0.94 per cycle and the thread holds 8.9 checkpoints on
 average. With four threads the group is full in nearly every window cycle, so
 only the two-thread runs can see a lost slot.
 
