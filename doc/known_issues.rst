@@ -14,11 +14,11 @@ Targets
    * - Item
      - Reason
    * - One-thread rename rate 3.999 over the whole of measure-1t (``make
-       test-top-measure``, ``rename_1t``)
+       test-top-measure``, ``rename_1t``, commit b1faceb)
      - Missed as a whole-run figure, not at free resources. Every lost slot
        falls in a cycle in which the scheduler or the 16 checkpoints had no
        room for the waiting group (``rename_1t_lost_with_room`` is 0), and
-       ``rename_1t_free`` gives 4.000.
+       ``rename_1t_free`` gives 4.000 on each of seeds 1 to 3.
    * - Loads wait for every older store of their thread
      - Performance limitation until memory-dependence prediction. One store
        that waits on its operands holds every younger load of its thread and
@@ -29,15 +29,28 @@ Targets
      - Missed with P0 and P1 (or P0 to P2) saturated. Checkpoints are held by
        branches waiting for a port, and a checkpoint freed in cycle c can be
        taken only in c+1 (:doc:`interface`).
-   * - Per-thread mode within 3%, 5 of 10 mixes (``make measure-caps``)
-     - A trial is decided on one 512-cycle epoch whose count varies by 7% to
-       30%, more than a step changes the total, so ``div_queue``,
-       ``fdiv_queue`` and ``l2_alone`` miss on every seed.
-   * - Isolation with per-thread mode acting, ``fp`` 0.804 (``make
-       measure-isolation``)
-     - The climber takes different paths with the miss chain and in the
-       baseline. The three neighbors together commit 0.999 to 1.001 of their
-       baseline.
+   * - Per-thread mode within 3% (``make measure-caps``) and isolation with
+       the controller acting (``make measure-isolation``)
+     - Not yet measured on the present per-thread rules. The last measured
+       figures are of the earlier rules on commit 7b66bc8, with EPOCH 512 and
+       THRESHOLD 5: 5 of 10 mixes within 3% on the worst seed (missed), and a
+       lowest neighbor ratio of 0.804 in the ``fp`` variant of per-thread mode
+       (missed).
+   * - Fixed-level sweep (``make measure-caps-fixed``)
+     - Incomplete. It was stopped after 258 of 480 runs on commit 66531a4, and
+       seed 3 was not run, so the reset values of EPOCH, SETTLE, THRESHOLD and
+       GUARD rest on seeds 1 and 2 for six mixes and on seed 1 alone for
+       ``l2_pair``, ``fp_alu_split``, ``chain_mixed`` and ``fdiv_queue``.
+   * - Noisy cap mixes
+     - At every measured epoch length the adjacent-epoch difference of
+       ``div_queue``, ``div_pair`` and ``fdiv_queue`` exceeds the one-STEP
+       change of their total, and THRESHOLD 300 lies within the noise of
+       ``chain_mixed``, ``l2_alone``, ``l2_pair``, ``div_queue`` and
+       ``div_pair``, so false accepts are expected there.
+   * - Guard of per-thread trials
+     - Weakness. Each accepted trial can lower a guarded thread to its floor
+       below its reference, and the accepted epoch becomes the next reference,
+       so losses can compound over successive trials, each one bounded.
    * - Cap mixes
      - Weakness. No mix has its best level reliably at HIGH.
    * - Three cover points unhit (``make coverage``)
@@ -55,17 +68,25 @@ Tests and checks
 
    * - Item
      - Reason
-   * - Soak on the present RTL (``make soak``)
-     - Not completed. Seeds 1001 to 1008 passed on the binary of commit
-       1624bea, whose head-row assertion of gw_rob was later narrowed, before
-       the soak was stopped to free the machine.
-   * - CI time 75 minutes (``bash .ci/run``)
-     - Above the half hour aimed at. The full coverage model takes 2,759 s to
-       build, the mutants 3,459 s and ``test-sched`` 1,744 s.
-   * - Unbounded register ownership (``make formal-owner-prove``)
-     - Not closed. The induction step was undecided after 50 minutes with yices
-       and 20 with bitwuzla, and the steps of the old registers and snapshots
-       alone after 45 and 40 minutes (``make formal-owner-steps``).
+   * - Soak on the release RTL (``make soak``)
+     - Not done. The soak of 100 seeds ran on commits 8a5dd54 and 665b9e4, and
+       on commit 1624bea seeds 1001 to 1008 passed before the soak was stopped
+       to free the machine. It has not been run on the present RTL.
+   * - CI time 75 minutes (4,507 s) on commit ce16fa1 (``bash .ci/run``)
+     - Above the half hour aimed at. There the full coverage model took
+       2,759 s to build, the mutants 3,459 s and ``test-sched`` 1,744 s. The
+       coverage models now compile their run-once slow files at ``-O0``, and
+       the mutant copies build at ``-O0`` with ``gw_sched`` rows on the small
+       configuration only. A full CI time on the present tree is not yet
+       measured.
+   * - Register ownership (``make formal``, ``make formal-owner-prove``)
+     - Bounded to 6 steps at the proof sizes (2 threads, 24 registers per
+       file, 2 checkpoints, a window of 6), while a whole register lifetime
+       needs 9 steps (the cover traces of ``make formal-owner-deep`` reach it
+       in step 8), so the bound does not yet cover a lifetime. The unbounded
+       induction is not closed. The old-register and snapshot rows close per
+       entry, ids 5, 13 and 14 were undecided at 144 to 400 s and 35 ids were
+       not run (``make formal-owner-steps``).
    * - Reorder buffer chains and live poison (``make formal``)
      - Bounded to 5 and 6 steps. Live poison is proved on ``gw_replay`` and
        ``gw_sched_delay`` only, the rest in simulation.
@@ -82,11 +103,19 @@ Tests and checks
    * - ``gw_rob``
      - No unit testbench. Its per-bank commit reads and R1 field writes are
        tested at the top level only.
-   * - Reorder buffer chain assertions (``dv/sva/gw_rob_sva.sv``)
-     - Not seen to fire on a planted fault.
-   * - Rename map and mask assertions (``dv/sva/gw_rename_sva.sv``)
-     - The three range checks were not seen to fire on a planted fault, and the
-       full build has not run with these assertions.
+   * - Range checks of ``dv/sva/gw_rename_sva.sv``
+     - Weakness. In the full build ``INT_PREGS`` (256) fills ``preg_t``, so the
+       integer out-of-range terms of ``a_cmt_range``, ``a_spec_range`` and
+       ``a_pre_range`` cannot fail there. They were seen to fire on the small
+       build only (``make sva-faults``).
+   * - Cap controller reference model and top-level cap monitor
+     - Both model the per-thread rules of commit c976330, and the monitor of
+       ``dv/harness/tb_caps.cc`` does not model SETTLE and GUARD. The results
+       of ``test-capctl`` and ``test-top-caps`` are of commit 9c3aac1 on those
+       rules.
+   * - Mutants M38 and M39 (``make mutants-ci``)
+     - Not yet run. They were drawn on commit 0c46b58 for lines of the present
+       per-thread rules.
    * - Lost slots during a mispredict
      - Weakness. With four threads the group is almost always full, so only the
        12 to 14 open cycles per seed of the two-thread runs can show a lost
@@ -129,16 +158,11 @@ Implementation
 
    * - Item
      - Reason
-   * - Placed small engine (``make small-place``)
-     - Fails at WC by -38.2 ps on 60 endpoints, every one from ``i_rst_n``
-       through the reset-gated outputs of ``gw_flush`` and ``gw_rob``. The gate
-       is needed only on the engine's own ports, so the copies that other units
-       read are to lose it, after which ``make gate-reset`` must still pass.
    * - Unit layouts (``make pnr-units``)
-     - Seven of eleven not finished. The detailed route of ``gw_rat`` was
+     - Six of eleven not finished. The detailed route of ``gw_rat`` was
        stopped twice by the out-of-memory killer, ``gw_sched``, ``gw_rob`` and
        ``gw_busy`` were stopped in detailed route to free the machine, and
-       ``gw_freelist``, ``gw_acct`` and ``gw_tsel`` were not started.
+       ``gw_acct`` and ``gw_tsel`` were not finished.
    * - Port budgets (``make port-budgets``)
      - The SDC holds the budgets of commit 7f12961. On commit fd66d05, 39 of
        187 port groups differ by more than 50 ps, and three leave their unit
