@@ -250,7 +250,8 @@ plus the caps at ``MISS_LEVEL``. In per-thread mode the levels move by trials
 of one thread or of every unparked thread, each judged against the reference
 epoch just before it on the commits counted from SETTLE cycles into the epoch,
 and refused when any unparked thread falls below its guard floor. After reset
-and every mode change the trials start joint (:doc:`units/gw_capctl`). ``gw_acct`` holds a thread at the miss caps once its
+and every mode change the trials start joint (:doc:`units/gw_capctl`).
+``gw_acct`` holds a thread at the miss caps once its
 reorder buffer head has been a missed load for more than ``MISS_DELAY``
 cycles, and for ``MISS_HOLD`` cycles after the head moves on. When every
 unparked thread but one is held, that one runs uncapped.
