@@ -75,7 +75,8 @@ and `make coverage`, four at a time, keeps each part's log in `build/ci` and
 ends with the line `N passed, M failed`. `.ci/run` installs the Debian
 packages the flow needs (`ccache`, `gcc-riscv64-unknown-elf`,
 `python3-unicorn`) and calls `make ci`. Outside CI: `make model` (Murphi),
-`make soak`, `make measure-caps`, `make measure-isolation`,
+`make soak`, `make sva-faults`, `make measure-caps-fixed`, `make measure-caps`,
+`make measure-isolation`,
 `make measure-rate-saturated`, `make synth` and `make pnr`.
 
 Spike is not served by the registries these machines reach. The reference
@@ -93,16 +94,17 @@ reset check and top-level runs use the synthesized small-build netlist.
 
 | Target | Specification | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Renames per cycle, one thread, free resources | 4 | 3.999 on each of seeds 1 to 3 (missed) | `make test-top-measure` (measure-1t) | not recorded |
+| Renames per cycle, one thread, free resources | 4 | 4.000 on each of seeds 1 to 3, every structure below its size and cap in every cycle | `make test-top-measure` (measure-1t-free) | b1faceb |
+| The same over the whole of measure-1t | 4 | 3.999 on each of seeds 1 to 3 (missed), 0 slots lost with room for the group | `make test-top-measure` (measure-1t) | b1faceb |
 | The same with P0, P1 and the checkpoints saturated (35% branches) | 4 | 3.967, worst of seeds 1 to 3 (missed) | `make measure-rate-saturated` (measure-1t-35) | not recorded |
 | The same with P0 to P2 saturated (20% branches) | 4 | 3.998, worst of seeds 1 to 3 (missed) | `make measure-rate-saturated` (measure-1t-20) | not recorded |
-| Renames per cycle, four threads, ALU mix, no misses | at least 3.6 | 4.000, worst of seeds 1 to 3 | `make test-top-measure` (measure-4t) | not recorded |
-| Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.00 to 3.01, 967 mispredicts, seeds 1 to 3 | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) | not recorded |
-| Rename slots lost by other threads during a mispredict | 0 | 0 on seeds 1 to 3 (42 window cycles with a free slot) | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) | not recorded |
-| Neighbors' commits with thread 0 in a 300-cycle miss chain | at least 85% | 99.4%, seed 1 | `make test-top-measure` (measure-isolation) | not recorded |
-| The same with the controller acting, per-thread mode | at least 85% | lowest 0.998 (ALU), 0.929 (L2), 0.804 (FP, missed), 0.989 (two), seeds 1 to 3 | `make measure-isolation` | 7b66bc8 |
-| The same, global mode | at least 85% | lowest 0.997, 0.982, 0.998, 0.998, seeds 1 to 3 | `make measure-isolation` | 7b66bc8 |
-| Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes | 5 of 10 on the worst seed (7, 6 and 5 on seeds 1 to 3, missed) | `make measure-caps` | 7b66bc8 (fixed levels 7f12961) |
+| Renames per cycle, four threads, ALU mix, no misses | at least 3.6 | 4.000, worst of seeds 1 to 3 | `make test-top-measure` (measure-4t) | b1faceb |
+| Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.00 to 3.01, seeds 1 to 3 | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) | b1faceb |
+| Rename slots lost by other threads during a mispredict | 0 | 0 on seeds 1 to 3 | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) | b1faceb |
+| Neighbors' commits with thread 0 in a 300-cycle miss chain | at least 85% | 99.3%, seed 1 | `make test-top-measure` (measure-isolation) | b1faceb |
+| The same with the controller acting | at least 85% | not yet measured on the present per-thread rules | `make measure-isolation` | not yet run |
+| Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes | not yet measured on the present per-thread rules | `make measure-caps` | not yet run |
+| Both cap targets with the earlier per-thread rules | as above | 5 of 10 mixes within 3% on the worst seed (missed), isolation lowest 0.804 in per-thread mode (missed) and 0.982 in global mode | `make measure-caps`, `make measure-isolation` | 7b66bc8 |
 | Line coverage of `rtl/` | 90% | 100.0% of 2,320 | `make coverage` | 3530338 |
 | Branch coverage of `rtl/` | 90% | 100.0% of 486 | `make coverage` | 3530338 |
 | Test-plan cover points | every point | 132 of 135, 3 listed in `dv/coverage/known_missed.txt` | `make coverage` | ce16fa1 |
@@ -113,20 +115,23 @@ reset check and top-level runs use the synthesized small-build netlist.
 | --- | --- | --- | --- |
 | Murphi, message model | 554,885 states, no error | `make model` | not recorded |
 | Murphi, cycle model | 322,980 states, no error | `make model` | not recorded |
-| Formal proofs, small build | ownership bounded to 6 steps with 6 of 6 cover points, picker progress and checkpoint holding unbounded (k-induction, k = 1), reorder buffer chains to 5 steps, live poison to 6, unbounded ownership not closed | `make formal` | e1685d1 |
+| Formal proofs, small build | pass in 184 s: ownership bounded to 6 steps at the proof sizes (2 threads, 24 registers per file, 2 checkpoints, a window of 6), short of the 9 steps of a whole register lifetime (reached in step 8 by the cover traces of `make formal-owner-deep`), picker progress and checkpoint holding unbounded (k-induction, k = 1), reorder buffer chains to 5 steps, live poison to 6 | `make formal` | 79dfcf4 |
+| Unbounded ownership at the proof sizes | not closed, old-register and snapshot rows close per entry, ids 5, 13 and 14 undecided at 144 to 400 s, 35 ids not run | `make formal-owner-steps` | 8db2dc4, 174b3b1 |
 | Top-level random runs | 22 runs, 1,055,584 cycles over 22 seeds, all pass | `make test-top-random` | 8a5dd54 |
 | Directed top-level tests | 17 of 17 pass | `make test-top-directed` | ce16fa1 |
 | Cap controller at the top | pass | `make test-top-caps` | 9c3aac1 |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` | not recorded |
-| Mutants | 30 rows: 27 killed, M19 and M31 equivalent by eqy, M01 waived by reasoning | `make mutants-ci` | ce16fa1 |
+| Mutants | 30 rows: 24 killed on ce16fa1, M36 and M37 killed on 5ed02fd, M19 and M31 equivalent by eqy, M01 waived by reasoning, M38 and M39 not yet run | `make mutants-ci` | ce16fa1, 5ed02fd |
+| Assertions on planted faults | baseline passes, 5 of 5 faults fire their assertion (reorder buffer chains, map and pre-selection ranges) | `make sva-faults` | 07b3beb |
 | Soak, 100 seeds of a million cycles | 100 runs, 100,029,399 cycles, 0 failures | `make soak` | 8a5dd54, 665b9e4 |
-| Soak on the present RTL | seeds 1001 to 1008 pass, 8,002,419 cycles, the rest not run | `make soak` | 1624bea |
+| Soak, partial | seeds 1001 to 1008 pass, 8,002,419 cycles, the rest not run | `make soak` | 1624bea |
 | Full-build synthesis and timing before placement | 1,073,917 cells, 60,674 flops, setup +110.5 ps at WC and +1061.8 ps at BC, hold +73.8 and +36.7 ps | `make synth` | fd66d05 |
-| Small engine placed, placement parasitics | 120,567 cells, setup -38.2 ps at WC on 60 endpoints from the reset port (+195.4 ps from a flop) and +873.3 ps at BC, hold met | `make small-place` | fd66d05 |
+| Small engine placed, placement parasitics, reset gated at the engine ports only | 120,120 cells, 8,497 flops, 14,630.7 um2, setup +123.1 ps at WC and +937.5 ps at BC, hold +73.9 and +36.7 ps | `make small-place` | df9fdb6 |
 | Unit layouts to detailed route | 4 of 11 pass every check (gw_csr, gw_replay, gw_flush, gw_capctl), 7 not finished | `make pnr-units`, `make pnr-check` | fd66d05 |
+| gw_freelist layout to detailed route | passes every check, 4,979 cells, setup 568.4 / 767.3 ps and hold 110.0 / 53.8 ps at WC / BC, 0 DRC, 0 unrouted | `make pnr-unit-gw_freelist` | 65d21ae |
 | Top-level runs on the synthesized small netlist | 12 of 12 pass, 93,779 cycles | `make gate-top` | fd66d05 |
 | Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | fd66d05 |
-| CI wall time | 75 minutes (4,507 s), 19 of 19 parts pass, on a clean clone | `bash .ci/run` | ce16fa1 |
+| CI wall time | 75 minutes (4,507 s) on commit ce16fa1, 19 of 19 parts pass, on a clean clone | `bash .ci/run` | ce16fa1 |
 | CI wall time | 4,441 s | `bash .ci/run` | fd66d05 |
 
 Missed targets, unfinished checks and their reasons are listed in
