@@ -119,7 +119,7 @@ reset check and top-level runs use the synthesized small-build netlist.
 | Unbounded ownership at the proof sizes | not closed, old-register and snapshot rows close per entry, ids 5, 13 and 14 undecided at 144 to 400 s, 35 ids not run | `make formal-owner-steps` | 8db2dc4, 174b3b1 |
 | Top-level random runs | 22 runs, 1,055,584 cycles over 22 seeds, all pass | `make test-top-random` | 8a5dd54 |
 | Directed top-level tests | 17 of 17 pass | `make test-top-directed` | ce16fa1 |
-| Cap controller at the top | pass | `make test-top-caps` | 9c3aac1 |
+| Cap controller at the top | pass, on the earlier per-thread rules | `make test-top-caps` | 9c3aac1 |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` | not recorded |
 | Mutants | 30 rows: 24 killed on ce16fa1, M36 and M37 killed on 5ed02fd, M19 and M31 equivalent by eqy, M01 waived by reasoning, M38 and M39 not yet run | `make mutants-ci` | ce16fa1, 5ed02fd |
 | Assertions on planted faults | baseline passes, 5 of 5 faults fire their assertion (reorder buffer chains, map and pre-selection ranges) | `make sva-faults` | 07b3beb |
