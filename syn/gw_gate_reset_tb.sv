@@ -13,7 +13,7 @@ module gw_gate_reset_tb;
   localparam real CLOCK_PERIOD = 2.604;
 
   localparam logic [11:0] ADDR_LEVEL_LOW = 12'h004;
-  localparam logic [11:0] ADDR_UNMAPPED = 12'h038;
+  localparam logic [11:0] ADDR_UNMAPPED = 12'h080;
   localparam logic [11:0] ADDR_ID = 12'h0fc;
   localparam logic [31:0] LEVEL_LOW_RESET = 32'd8;
   localparam logic [31:0] ID_VALUE = 32'h4757_0100;
