@@ -31,15 +31,15 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs -no_clocks]
 # its receivers still need, each plus 100 ps for the wire between the units.
 # A path through a unit is then charged that wire twice. The lines below are
 # written by make port-budgets (syn/port_budgets.tcl) from the engine of commit
-# df9fdb6 and copied here unchanged. The comment above each line names the
+# c2c65c1 and copied here unchanged. The comment above each line names the
 # neighbor that sets the budget and its arrival or required time. Ports
 # without a timed neighbor keep the default.
 switch -- [current_design] {
   gw_flush {
     # engine ports need 651 ps
     set_output_delay -max 752 -clock core_clock [get_ports {o_flush_valid[*]}]
-    # gw_acct, gw_freelist, gw_rat, gw_replay, gw_rob, gw_sched, gw_tsel need 1494 ps
-    set_output_delay -max 1594 -clock core_clock [get_ports {o_flush[*]}]
+    # gw_acct, gw_freelist, gw_rat, gw_replay, gw_rob, gw_sched, gw_tsel need 1492 ps
+    set_output_delay -max 1592 -clock core_clock [get_ports {o_flush[*]}]
     # engine ports need 651 ps
     set_output_delay -max 752 -clock core_clock [get_ports {o_trap_valid[*]}]
     # engine ports need 651 ps
@@ -57,31 +57,31 @@ switch -- [current_design] {
     # from gw_acct at 123 ps
     set_input_delay -max 223 -clock core_clock [get_ports {i_ckpt_owner[*]}]
     # from gw_acct at 120 ps
-    set_input_delay -max 220 -clock core_clock [get_ports {i_seq_next[*]}]
-    # from gw_rob at 728 ps
-    set_input_delay -max 828 -clock core_clock [get_ports {i_trap_req[*]}]
+    set_input_delay -max 221 -clock core_clock [get_ports {i_seq_next[*]}]
+    # from gw_rob at 718 ps
+    set_input_delay -max 818 -clock core_clock [get_ports {i_trap_req[*]}]
     # from gw_acct at 109 ps
     set_input_delay -max 210 -clock core_clock [get_ports {i_ckpt_seq[*]}]
     # from gw_acct at 102 ps
     set_input_delay -max 203 -clock core_clock [get_ports {i_ckpt_ftag[*]}]
-    # from gw_rob at 467 ps
+    # from gw_rob at 466 ps
     set_input_delay -max 567 -clock core_clock [get_ports {i_rob_head_valid[*]}]
-    # from gw_rob at 141 ps
-    set_input_delay -max 242 -clock core_clock [get_ports {i_rob_head_seq[*]}]
-    # from gw_rob at 699 ps
-    set_input_delay -max 800 -clock core_clock [get_ports {i_rob_head_ftag[*]}]
-    # from gw_tsel at 241 ps
-    set_input_delay -max 342 -clock core_clock [get_ports {i_rq_head_valid[*]}]
+    # from gw_rob at 137 ps
+    set_input_delay -max 238 -clock core_clock [get_ports {i_rob_head_seq[*]}]
+    # from gw_rob at 689 ps
+    set_input_delay -max 790 -clock core_clock [get_ports {i_rob_head_ftag[*]}]
+    # from gw_tsel at 275 ps
+    set_input_delay -max 376 -clock core_clock [get_ports {i_rq_head_valid[*]}]
     # from gw_tsel at 133 ps
     set_input_delay -max 233 -clock core_clock [get_ports {i_rq_head_ftag[*]}]
-    # from gw_acct at 374 ps
-    set_input_delay -max 475 -clock core_clock [get_ports {i_thread_empty[*]}]
+    # from gw_acct at 373 ps
+    set_input_delay -max 474 -clock core_clock [get_ports {i_thread_empty[*]}]
     # gw_rat needs 417 ps
     set_output_delay -max 517 -clock core_clock [get_ports {o_restore[*]}]
-    # gw_rob, gw_tsel need 1480 ps
-    set_output_delay -max 1581 -clock core_clock [get_ports {o_flush_pend[*]}]
-    # gw_acct, gw_capctl, gw_tsel need 1516 ps
-    set_output_delay -max 1616 -clock core_clock [get_ports {o_park_active[*]}]
+    # gw_rob, gw_tsel need 1492 ps
+    set_output_delay -max 1592 -clock core_clock [get_ports {o_flush_pend[*]}]
+    # gw_acct, gw_capctl, gw_tsel need 1515 ps
+    set_output_delay -max 1615 -clock core_clock [get_ports {o_park_active[*]}]
     # engine ports need 651 ps
     set_output_delay -max 752 -clock core_clock [get_ports {o_flush_port[*]}]
   }
@@ -94,20 +94,20 @@ switch -- [current_design] {
     set_input_delay -max 751 -clock core_clock [get_ports {i_lsu_valid[*]}]
     # from engine ports at 651 ps
     set_input_delay -max 751 -clock core_clock [get_ports {i_lsu_status[*]}]
-    # from gw_flush at 730 ps
-    set_input_delay -max 831 -clock core_clock [get_ports {i_flush[*]}]
+    # from gw_flush at 693 ps
+    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
     # gw_sched needs 385 ps
     set_output_delay -max 486 -clock core_clock [get_ports {o_phase[*]}]
-    # from gw_sched at 1247 ps
-    set_input_delay -max 1348 -clock core_clock [get_ports {i_load_sel_valid[*]}]
+    # from gw_sched at 1188 ps
+    set_input_delay -max 1289 -clock core_clock [get_ports {i_load_sel_valid[*]}]
     # from gw_sched at 920 ps
-    set_input_delay -max 1021 -clock core_clock [get_ports {i_load_sel_entry[*]}]
-    # from gw_sched at 1508 ps
-    set_input_delay -max 1609 -clock core_clock [get_ports {i_load_sel[*]}]
-    # gw_busy, gw_sched need 618 ps
-    set_output_delay -max 718 -clock core_clock [get_ports {o_clear_mask[*]}]
-    # gw_busy, gw_sched need 845 ps
-    set_output_delay -max 946 -clock core_clock [get_ports {o_cancel_mask[*]}]
+    set_input_delay -max 1020 -clock core_clock [get_ports {i_load_sel_entry[*]}]
+    # from gw_sched at 1449 ps
+    set_input_delay -max 1549 -clock core_clock [get_ports {i_load_sel[*]}]
+    # gw_busy, gw_sched need 642 ps
+    set_output_delay -max 742 -clock core_clock [get_ports {o_clear_mask[*]}]
+    # gw_busy, gw_sched need 854 ps
+    set_output_delay -max 954 -clock core_clock [get_ports {o_cancel_mask[*]}]
     # gw_sched needs 265 ps
     set_output_delay -max 365 -clock core_clock [get_ports {o_load_release_valid[*]}]
     # gw_sched needs 275 ps
@@ -116,8 +116,8 @@ switch -- [current_design] {
     set_output_delay -max 337 -clock core_clock [get_ports {o_load_retry_valid[*]}]
     # gw_sched needs 258 ps
     set_output_delay -max 358 -clock core_clock [get_ports {o_load_retry_entry[*]}]
-    # gw_rob needs 630 ps
-    set_output_delay -max 730 -clock core_clock [get_ports {o_miss[*]}]
+    # gw_rob needs 611 ps
+    set_output_delay -max 711 -clock core_clock [get_ports {o_miss[*]}]
   }
   gw_csr {
     # from engine ports at 651 ps
@@ -137,37 +137,37 @@ switch -- [current_design] {
     # engine ports need 651 ps
     set_output_delay -max 752 -clock core_clock [get_ports {o_prdata[*]}]
     # engine ports need 651 ps
-    set_output_delay -max 752 -clock core_clock [get_ports o_pready]
+    set_output_delay -max 751 -clock core_clock [get_ports o_pready]
     # engine ports need 651 ps
     set_output_delay -max 751 -clock core_clock [get_ports o_pslverr]
     # from gw_rob at 137 ps
     set_input_delay -max 237 -clock core_clock [get_ports {i_commit[*]}]
-    # gw_acct, gw_capctl, gw_tsel need 1429 ps
-    set_output_delay -max 1529 -clock core_clock [get_ports {o_cfg[*]}]
+    # gw_acct, gw_capctl, gw_tsel need 1073 ps
+    set_output_delay -max 1173 -clock core_clock [get_ports {o_cfg[*]}]
     # from gw_capctl at 100 ps
     set_input_delay -max 201 -clock core_clock [get_ports {i_level[*]}]
-    # from gw_acct at 117 ps
-    set_input_delay -max 218 -clock core_clock [get_ports {i_occ[*]}]
-    # from gw_acct at 1252 ps
-    set_input_delay -max 1353 -clock core_clock [get_ports {i_stall[*]}]
+    # from gw_acct at 119 ps
+    set_input_delay -max 219 -clock core_clock [get_ports {i_occ[*]}]
+    # from gw_acct at 1259 ps
+    set_input_delay -max 1360 -clock core_clock [get_ports {i_stall[*]}]
   }
   gw_capctl {
     # from gw_csr at 111 ps
-    set_input_delay -max 212 -clock core_clock [get_ports {i_cfg[*]}]
-    # from gw_flush at 115 ps
-    set_input_delay -max 216 -clock core_clock [get_ports {i_park_active[*]}]
+    set_input_delay -max 211 -clock core_clock [get_ports {i_cfg[*]}]
+    # from gw_flush at 111 ps
+    set_input_delay -max 212 -clock core_clock [get_ports {i_park_active[*]}]
     # from gw_rob at 137 ps
     set_input_delay -max 237 -clock core_clock [get_ports {i_commit[*]}]
-    # gw_csr needs 852 ps
-    set_output_delay -max 952 -clock core_clock [get_ports {o_level[*]}]
+    # gw_csr needs 901 ps
+    set_output_delay -max 1002 -clock core_clock [get_ports {o_level[*]}]
     # gw_acct needs 1732 ps
     set_output_delay -max 1832 -clock core_clock [get_ports {o_cap[*]}]
     # gw_acct needs 1763 ps
     set_output_delay -max 1863 -clock core_clock [get_ports {o_miss_cap[*]}]
   }
   gw_freelist {
-    # from gw_flush at 730 ps
-    set_input_delay -max 831 -clock core_clock [get_ports {i_flush[*]}]
+    # from gw_flush at 693 ps
+    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
     # from gw_rob at 137 ps
     set_input_delay -max 237 -clock core_clock [get_ports {i_commit[*]}]
     # from gw_acct at 1266 ps
@@ -176,7 +176,7 @@ switch -- [current_design] {
     set_input_delay -max 211 -clock core_clock [get_ports {i_ckpt_valid[*]}]
     # from gw_acct at 123 ps
     set_input_delay -max 223 -clock core_clock [get_ports {i_ckpt_owner[*]}]
-    # gw_acct needs 1553 ps
+    # gw_acct needs 1554 ps
     set_output_delay -max 1654 -clock core_clock [get_ports {o_int_pre_valid[*]}]
     # gw_acct needs 658 ps
     set_output_delay -max 758 -clock core_clock [get_ports {o_int_pre[*]}]
@@ -196,24 +196,24 @@ switch -- [current_design] {
     set_input_delay -max 751 -clock core_clock [get_ports i_st_release_thread]
     # from engine ports at 651 ps
     set_input_delay -max 751 -clock core_clock [get_ports {i_st_release_count[*]}]
-    # from gw_rob at 694 ps
-    set_input_delay -max 795 -clock core_clock [get_ports {i_head_missed[*]}]
+    # from gw_rob at 634 ps
+    set_input_delay -max 735 -clock core_clock [get_ports {i_head_missed[*]}]
     # from gw_csr at 111 ps
-    set_input_delay -max 212 -clock core_clock [get_ports {i_cfg[*]}]
-    # from gw_flush at 730 ps
-    set_input_delay -max 831 -clock core_clock [get_ports {i_flush[*]}]
-    # from gw_flush at 115 ps
-    set_input_delay -max 216 -clock core_clock [get_ports {i_park_active[*]}]
-    # from gw_tsel at 251 ps
-    set_input_delay -max 352 -clock core_clock [get_ports {i_head_valid[*]}]
+    set_input_delay -max 211 -clock core_clock [get_ports {i_cfg[*]}]
+    # from gw_flush at 693 ps
+    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
+    # from gw_flush at 111 ps
+    set_input_delay -max 212 -clock core_clock [get_ports {i_park_active[*]}]
+    # from gw_tsel at 275 ps
+    set_input_delay -max 376 -clock core_clock [get_ports {i_head_valid[*]}]
     # from gw_tsel at 142 ps
     set_input_delay -max 243 -clock core_clock [get_ports {i_head_uop[*]}]
-    # from gw_tsel at 305 ps
-    set_input_delay -max 405 -clock core_clock [get_ports {i_prio_order[*]}]
-    # from gw_tsel at 493 ps
-    set_input_delay -max 594 -clock core_clock [get_ports {i_eligible[*]}]
-    # gw_tsel needs 562 ps
-    set_output_delay -max 662 -clock core_clock [get_ports {o_take[*]}]
+    # from gw_tsel at 304 ps
+    set_input_delay -max 404 -clock core_clock [get_ports {i_prio_order[*]}]
+    # from gw_tsel at 543 ps
+    set_input_delay -max 643 -clock core_clock [get_ports {i_eligible[*]}]
+    # gw_tsel needs 605 ps
+    set_output_delay -max 706 -clock core_clock [get_ports {o_take[*]}]
     # gw_busy, gw_freelist, gw_rat, gw_rob need 630 ps
     set_output_delay -max 731 -clock core_clock [get_ports {o_r1[*]}]
     # from gw_freelist at 111 ps
@@ -224,7 +224,7 @@ switch -- [current_design] {
     set_input_delay -max 212 -clock core_clock [get_ports {i_fp_pre_valid[*]}]
     # from gw_freelist at 115 ps
     set_input_delay -max 216 -clock core_clock [get_ports {i_fp_pre[*]}]
-    # from gw_rob at 112 ps
+    # from gw_rob at 113 ps
     set_input_delay -max 213 -clock core_clock [get_ports {i_rob_pre_valid[*]}]
     # from gw_rob at 107 ps
     set_input_delay -max 208 -clock core_clock [get_ports {i_rob_pre_row[*]}]
@@ -234,30 +234,30 @@ switch -- [current_design] {
     set_input_delay -max 201 -clock core_clock [get_ports {i_miss_cap[*]}]
     # from gw_rob at 137 ps
     set_input_delay -max 237 -clock core_clock [get_ports {i_commit[*]}]
-    # from gw_top at 470 ps
-    set_input_delay -max 571 -clock core_clock [get_ports {i_sched_release[*]}]
-    # from gw_top at 461 ps
-    set_input_delay -max 561 -clock core_clock [get_ports {i_sched_kill[*]}]
-    # from gw_rat at 891 ps
-    set_input_delay -max 991 -clock core_clock [get_ports {i_ds_kill[*]}]
-    # gw_flush, gw_freelist need 1948 ps
-    set_output_delay -max 2049 -clock core_clock [get_ports {o_ckpt_valid[*]}]
+    # from gw_top at 434 ps
+    set_input_delay -max 535 -clock core_clock [get_ports {i_sched_release[*]}]
+    # from gw_top at 449 ps
+    set_input_delay -max 550 -clock core_clock [get_ports {i_sched_kill[*]}]
+    # from gw_rat at 894 ps
+    set_input_delay -max 994 -clock core_clock [get_ports {i_ds_kill[*]}]
+    # gw_flush, gw_freelist need 1952 ps
+    set_output_delay -max 2053 -clock core_clock [get_ports {o_ckpt_valid[*]}]
     # gw_flush, gw_freelist need 395 ps
     set_output_delay -max 496 -clock core_clock [get_ports {o_ckpt_owner[*]}]
     # gw_flush needs 275 ps
     set_output_delay -max 376 -clock core_clock [get_ports {o_ckpt_seq[*]}]
     # gw_flush needs 814 ps
     set_output_delay -max 915 -clock core_clock [get_ports {o_ckpt_ftag[*]}]
-    # gw_flush, gw_rob need 1906 ps
-    set_output_delay -max 2006 -clock core_clock [get_ports {o_seq_next[*]}]
-    # gw_csr, gw_tsel need 940 ps
-    set_output_delay -max 1040 -clock core_clock [get_ports {o_occ[*]}]
+    # gw_flush, gw_rob need 1925 ps
+    set_output_delay -max 2025 -clock core_clock [get_ports {o_seq_next[*]}]
+    # gw_csr, gw_tsel need 950 ps
+    set_output_delay -max 1051 -clock core_clock [get_ports {o_occ[*]}]
     # gw_flush needs 76 ps
     set_output_delay -max 176 -clock core_clock [get_ports {o_thread_empty[*]}]
     # gw_tsel needs 46 ps
-    set_output_delay -max 146 -clock core_clock [get_ports {o_cap_fail[*]}]
-    # gw_csr needs 432 ps
-    set_output_delay -max 532 -clock core_clock [get_ports {o_stall[*]}]
+    set_output_delay -max 147 -clock core_clock [get_ports {o_cap_fail[*]}]
+    # gw_csr needs 455 ps
+    set_output_delay -max 556 -clock core_clock [get_ports {o_stall[*]}]
   }
   gw_tsel {
     # from engine ports at 651 ps
@@ -270,40 +270,40 @@ switch -- [current_design] {
     set_output_delay -max 752 -clock core_clock [get_ports {o_fetch_gate[*]}]
     # from engine ports at 651 ps
     set_input_delay -max 751 -clock core_clock [get_ports {i_park[*]}]
-    # gw_acct, gw_flush need 1464 ps
-    set_output_delay -max 1565 -clock core_clock [get_ports {o_head_valid[*]}]
+    # gw_acct, gw_flush need 1463 ps
+    set_output_delay -max 1564 -clock core_clock [get_ports {o_head_valid[*]}]
     # gw_acct, gw_flush need 1716 ps
     set_output_delay -max 1816 -clock core_clock [get_ports {o_head_uop[*]}]
-    # gw_acct needs 1300 ps
+    # gw_acct needs 1299 ps
     set_output_delay -max 1400 -clock core_clock [get_ports {o_prio_order[*]}]
-    # gw_acct needs 1378 ps
-    set_output_delay -max 1478 -clock core_clock [get_ports {o_eligible[*]}]
-    # from gw_acct at 1149 ps
+    # gw_acct needs 1383 ps
+    set_output_delay -max 1484 -clock core_clock [get_ports {o_eligible[*]}]
+    # from gw_acct at 1148 ps
     set_input_delay -max 1249 -clock core_clock [get_ports {i_take[*]}]
     # from gw_acct at 1078 ps
     set_input_delay -max 1178 -clock core_clock [get_ports {i_cap_fail[*]}]
-    # from gw_acct at 117 ps
-    set_input_delay -max 218 -clock core_clock [get_ports {i_sched_occ[*]}]
-    # from gw_rob at 694 ps
-    set_input_delay -max 795 -clock core_clock [get_ports {i_head_missed[*]}]
+    # from gw_acct at 119 ps
+    set_input_delay -max 219 -clock core_clock [get_ports {i_sched_occ[*]}]
+    # from gw_rob at 634 ps
+    set_input_delay -max 735 -clock core_clock [get_ports {i_head_missed[*]}]
     # from gw_csr at 111 ps
-    set_input_delay -max 212 -clock core_clock [get_ports {i_cfg[*]}]
-    # from gw_flush at 730 ps
-    set_input_delay -max 831 -clock core_clock [get_ports {i_flush[*]}]
-    # from gw_flush at 400 ps
-    set_input_delay -max 500 -clock core_clock [get_ports {i_flush_pend[*]}]
-    # from gw_flush at 115 ps
-    set_input_delay -max 216 -clock core_clock [get_ports {i_park_active[*]}]
+    set_input_delay -max 211 -clock core_clock [get_ports {i_cfg[*]}]
+    # from gw_flush at 693 ps
+    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
+    # from gw_flush at 398 ps
+    set_input_delay -max 499 -clock core_clock [get_ports {i_flush_pend[*]}]
+    # from gw_flush at 111 ps
+    set_input_delay -max 212 -clock core_clock [get_ports {i_park_active[*]}]
   }
   gw_rat {
-    # from gw_flush at 730 ps
-    set_input_delay -max 831 -clock core_clock [get_ports {i_flush[*]}]
+    # from gw_flush at 693 ps
+    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
     # from gw_rob at 137 ps
     set_input_delay -max 237 -clock core_clock [get_ports {i_commit[*]}]
     # from gw_acct at 1266 ps
     set_input_delay -max 1367 -clock core_clock [get_ports {i_r1[*]}]
-    # gw_busy, gw_rob, gw_sched need 903 ps
-    set_output_delay -max 1003 -clock core_clock [get_ports {o_ds[*]}]
+    # gw_busy, gw_rob, gw_sched need 949 ps
+    set_output_delay -max 1049 -clock core_clock [get_ports {o_ds[*]}]
     # from gw_flush at 457 ps
     set_input_delay -max 558 -clock core_clock [get_ports {i_restore[*]}]
     # gw_acct needs 657 ps
@@ -316,22 +316,22 @@ switch -- [current_design] {
     set_input_delay -max 751 -clock core_clock [get_ports {i_late[*]}]
     # from gw_acct at 1266 ps
     set_input_delay -max 1367 -clock core_clock [get_ports {i_r1[*]}]
-    # from gw_rat at 902 ps
-    set_input_delay -max 1003 -clock core_clock [get_ports {i_ds[*]}]
-    # gw_sched needs 368 ps
-    set_output_delay -max 468 -clock core_clock [get_ports {o_src_ready[*]}]
-    # gw_sched needs 306 ps
-    set_output_delay -max 407 -clock core_clock [get_ports {o_src_poison[*]}]
-    # from gw_sched at 680 ps
-    set_input_delay -max 781 -clock core_clock [get_ports {i_wake_valid[*]}]
-    # from gw_sched at 676 ps
-    set_input_delay -max 776 -clock core_clock [get_ports {i_wake_tag[*]}]
-    # from gw_sched at 711 ps
-    set_input_delay -max 812 -clock core_clock [get_ports {i_wake_poison[*]}]
-    # from gw_replay at 1376 ps
-    set_input_delay -max 1477 -clock core_clock [get_ports {i_clear_mask[*]}]
-    # from gw_replay at 1346 ps
-    set_input_delay -max 1446 -clock core_clock [get_ports {i_cancel_mask[*]}]
+    # from gw_rat at 912 ps
+    set_input_delay -max 1013 -clock core_clock [get_ports {i_ds[*]}]
+    # gw_sched needs 384 ps
+    set_output_delay -max 485 -clock core_clock [get_ports {o_src_ready[*]}]
+    # gw_sched needs 335 ps
+    set_output_delay -max 435 -clock core_clock [get_ports {o_src_poison[*]}]
+    # from gw_sched at 662 ps
+    set_input_delay -max 762 -clock core_clock [get_ports {i_wake_valid[*]}]
+    # from gw_sched at 670 ps
+    set_input_delay -max 770 -clock core_clock [get_ports {i_wake_tag[*]}]
+    # from gw_sched at 698 ps
+    set_input_delay -max 799 -clock core_clock [get_ports {i_wake_poison[*]}]
+    # from gw_replay at 1318 ps
+    set_input_delay -max 1419 -clock core_clock [get_ports {i_clear_mask[*]}]
+    # from gw_replay at 1311 ps
+    set_input_delay -max 1411 -clock core_clock [get_ports {i_cancel_mask[*]}]
     # from gw_replay at 133 ps
     set_input_delay -max 234 -clock core_clock [get_ports {i_slot_live[*]}]
     # from gw_freelist at 102 ps
@@ -348,52 +348,52 @@ switch -- [current_design] {
     set_input_delay -max 751 -clock core_clock [get_ports {i_late_valid[*]}]
     # from engine ports at 651 ps
     set_input_delay -max 751 -clock core_clock [get_ports {i_late[*]}]
-    # gw_flush needs 1725 ps
-    set_output_delay -max 1825 -clock core_clock [get_ports {o_head_valid[*]}]
-    # from gw_flush at 730 ps
-    set_input_delay -max 831 -clock core_clock [get_ports {i_flush[*]}]
-    # from gw_flush at 400 ps
-    set_input_delay -max 500 -clock core_clock [get_ports {i_flush_pend[*]}]
+    # gw_flush needs 1712 ps
+    set_output_delay -max 1812 -clock core_clock [get_ports {o_head_valid[*]}]
+    # from gw_flush at 693 ps
+    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
+    # from gw_flush at 398 ps
+    set_input_delay -max 499 -clock core_clock [get_ports {i_flush_pend[*]}]
     # from gw_acct at 1266 ps
     set_input_delay -max 1367 -clock core_clock [get_ports {i_r1[*]}]
     # gw_acct needs 1565 ps
-    set_output_delay -max 1666 -clock core_clock [get_ports {o_pre_valid[*]}]
-    # gw_acct needs 767 ps
-    set_output_delay -max 868 -clock core_clock [get_ports {o_pre_row[*]}]
+    set_output_delay -max 1665 -clock core_clock [get_ports {o_pre_valid[*]}]
+    # gw_acct needs 765 ps
+    set_output_delay -max 866 -clock core_clock [get_ports {o_pre_row[*]}]
     # from gw_acct at 120 ps
-    set_input_delay -max 220 -clock core_clock [get_ports {i_seq_next[*]}]
-    # from gw_rat at 902 ps
-    set_input_delay -max 1003 -clock core_clock [get_ports {i_ds[*]}]
-    # from gw_replay at 1402 ps
-    set_input_delay -max 1502 -clock core_clock [get_ports {i_miss[*]}]
-    # engine ports, gw_acct, gw_capctl, gw_csr, gw_freelist, gw_rat, gw_top need 1442 ps
-    set_output_delay -max 1542 -clock core_clock [get_ports {o_commit[*]}]
+    set_input_delay -max 221 -clock core_clock [get_ports {i_seq_next[*]}]
+    # from gw_rat at 912 ps
+    set_input_delay -max 1013 -clock core_clock [get_ports {i_ds[*]}]
+    # from gw_replay at 1348 ps
+    set_input_delay -max 1449 -clock core_clock [get_ports {i_miss[*]}]
+    # engine ports, gw_acct, gw_capctl, gw_csr, gw_freelist, gw_rat, gw_top need 1036 ps
+    set_output_delay -max 1136 -clock core_clock [get_ports {o_commit[*]}]
     # gw_flush needs 49 ps
     set_output_delay -max 150 -clock core_clock [get_ports {o_trap_req[*]}]
     # gw_acct, gw_tsel need 728 ps
     set_output_delay -max 828 -clock core_clock [get_ports {o_head_missed[*]}]
-    # gw_flush needs 1657 ps
-    set_output_delay -max 1758 -clock core_clock [get_ports {o_head_seq[*]}]
+    # gw_flush needs 1653 ps
+    set_output_delay -max 1754 -clock core_clock [get_ports {o_head_seq[*]}]
     # gw_flush needs 850 ps
     set_output_delay -max 950 -clock core_clock [get_ports {o_head_ftag[*]}]
   }
   gw_sched {
-    # from gw_flush at 730 ps
-    set_input_delay -max 831 -clock core_clock [get_ports {i_flush[*]}]
-    # from gw_rat at 902 ps
-    set_input_delay -max 1003 -clock core_clock [get_ports {i_ds[*]}]
-    # from gw_busy at 1859 ps
-    set_input_delay -max 1960 -clock core_clock [get_ports {i_src_ready[*]}]
-    # from gw_busy at 1887 ps
-    set_input_delay -max 1987 -clock core_clock [get_ports {i_src_poison[*]}]
+    # from gw_flush at 693 ps
+    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
+    # from gw_rat at 912 ps
+    set_input_delay -max 1013 -clock core_clock [get_ports {i_ds[*]}]
+    # from gw_busy at 1824 ps
+    set_input_delay -max 1924 -clock core_clock [get_ports {i_src_ready[*]}]
+    # from gw_busy at 1851 ps
+    set_input_delay -max 1952 -clock core_clock [get_ports {i_src_poison[*]}]
     # from engine ports at 651 ps
     set_input_delay -max 751 -clock core_clock [get_ports i_div_busy]
     # from engine ports at 651 ps
     set_input_delay -max 751 -clock core_clock [get_ports i_fdiv_busy]
-    # from gw_replay at 1376 ps
-    set_input_delay -max 1477 -clock core_clock [get_ports {i_clear_mask[*]}]
-    # from gw_replay at 1346 ps
-    set_input_delay -max 1446 -clock core_clock [get_ports {i_cancel_mask[*]}]
+    # from gw_replay at 1318 ps
+    set_input_delay -max 1419 -clock core_clock [get_ports {i_clear_mask[*]}]
+    # from gw_replay at 1311 ps
+    set_input_delay -max 1411 -clock core_clock [get_ports {i_cancel_mask[*]}]
     # from gw_replay at 133 ps
     set_input_delay -max 234 -clock core_clock [get_ports {i_slot_live[*]}]
     # engine ports need 651 ps
@@ -412,20 +412,20 @@ switch -- [current_design] {
     set_output_delay -max 239 -clock core_clock [get_ports {o_load_sel_entry[*]}]
     # gw_replay needs 593 ps
     set_output_delay -max 693 -clock core_clock [get_ports {o_load_sel[*]}]
-    # gw_busy needs 765 ps
-    set_output_delay -max 865 -clock core_clock [get_ports {o_wake_valid[*]}]
-    # gw_busy needs 820 ps
-    set_output_delay -max 921 -clock core_clock [get_ports {o_wake_tag[*]}]
-    # gw_busy needs 848 ps
-    set_output_delay -max 949 -clock core_clock [get_ports {o_wake_poison[*]}]
-    # from gw_replay at 1280 ps
-    set_input_delay -max 1380 -clock core_clock [get_ports {i_load_release_valid[*]}]
-    # from gw_replay at 1321 ps
-    set_input_delay -max 1422 -clock core_clock [get_ports {i_load_release_entry[*]}]
-    # from gw_replay at 1315 ps
-    set_input_delay -max 1415 -clock core_clock [get_ports {i_load_retry_valid[*]}]
-    # from gw_replay at 1360 ps
-    set_input_delay -max 1461 -clock core_clock [get_ports {i_load_retry_entry[*]}]
+    # gw_busy needs 773 ps
+    set_output_delay -max 873 -clock core_clock [get_ports {o_wake_valid[*]}]
+    # gw_busy needs 828 ps
+    set_output_delay -max 929 -clock core_clock [get_ports {o_wake_tag[*]}]
+    # gw_busy needs 856 ps
+    set_output_delay -max 957 -clock core_clock [get_ports {o_wake_poison[*]}]
+    # from gw_replay at 1228 ps
+    set_input_delay -max 1328 -clock core_clock [get_ports {i_load_release_valid[*]}]
+    # from gw_replay at 1269 ps
+    set_input_delay -max 1370 -clock core_clock [get_ports {i_load_release_entry[*]}]
+    # from gw_replay at 1255 ps
+    set_input_delay -max 1356 -clock core_clock [get_ports {i_load_retry_valid[*]}]
+    # from gw_replay at 1301 ps
+    set_input_delay -max 1401 -clock core_clock [get_ports {i_load_retry_entry[*]}]
     # gw_acct needs 746 ps
     set_output_delay -max 846 -clock core_clock [get_ports {o_release[*]}]
     # gw_acct needs 746 ps
