@@ -151,136 +151,96 @@ Item                                       Result                               
 Full build, cells, flops, area             1,073,917, 60,674, 122,708 um2            ``make synth``        fd66d05
 Full build, worst setup, WC / BC           +110.5 / +1061.8 ps, no failing endpoint  ``make synth``        fd66d05
 Full build, worst hold, WC / BC            +73.8 / +36.7 ps                          ``make synth``        fd66d05
-Small build, cells, flops, area            130,068, 8,679, 15,347 um2                ``make small-sta``    fd66d05
-Small build, worst setup, WC / BC          +435.4 / +1097.9 ps, no failing endpoint  ``make small-sta``    fd66d05
-Small build, worst hold, WC / BC           +73.8 / +36.7 ps                          ``make small-sta``    fd66d05
 Small build placed, cells, flops, area     120,120, 8,497, 14,630.7 um2              ``make small-place``  df9fdb6
 Small build placed, worst setup, WC / BC   +123.1 / +937.5 ps, 0 failing endpoints   ``make small-place``  df9fdb6
 Small build placed, worst hold, WC / BC    +73.9 / +36.7 ps                          ``make small-place``  df9fdb6
-Unit layouts passing every check           4 of 11 (gw_csr, gw_replay, gw_flush,     ``make pnr-units``,   fd66d05
-                                           gw_capctl), see below                     ``make pnr-check``
-Reset from X on the small netlist          pass, 195 checks, 0 errors                ``make gate-reset``   fd66d05
-Top-level runs on the small netlist        12 of 12 pass, 93,779 cycles              ``make gate-top``     fd66d05
+Unit layouts passing every check           5 of 11 with the logic of the present     ``make pnr-units``,   see below
+                                           RTL, gw_csr on an earlier RTL             ``make pnr-check``
+Reset from X on the small netlist          pass, 195 checks, 0 errors                ``make gate-reset``   c2c65c1
+Top-level runs on the small netlist        12 of 12 pass, 93,779 cycles              ``make gate-top``     df9fdb6
 =========================================  ========================================  ====================  ========
 
-Commit fd66d05 names the RTL and SDC of each run. The unit layouts of gw_csr
-and gw_replay ran on commit 86c31cd and those of gw_flush and gw_capctl on
-commit cebc706, both with that RTL and SDC.
+The full-build figures are of the RTL of commit fd66d05. ``make synth`` was
+not completed on the present RTL (see :doc:`known_issues`). The units whose
+RTL changed since then and that were synthesized again are in the table
+below.
 
 Full build
 ~~~~~~~~~~
 
-=============  =========  ======  ==========  ===============  ============
-Unit           Cells      Flops   Area (um2)  Setup WC / BC    Hold WC / BC
-=============  =========  ======  ==========  ===============  ============
-gw_rob         253,368    14,058  28,471      110.5 / 1266.7   99.8 / 49.4
-gw_sched       222,445    11,903  26,063      288.0 / 1319.8   96.0 / 47.7
-gw_rat         210,674    13,432  23,893      461.6 / 1571.2   73.8 / 36.7
-gw_busy        162,654    4,917   17,902      513.7 / 1454.4   126.2 / 61.9
-gw_freelist    102,170    9,480   12,392      266.9 / 1470.6   103.5 / 51.5
-gw_acct        47,507     1,827   5,235       525.4 / 1380.2   104.8 / 52.9
-gw_tsel        41,194     2,874   4,691       624.5 / 1642.2   96.2 / 47.7
-gw_capctl      17,398     587     2,064       755.2 / 1712.2   102.6 / 50.5
-gw_csr         6,410      893     873         651.5 / 1659.6   99.5 / 49.1
-gw_flush       5,542      312     591         1482.9 / 1727.9  110.8 / 54.9
-gw_replay      4,555      391     534         573.6 / 1476.4   103.2 / 50.9
-output ports   0          0       0           810.3 / 1061.8   144.0 / 97.3
-=============  =========  ======  ==========  ===============  ============
+=============  =========  ======  ==========  ===============  ============  =========
+Unit           Cells      Flops   Area (um2)  Setup WC / BC    Hold WC / BC  Commit
+=============  =========  ======  ==========  ===============  ============  =========
+gw_rob         253,368    14,058  28,471      110.5 / 1266.7   99.8 / 49.4   fd66d05
+gw_sched       222,445    11,903  26,063      288.0 / 1319.8   96.0 / 47.7   fd66d05
+gw_rat         210,674    13,432  23,893      461.6 / 1571.2   73.8 / 36.7   fd66d05
+gw_busy        162,654    4,917   17,902      513.7 / 1454.4   126.2 / 61.9  fd66d05
+gw_freelist    102,170    9,480   12,392      266.9 / 1470.6   103.5 / 51.5  fd66d05
+gw_acct        47,507     1,827   5,235       199.9 / 503.5    109.7 / 54.3  2dfd967
+gw_tsel        41,194     2,874   4,691       529.7 / 576.4    96.2 / 47.7   2dfd967
+gw_capctl      27,361     1,480   3,159       637.9 / 694.2    99.3 / 49.1   2dfd967
+gw_csr         6,685      946     911         547.3 / 830.6    99.5 / 49.1   2dfd967
+gw_flush       5,457      312     588         279.1 / 363.9    107.1 / 52.4  2dfd967
+gw_replay      4,555      391     534         106.6 / 493.6    103.2 / 50.9  2dfd967
+=============  =========  ======  ==========  ===============  ============  =========
 
-Slacks are in ps, from ``make synth`` on the RTL of commit fd66d05. The worst
-path runs from the flush restore of gw_flush (``o_restore``) through gw_replay
-into the miss marks of gw_rob (``missed_r``), 62 logic levels and 2,472 ps.
-The R1 grant of gw_acct (``held_r``) reaches the allocation masks of
-gw_freelist with +266.9 ps, and the sequence number of gw_acct
-(``o_seq_next``) the row pre-selection of gw_rob with +268.0 ps. The ALU
-wakeup and select loop of gw_sched closes in one cycle. At BC the worst setup
-path runs from ``i_paddr`` to ``o_prdata``. The worst hold path at both corners
-is the direct ``ds_nxt`` to ``o_ds`` path of gw_rat. Wire load is not counted
-before placement, and the full build is not placed.
+Slacks are in ps. The rows of commit fd66d05 are from ``make synth``, where
+each unit is timed inside the whole engine. The rows of commit 2dfd967 are
+from ``make synth-unit-UNIT`` and ``make synth-unit-sta-UNIT``, each unit its
+own top under the port budgets of ``syn/constraint.sdc``, so a path through a
+unit is charged the budgets of both neighbors. In the whole engine of fd66d05
+the worst path runs from the flush restore of gw_flush (``o_restore``) through
+gw_replay into the miss marks of gw_rob (``missed_r``), 62 logic levels and
+2,472 ps, and the ALU wakeup and select loop of gw_sched closes in one cycle.
+Wire load is not counted before placement, and the full build is not placed.
+``synth-unit-gw_sched`` and ``synth-unit-gw_rob`` need about 4.7 GB and 5.4 GB.
 
-The area lies in the read and write ports of the shared tables that every
-rename slot, wakeup bus and commit slot reaches in one cycle: the dispatch
-lookups and table update of gw_busy, the issue read-out, wakeup compare and
-age matrix of gw_sched, the claim, completion and commit ports of gw_rob, and
-the snapshot ports of gw_rat. gw_rob holds owner and sequence number in
-vectors of their own and the other fields in an array of exactly
-``ROB_ENTRIES`` words, because Yosys merged a single array into one wide read
-port rounded up to 256 words. The longest unit run is ``synth-unit-gw_sched``
-(6,923 s, 4.7 GB), the largest ``synth-unit-gw_rob`` (4,672 s, 5.4 GB).
+Small build placed
+~~~~~~~~~~~~~~~~~~
 
-Small build
-~~~~~~~~~~~
-
-=============  =======  =====  ==========  ================  ===============
-Unit           Cells    Flops  Area (um2)  Setup WC / BC     Setup WC placed
-=============  =======  =====  ==========  ================  ===============
-gw_acct        15,045   628    1,699.1     625.5 / 1505.5    5.0
-gw_busy        17,527   517    1,896.2     741.7 / 1521.1    46.3
-gw_capctl      11,092   381    1,304.1     954.0 / 1811.9    -11.1
-gw_csr         3,911    555    526.2       923.0 / 1742.0    120.6
-gw_flush       1,540    220    207.6       1603.8 / 1783.3   1271.9
-gw_freelist    5,420    384    656.4       733.9 / 1708.9    -38.2
-gw_rat         15,230   1,566  1,933.8     896.1 / 1788.0    54.8
-gw_replay      2,403    278    303.1       828.2 / 1561.7    343.6
-gw_rob         19,959   1,121  2,239.9     640.3 / 1473.3    36.3
-gw_sched       20,983   1,724  2,622.0     435.4 / 1376.1    63.7
-gw_tsel        16,756   1,305  1,936.6     887.7 / 1697.7    -15.6
-=============  =======  =====  ==========  ================  ===============
-
-Cells, flops, area and the first slacks are from ``make small-sta``, the last
-column from ``make small-place-sta``, both on the RTL of commit fd66d05. Slacks
-are in ps. gw_freelist and gw_sched are dissolved by synthesis and counted
-through their parts, and the 202 cells of gw_top itself are the release and
-kill counts of gw_sched. Before placement the worst path starts at the head
-sequence number of gw_rob and runs through the trap decision of gw_flush,
-the cancel mask of gw_replay and the poison lookup of gw_busy into the wakeup
-poison flops of gw_sched (44 logic levels).
-
-After placement every failing path starts at ``i_rst_n``. gw_flush gates its
-flush, flush-pending, restore, trap and parked outputs with the reset, and
-gw_rob its commit valids, so the reset, which arrives 651 ps into the cycle,
-continues from those outputs like a flush or a commit.
-
-==========  ======  =========  ===================================
-Slack (ps)  Levels  Endpoints  End point
-==========  ======  =========  ===================================
--38.2       29      7          ``u_freelist.u_fp/o_pre[*]``
--15.6       27      48         ``u_tsel/rq_uop_r[*]``
--11.1       30      3          ``u_capctl/trial_level_r[*]``
--2.9        28      1          ``u_freelist.u_fp/o_pre_valid[*]``
--0.2        26      1          ``u_tsel/o_head_uop[*]``
-==========  ======  =========  ===================================
-
-The worst path leaves gw_flush on ``o_flush_pend`` and passes the head
-selection of gw_tsel and the R1 grant of gw_acct into the FP free-list
-pre-selection. From a flop the worst path runs from ``o_restore`` of gw_flush
-through the cancel mask and poison lookup into the wakeup of gw_sched
-(+195.4 ps), followed by the R1 grant into the FP free list (+269.4 ps).
+``make small-place`` places and resizes the whole small engine and times it
+with placement parasitics. gw_flush drives its flush, flush-pending and
+restore commands and gw_rob its commit valids without a reset term, because
+every unit that reads them is in reset in the same cycle. Only the engine's
+own ports (flush, trap, parked and commit valids) are gated with ``i_rst_n``,
+so the reset input, which arrives 651 ps into the cycle, does not run on
+through the head selection and the R1 grant. No endpoint fails at either
+corner. The worst path (38 logic levels) starts at the head sequence number
+of gw_rob and runs through gw_flush, the cancel mask of gw_replay and gw_busy
+into the wakeup poison flops of gw_sched. The port budgets of
+``syn/constraint.sdc`` were derived from the small build of commit c2c65c1
+(``make port-budgets``).
 
 Unit layouts
 ~~~~~~~~~~~~
 
 Each unit of the small build is the top of its own run, with its ports as pins
 and the budgets of the SDC. A unit is laid out with ``make pnr-unit-UNIT`` and
-checked with ``make -o pnr-unit-UNIT pnr-check PNR_UNITS=UNIT``. Slacks are
-taken after extraction from the routed wires with propagated clocks. Cells
-after route include clock, hold and tap cells.
+checked with ``make -o pnr-unit-UNIT pnr-check PNR_UNITS=UNIT`` against the
+SDC of commit 2dfd967. Slacks are taken after extraction from the routed wires
+with propagated clocks. Cells after route include clock, hold and tap cells.
 
 ===========  =======  ===========  ==============  ============  =========
-Unit         Cells    Area (um2)   Setup WC / BC   Hold WC / BC  Commit
+Unit         Cells    Area (um2)   Setup WC / BC   Hold WC / BC  RTL
 ===========  =======  ===========  ==============  ============  =========
-gw_csr       4,214    569.2        293.0 / 725.1   110.2 / 54.2  86c31cd
-gw_replay    2,479    323.3        119.9 / 490.6   104.1 / 51.5  86c31cd
-gw_flush     2,036    250.9        89.1 / 251.0    100.7 / 50.4  cebc706
-gw_capctl    10,968   1,328.0      483.7 / 618.6   109.0 / 50.3  cebc706
 gw_freelist  4,979    642.0        568.4 / 767.3   110.0 / 53.8  65d21ae
+gw_acct      14,601   1,719.2      32.0 / 397.2    126.1 / 61.0  65d21ae
+gw_capctl    14,598   1,850.6      443.5 / 582.7   103.0 / 48.1  aecee5a
+gw_flush     2,048    251.9        133.4 / 302.8   105.3 / 50.6  aecee5a
+gw_replay    2,479    323.3        119.9 / 490.6   104.1 / 51.5  86c31cd
+gw_csr       4,214    569.2        293.0 / 725.1   110.2 / 54.2  86c31cd
 ===========  =======  ===========  ==============  ============  =========
 
-Each unit of the table has every net routed and no router DRC violation, and
-passes ``make pnr-check``. The other units did not finish (see
+Every unit of the table has every net routed and no router DRC violation, and
+passes ``make pnr-check``. The logic of gw_freelist, gw_acct and gw_replay is
+the same in the present RTL (gw_pkg only gains configuration fields that they
+do not read). gw_csr was laid out before the SETTLE and GUARD registers were
+added and was not laid out again. The layouts of gw_freelist and gw_acct used
+the budgets of an earlier SDC, tighter than the present lines by at most 31 ps
+and 116 ps, and the layouts of gw_flush and gw_capctl those of commit 6427690.
+gw_tsel was stopped in detailed route (+419.5 ps at WC after global route).
+gw_rat, gw_rob, gw_busy and gw_sched were not laid out on this RTL (see
 :doc:`known_issues`).
-After global route the worst setup slack at WC was +438.7 ps in gw_rat,
-+150.6 ps in gw_sched, +33.5 ps in gw_rob and +9.0 ps in gw_busy.
 
 Gate-level checks
 -----------------
@@ -299,7 +259,7 @@ Reset, 4 cycles    every control output (``o_dec_ready``, ``o_iss_valid``,
 Idle, 20 cycles    every control output is known, ``o_dec_ready`` is high on
                    every slot, the valid outputs and ``o_parked`` are low
 APB reads          ``ID`` reads 0x47570100 and ``LEVEL_LOW`` 8 with
-                   ``o_pready`` high and ``o_pslverr`` low, offset 0x038
+                   ``o_pready`` high and ``o_pslverr`` low, offset 0x080
                    completes with ``o_pslverr`` high and reads zero
 Park of thread 0   a flush on thread 0 only, ``o_parked[0]`` high within 16
                    cycles with its decode ready low, and low within two
@@ -330,6 +290,6 @@ assertions read them, so the register ownership check is turned off in the
 gate build (``--skip-check ownership``). The RTL assertions are not part of
 the netlist, and Verilator runs it with two states. Every other check of the
 harness and reference model runs as on the RTL, and the known-failing list is
-not read. On the netlist of commit fd66d05 the twelve runs of ``make
+not read. On the netlist of commit df9fdb6 the twelve runs of ``make
 test-top-small`` pass and each ends on the same cycle, with the same counts of
 commits, issues, replays and events, as on the RTL.
