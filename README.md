@@ -125,12 +125,11 @@ reset check and top-level runs use the synthesized small-build netlist.
 | Assertions on planted faults | baseline passes, 5 of 5 faults fire their assertion (reorder buffer chains, map and pre-selection ranges) | `make sva-faults` | 07b3beb |
 | Soak, 100 seeds of a million cycles | 100 runs, 100,029,399 cycles, 0 failures | `make soak` | 8a5dd54, 665b9e4 |
 | Soak, partial | seeds 1001 to 1008 pass, 8,002,419 cycles, the rest not run | `make soak` | 1624bea |
-| Full-build synthesis and timing before placement | 1,073,917 cells, 60,674 flops, setup +110.5 ps at WC and +1061.8 ps at BC, hold +73.8 and +36.7 ps | `make synth` | fd66d05 |
+| Full-build synthesis and timing before placement | 1,073,917 cells, 60,674 flops, setup +110.5 ps at WC and +1061.8 ps at BC, hold +73.8 and +36.7 ps (not completed on the present RTL) | `make synth` | fd66d05 |
 | Small engine placed, placement parasitics, reset gated at the engine ports only | 120,120 cells, 8,497 flops, 14,630.7 um2, setup +123.1 ps at WC and +937.5 ps at BC, hold +73.9 and +36.7 ps | `make small-place` | df9fdb6 |
-| Unit layouts to detailed route | 4 of 11 pass every check (gw_csr, gw_replay, gw_flush, gw_capctl), 7 not finished | `make pnr-units`, `make pnr-check` | fd66d05 |
-| gw_freelist layout to detailed route | passes every check, 4,979 cells, setup 568.4 / 767.3 ps and hold 110.0 / 53.8 ps at WC / BC, 0 DRC, 0 unrouted | `make pnr-unit-gw_freelist` | 65d21ae |
-| Top-level runs on the synthesized small netlist | 12 of 12 pass, 93,779 cycles | `make gate-top` | fd66d05 |
-| Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | fd66d05 |
+| Unit layouts to detailed route | 5 of 11 pass every check with the logic of the present RTL (gw_freelist, gw_acct, gw_capctl, gw_flush, gw_replay), gw_csr on an earlier RTL, gw_tsel, gw_rat, gw_rob, gw_busy and gw_sched not finished | `make pnr-units`, `make pnr-check` | 65d21ae to aecee5a, see `doc/implementation.rst` |
+| Top-level runs on the synthesized small netlist | 12 of 12 pass, 93,779 cycles | `make gate-top` | df9fdb6 |
+| Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | c2c65c1 |
 | CI wall time | 75 minutes (4,507 s) on commit ce16fa1, 19 of 19 parts pass, on a clean clone | `bash .ci/run` | ce16fa1 |
 | CI wall time | 4,441 s | `bash .ci/run` | fd66d05 |
 
