@@ -159,23 +159,19 @@ Implementation
    * - Item
      - Reason
    * - Unit layouts (``make pnr-units``)
-     - Six of eleven not finished. The detailed route of ``gw_rat`` was
-       stopped twice by the out-of-memory killer, ``gw_sched``, ``gw_rob`` and
-       ``gw_busy`` were stopped in detailed route to free the machine, and
-       ``gw_acct`` and ``gw_tsel`` were not finished.
-   * - Port budgets (``make port-budgets``)
-     - The SDC holds the budgets of commit 7f12961. On commit fd66d05, 39 of
-       187 port groups differ by more than 50 ps, and three leave their unit
-       less of the cycle (``o_flush_pend`` of gw_flush by 59 ps, ``o_eligible``
-       and ``i_cap_fail`` of gw_tsel by 74 and 96 ps).
-   * - Output and input budgets
-     - Weakness. Output budgets are required against the ideal clock, so a
-       unit's own insertion delay (185 ps in gw_rob) is charged to them, and
-       input budgets leave out the driver's insertion delay.
-   * - ``gw_acct`` as its own top (``make synth-unit-sta-gw_acct``)
-     - Fails by -269.3 ps (commit 0a13714), because the SDC gives each side of
-       a unit a quarter cycle. In the engine both ends are flops and the path
-       passes.
+     - Not finished for ``gw_tsel`` (stopped in detailed route at 80%,
+       +419.5 ps after global route), ``gw_rat``, ``gw_rob``, ``gw_busy`` and
+       ``gw_sched``, and ``gw_csr`` was laid out only before its SETTLE and
+       GUARD registers. The large units need one to two hours of detailed
+       route each and up to 18 GB, and did not fit beside the other runs.
+   * - Full build on the present RTL (``make synth``)
+     - Not completed. ``synth-unit-gw_sched`` and ``synth-unit-gw_rob`` were
+       stopped by the out-of-memory killer in ABC while layouts ran, and
+       ``gw_rat``, ``gw_busy``, ``gw_freelist`` and the whole-engine timing
+       were not run. The whole-engine figures are of commit fd66d05.
+   * - Gate-level top-level runs on the present RTL (``make gate-top``)
+     - Last passed on the netlist of commit df9fdb6. Not rerun on a netlist
+       with the present cap controller and its reference model.
    * - Full build (``make synth``)
      - Not placed. Its slack of +110.5 ps at WC leaves out wire load.
    * - Size of the full build (``make synth``)
