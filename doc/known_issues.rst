@@ -164,6 +164,10 @@ Implementation
        ``gw_sched``, and ``gw_csr`` was laid out only before its SETTLE and
        GUARD registers. The large units need one to two hours of detailed
        route each and up to 18 GB, and did not fit beside the other runs.
+   * - Output and input budgets
+     - Weakness. Output budgets are required against the ideal clock, so a
+       unit's own insertion delay (185 ps in gw_rob) is charged to them, and
+       input budgets leave out the driver's insertion delay.
    * - Full build on the present RTL (``make synth``)
      - Not completed. ``synth-unit-gw_sched`` and ``synth-unit-gw_rob`` were
        stopped by the out-of-memory killer in ABC while layouts ran, and
