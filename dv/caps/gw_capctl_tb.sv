@@ -5,7 +5,7 @@ module gw_capctl_tb;
   localparam int MAX_REPORTS = 12;
   localparam int LEVEL_MAX = 2 ** LEVEL_W - 1;
 
-  // LEVEL_INIT after reset as the level field carries it (the small build truncates 40)
+  // LEVEL_INIT after reset as the level field carries it
   localparam int RESET_LEVEL = int'(level_t'(40));
 
   logic                                     clk;
@@ -39,11 +39,11 @@ module gw_capctl_tb;
   csr_cfg_t earlier_cfg;
   logic [NUM_THREADS-1:0] previous_park;
   logic [NUM_THREADS-1:0] earlier_park;
-  int previous_commits;
-  int earlier_commits;
+  int previous_commits[NUM_THREADS];
+  int earlier_commits[NUM_THREADS];
   ref_random rng;
 
-  int commits;
+  int commits[NUM_THREADS];
   longint unsigned cycle_count;
   bit reset_edge;
   string test_name;
@@ -130,25 +130,38 @@ module gw_capctl_tb;
 
   // stimulus
 
-  task automatic drive_commits(int count);
+  // each thread's commits go to random slots, the other slots carry random invalid content
+  task automatic drive_commits();
     logic [COMMIT_WIDTH-1:0] used;
     used = '0;
     for (int c = 0; c < COMMIT_WIDTH; c++) begin
       commit[c] = commit_t'({rng.next(), rng.next(), rng.next()});
       commit[c].valid = 1'b0;
     end
-    for (int n = 0; n < count; n++) begin
-      int slot;
-      slot = rng.below(COMMIT_WIDTH);
-      while (used[slot]) slot = (slot + 1) % COMMIT_WIDTH;
-      used[slot] = 1'b1;
-      commit[slot].valid = 1'b1;
-      commit[slot].thread = thread_t'(rng.below(NUM_THREADS));
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int n = 0; n < commits[t]; n++) begin
+        int slot;
+        slot = rng.below(COMMIT_WIDTH);
+        while (used[slot]) slot = (slot + 1) % COMMIT_WIDTH;
+        used[slot] = 1'b1;
+        commit[slot].valid = 1'b1;
+        commit[slot].thread = thread_t'(t);
+      end
     end
   endtask
 
+  function automatic void no_commits();
+    for (int t = 0; t < NUM_THREADS; t++) commits[t] = 0;
+  endfunction
+
+  // up to a full commit width over random threads
+  function automatic void random_commits(int number);
+    no_commits();
+    for (int n = 0; n < number && n < COMMIT_WIDTH; n++) commits[rng.below(NUM_THREADS)]++;
+  endfunction
+
   task automatic cycle();
-    drive_commits(commits);
+    drive_commits();
     reset_edge = !rst_n;
     if (keep_previous) begin
       earlier = previous;
@@ -167,49 +180,104 @@ module gw_capctl_tb;
   endtask
 
   task automatic idle(int cycles);
-    commits = 0;
+    no_commits();
     repeat (cycles) cycle();
   endtask
 
-  // the register block resets MODE and LEVEL_INIT, and the unit sees those values while in reset
+  // the register block resets MODE, LEVEL_INIT, SETTLE and GUARD, and the unit sees those values in reset
   task automatic do_reset(int cycles);
     csr_cfg_t kept;
     kept = cfg;
     cfg.mode = CAP_MODE_THREAD;
     cfg.init_level = level_t'(40);
     rst_n = 1'b0;
-    commits = 0;
+    no_commits();
     repeat (cycles) cycle();
     rst_n = 1'b1;
     cfg   = kept;
   endtask
 
-  // runs to the end of the current epoch with exactly total commits
-  task automatic run_epoch(int total);
+  // counted cycles left in the epoch, the current one included
+  function automatic longint unsigned counted_left();
     longint unsigned left;
-    int remaining;
-    remaining = total;
+    longint unsigned first;
     left = model.cycles_left(cfg);
-    if (left == 0 || longint'(total) > 4 * left)
-      $fatal(1, "run_epoch: %0d commits in %0d cycles", total, left);
+    if (left == 0) return 0;
+    first = (model.counter > longint'(cfg.settle)) ? model.counter : longint'(cfg.settle);
+    if (first >= model.counter + left) return 0;
+    return model.counter + left - first;
+  endfunction
+
+  // runs to the end of the epoch with exactly these counts in its window, and random
+  // commits in its uncounted start when noise is set
+  task automatic run_counts(int wanted[NUM_THREADS], bit noise = 1'b1);
+    int remaining[NUM_THREADS];
+    int sum;
+    longint unsigned left;
+    remaining = wanted;
+    sum = 0;
+    for (int t = 0; t < NUM_THREADS; t++) sum += wanted[t];
+    left = counted_left();
+    if (model.cycles_left(cfg) == 0 || longint'(sum) > COMMIT_WIDTH * left)
+      $fatal(1, "run_counts: %0d commits in %0d counted cycles", sum, left);
     forever begin
-      int low;
-      int high;
-      low = remaining - COMMIT_WIDTH * int'(left - 1);
-      if (low < 0) low = 0;
-      high = (remaining < COMMIT_WIDTH) ? remaining : COMMIT_WIDTH;
-      commits = rng.range(low, high);
-      remaining -= commits;
+      if (model.counter < longint'(cfg.settle)) begin
+        if (noise) random_commits(rng.range(0, COMMIT_WIDTH));
+        else no_commits();
+      end else begin
+        int low;
+        int number;
+        low = sum - COMMIT_WIDTH * int'(counted_left() - 1);
+        if (low < 0) low = 0;
+        number = rng.range(low, (sum < COMMIT_WIDTH) ? sum : COMMIT_WIDTH);
+        no_commits();
+        for (int n = 0; n < number; n++) begin
+          int t;
+          t = rng.below(NUM_THREADS);
+          while (remaining[t] == 0) t = (t + 1) % NUM_THREADS;
+          remaining[t]--;
+          commits[t]++;
+        end
+        sum -= number;
+      end
       cycle();
       if (model.epoch_ended) break;
-      left--;
     end
-    commits = 0;
-    check(remaining == 0 && model.last_count == longint'(total), $sformatf(
-          "epoch stimulus %0d commits", total));
+    no_commits();
+    check(sum == 0 && counts_match(wanted), $sformatf("epoch stimulus %p", wanted));
   endtask
 
-  // the level in force appears on o_level one cycle later
+  function automatic bit counts_match(int wanted[NUM_THREADS]);
+    for (int t = 0; t < NUM_THREADS; t++)
+    if (model.last_count[t] != longint'(wanted[t])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // a total over random threads, for global mode
+  task automatic run_epoch(int total);
+    int wanted[NUM_THREADS];
+    for (int t = 0; t < NUM_THREADS; t++) wanted[t] = 0;
+    for (int n = 0; n < total; n++) wanted[rng.below(NUM_THREADS)]++;
+    run_counts(wanted);
+  endtask
+
+  // counts of the first four threads, the others commit nothing
+  task automatic run4(int count0, int count1, int count2, int count3);
+    int wanted[NUM_THREADS];
+    int given[4];
+    given = '{count0, count1, count2, count3};
+    for (int t = 0; t < NUM_THREADS; t++) wanted[t] = (t < 4) ? given[t] : 0;
+    run_counts(wanted);
+  endtask
+
+  // every thread commits the same count
+  task automatic run_even(int each);
+    int wanted[NUM_THREADS];
+    for (int t = 0; t < NUM_THREADS; t++) wanted[t] = each;
+    run_counts(wanted);
+  endtask
+
+  // the global level in force appears on o_level one cycle later
   task automatic expect_all(int expected, string what);
     idle(1);
     for (int t = 0; t < NUM_THREADS; t++)
@@ -223,17 +291,22 @@ module gw_capctl_tb;
           "%s: o_level[%0d] expected %0d seen %0d", what, t, expected, level[t]));
   endtask
 
-  // levels of the first four threads, checked on the unit and on the model
+  // a per-thread result is in force from the third cycle of the next epoch and on o_level
+  // from the fourth, checked on the unit and on the model
   task automatic expect_levels(int level0, int level1, int level2, int level3, string what);
     int expected[4];
     expected = '{level0, level1, level2, level3};
-    idle(1);
+    idle(3);
     for (int t = 0; t < NUM_THREADS && t < 4; t++) begin
       check(int'(level[t]) == expected[t], $sformatf(
             "%s: o_level[%0d] expected %0d seen %0d", what, t, expected[t], level[t]));
       check(model.out_level[t] == expected[t], $sformatf(
             "%s: model level %0d expected %0d seen %0d", what, t, expected[t], model.out_level[t]));
     end
+  endtask
+
+  task automatic expect_same(int expected, string what);
+    expect_levels(expected, expected, expected, expected, what);
   endtask
 
   function automatic csr_cfg_t default_cfg();
@@ -249,6 +322,8 @@ module gw_capctl_tb;
     c.epoch = 32;
     c.threshold = 0;
     c.grace = 8'd2;
+    c.settle = 0;
+    c.guard = 0;
     c.ratio[RES_INT] = 8'd8;
     c.ratio[RES_FP] = 8'd4;
     c.ratio[RES_ROB] = 8'd12;
@@ -261,6 +336,22 @@ module gw_capctl_tb;
     c.miss_delay = 16'd48;
     c.starve_limit = 8'd16;
     for (int t = 0; t < NUM_THREADS; t++) c.fixed_level[t] = level_t'(40);
+    return c;
+  endfunction
+
+  // the per-thread setting of the directed cases
+  function automatic csr_cfg_t thread_cfg();
+    csr_cfg_t c;
+    c = default_cfg();
+    c.low = 8;
+    c.high = 64;
+    c.step = 8;
+    c.init_level = 40;
+    c.epoch = 64;
+    c.settle = 8;
+    c.threshold = 10;
+    c.guard = 3;
+    c.grace = 2;
     return c;
   endfunction
 
@@ -279,6 +370,7 @@ module gw_capctl_tb;
     cfg  = c;
     park = '0;
     do_reset(2);
+    model.clear_stats();
     restart_in(mode);
   endtask
 
@@ -294,20 +386,27 @@ module gw_capctl_tb;
       check(int'(level[t]) == RESET_LEVEL, $sformatf(
             "first cycle after reset: o_level[%0d] expected %0d seen %0d", t, RESET_LEVEL, level[t]
             ));
-    $display("[capctl] note: first cycle after reset, o_cap[0] = %p, o_miss_cap = %p", cap[0],
-             miss_cap);
 
-    // reset in mid-epoch, with a trial running
+    // reset in mid-epoch, with a trial in force
     cfg.epoch = 16;
-    run_epoch(20);
-    run_epoch(30);
+    run_even(5);
     idle(5);
-    check(model.trial, "trial running before reset");
+    check(model.trial_epoch && model.in_force[0] != RESET_LEVEL, "trial in force before reset");
     do_reset(1);
     for (int t = 0; t < NUM_THREADS; t++)
       check(int'(level[t]) == RESET_LEVEL, $sformatf(
             "after mid-epoch reset: o_level[%0d] expected %0d seen %0d", t, RESET_LEVEL, level[t]));
-    run_epoch(10);
+    check(!model.trial_epoch && model.joint_phase, "reference epoch and joint phase after reset");
+
+    // reset in the cycles between an epoch end and the result in force
+    run_even(5);
+    idle(1);
+    do_reset(1);
+    idle(4);
+    for (int t = 0; t < NUM_THREADS; t++)
+      check(int'(level[t]) == RESET_LEVEL, $sformatf(
+            "reset during the evaluation: o_level[%0d] %0d", t, level[t]));
+    run_even(3);
     idle(3);
     end_test();
   endtask
@@ -397,7 +496,7 @@ module gw_capctl_tb;
     cfg.mode = CAP_MODE_FIXED;
     idle(2);
     cfg.fixed_level[NUM_THREADS-1] = level_t'(77);
-    commits = 0;
+    no_commits();
     cycle();
     check(int'(level[NUM_THREADS-1]) == 77, $sformatf(
           "fixed level after one cycle: expected 77 seen %0d", level[NUM_THREADS-1]));
@@ -584,255 +683,489 @@ module gw_capctl_tb;
     end_test();
   endtask
 
-  task automatic test_thread_trials();
+  // the first four threads through both phases, worked out from the rules by hand
+  task automatic test_thread_rules();
     csr_cfg_t c;
-    begin_test("per-thread trials");
-    c = default_cfg();
-    c.low = 8;
-    c.high = 64;
-    c.step = 8;
+    begin_test("per-thread rules");
+    c = thread_cfg();
+    c.epoch = 160;
+    fresh(c, MODE_THREAD);
+    expect_same(40, "start at LEVEL_INIT");
+    check(model.joint_phase && !model.trial_epoch, "joint phase, reference epoch");
+    if (NUM_THREADS == 4) begin
+      // joint phase: bar 410, floors 88 after every reference of 100 each
+      run_even(100);
+      expect_same(48, "joint trial upward");
+      run4(110, 100, 100, 100);
+      expect_same(40, "410 is not above the bar, refused upward");
+      check(model.joint_reversed && !model.joint_up && model.joint_phase, "joint turned");
+      run_even(100);
+      expect_same(32, "joint trial downward");
+      run4(120, 100, 100, 100);
+      expect_same(32, "kept downward");
+      check(!model.joint_reversed && !model.joint_up, "joint keeps its direction");
+      run_even(100);
+      expect_same(24, "joint trial downward again");
+      run4(150, 100, 100, 87);
+      expect_same(32, "thread 3 below its floor refuses a total of 437");
+      check(model.guard_refusals == 1 && model.joint_up && model.joint_reversed, "guard refusal");
+      run_even(100);
+      expect_same(40, "joint trial upward");
+      run_even(100);
+      expect_same(32, "refused in both directions");
+      check(!model.joint_phase && !model.joint_up && model.refusals == 0, "thread phase");
+
+      // thread phase from thread 0, the joint trials left the thread directions up
+      run_even(100);
+      expect_levels(40, 32, 32, 32, "thread 0 upward");
+      run4(130, 100, 100, 100);
+      expect_levels(40, 32, 32, 32, "kept upward");
+      run_even(100);
+      expect_levels(40, 40, 32, 32, "thread 1 upward");
+      run_even(100);
+      expect_levels(40, 32, 32, 32, "refused upward");
+      check(!model.up[1] && model.reversed[1] && model.refusals == 1, "thread 1 turned");
+      run_even(100);
+      expect_levels(40, 32, 40, 32, "thread 2 upward");
+      run4(60, 100, 200, 100);
+      expect_levels(40, 32, 32, 32, "thread 0 below its floor refuses a total of 460");
+      check(model.guard_refusals == 2 && model.refusals == 2, "guard refusal of a thread trial");
+      run_even(100);
+      expect_levels(40, 32, 32, 40, "thread 3 upward");
+      run_even(100);
+      expect_levels(40, 32, 32, 32, "refused");
+      run_even(100);
+      expect_levels(48, 32, 32, 32, "thread 0 upward again");
+      run_even(100);
+      expect_levels(40, 32, 32, 32, "refused");
+      run_even(100);
+      expect_levels(40, 24, 32, 32, "thread 1 downward");
+      run4(100, 130, 100, 100);
+      expect_levels(40, 24, 32, 32, "kept downward");
+      check(!model.reversed[1] && model.refusals == 0, "acceptance clears the flag and the count");
+      run_even(100);
+      expect_levels(40, 24, 24, 32, "thread 2 downward");
+      run_even(100);
+      expect_levels(40, 24, 32, 32, "refused in both directions");
+      check(model.grace[2] == 2 && !model.reversed[2] && model.up[2], "thread 2 rests");
+      run_even(100);
+      expect_levels(40, 24, 32, 24, "thread 3 downward");
+      run_even(100);
+      expect_levels(40, 24, 32, 32, "thread 3 rests");
+      run_even(100);
+      expect_levels(32, 24, 32, 32, "thread 0 downward");
+      run_even(100);
+      expect_levels(40, 24, 32, 32, "thread 0 rests");
+      check(model.refusals == 3 && model.turn == 1, "three refusals, turn at thread 1");
+      run_even(100);
+      expect_levels(40, 16, 32, 32, "thread 1 downward");
+      run_even(100);
+      expect_levels(40, 24, 32, 32, "refused");
+      run_even(100);
+      expect_levels(40, 32, 32, 32, "threads 2, 3 and 0 passed over, thread 1 upward");
+      check(model.grace[2] == 1 && model.grace[3] == 1 && model.grace[0] == 1 && model.turn == 2,
+            "passed-over threads counted one turn");
+      run_even(100);
+      expect_levels(40, 24, 32, 32, "thread 1 rests");
+      run_even(100);
+      expect_levels(40, 24, 32, 32, "every thread passed over, no trial");
+      check(!model.trial_epoch && model.turn == 2 && model.grace[1] == 1, "turn pointer stays");
+      run_even(100);
+      expect_levels(40, 24, 40, 32, "thread 2 upward after its rest");
+      run_even(100);
+      expect_levels(40, 24, 32, 32, "refused");
+      run_even(100);
+      expect_levels(40, 24, 32, 40, "thread 3 upward after its rest");
+      run_even(100);
+      expect_levels(40, 24, 32, 32, "refused");
+      run_even(100);
+      expect_levels(48, 24, 32, 32, "thread 0 upward after its rest");
+      run_even(100);
+      expect_levels(40, 24, 32, 32, "eighth refusal in a row");
+      check(model.refusals == 8 && !model.joint_phase, "refusal count at twice the threads");
+      run_even(100);
+      expect_levels(32, 16, 24, 24, "joint phase again, downward");
+      check(model.joint_phase && model.refusals == 0 && model.to_joint_phase == 1, "joint phase");
+      run_even(105);
+      expect_levels(32, 16, 24, 24, "kept downward");
+      check(model.kept_up == 1 && model.kept_down == 3 && model.refused_up > 0 &&
+            model.refused_down > 0, "kept and refused both ways");
+    end else begin
+      for (int e = 0; e < 40; e++) run_even(20 + ((e * 7) % 5));
+      check(model.thread_trials > 0 && model.joint_trials > 0, "both trial kinds ran");
+    end
+    end_test();
+  endtask
+
+  // joint trials kept from LEVEL_INIT up to HIGH and from there down to LOW
+  task automatic test_bounds_kept();
+    csr_cfg_t c;
+    begin_test("kept up to the bounds");
+    c = thread_cfg();
+    c.epoch = 160;
+    fresh(c, MODE_THREAD);
+    for (int level_now = 48; level_now <= 64; level_now += 8) begin
+      run_even(100);
+      expect_same(level_now, "joint upward");
+      run_even(105);
+      expect_same(level_now, "kept");
+    end
+    run_even(100);
+    expect_same(56, "forced downward at HIGH");
+    run_even(105);
+    expect_same(56, "kept");
+    for (int level_now = 48; level_now >= 8; level_now -= 8) begin
+      run_even(100);
+      expect_same(level_now, "joint downward");
+      run_even(105);
+      expect_same(level_now, "kept");
+    end
+    run_even(100);
+    expect_same(16, "forced upward at LOW");
+    run_even(100);
+    expect_same(8, "refused, thread phase");
+    check(!model.joint_phase && model.kept_up == 3 && model.kept_down == 7 && model.forced_trials == 2,
+          "three kept upward, seven downward, two forced");
+    end_test();
+  endtask
+
+  // trials at a bound are forced the other way and count as refused once
+  task automatic test_forced();
+    csr_cfg_t c;
+    begin_test("forced trials");
+    c = thread_cfg();
+    c.epoch = 160;
+    c.init_level = 8;
+    fresh(c, MODE_THREAD);
+    if (NUM_THREADS == 4) begin
+      run_even(100);
+      expect_same(16, "joint upward from LOW");
+      run_even(100);
+      expect_same(8, "refused");
+      run_even(100);
+      expect_same(16, "every thread blocked at LOW, forced upward");
+      check(model.forced_trials == 1 && model.joint_up && model.joint_reversed, "forced joint trial");
+      run_even(100);
+      expect_same(8, "a refused forced trial ends the joint phase");
+      check(!model.joint_phase && !model.joint_up, "thread phase");
+      for (int t = 0; t < 4; t++) begin
+        run_even(100);
+        idle(3);
+        check(int'(level[t]) == 16, $sformatf("thread %0d upward: o_level %0d", t, level[t]));
+        run_even(100);
+      end
+      check(model.refusals == 4 && !model.up[0] && model.reversed[0], "four refusals");
+      run_even(100);
+      expect_levels(16, 8, 8, 8, "thread 0 at LOW on its way down, forced upward");
+      check(model.up[0] && model.reversed[0] && model.forced_trials == 2, "thread 0 forced");
+      run_even(100);
+      expect_levels(8, 8, 8, 8, "refused, thread 0 rests at once");
+      check(model.grace[0] == 2 && !model.reversed[0] && !model.up[0], "thread 0 in grace");
+      run_even(100);
+      expect_levels(8, 16, 8, 8, "thread 1 forced upward");
+      run4(100, 130, 100, 100);
+      expect_levels(8, 16, 8, 8, "forced trial kept");
+      check(model.accepted[1] == 16 && model.up[1] && !model.reversed[1], "kept upward");
+    end
+
+    // every level at HIGH
+    c.init_level = 64;
+    fresh(c, MODE_THREAD);
+    run_even(100);
+    expect_same(56, "every thread blocked at HIGH, forced downward");
+    check(!model.joint_up && model.joint_reversed, "joint turned");
+    run_even(110);
+    expect_same(56, "kept");
+    check(!model.joint_reversed && !model.joint_up, "flag cleared, direction kept");
+
+    // no step can move a level
+    c.low = 40;
+    c.high = 40;
     c.init_level = 40;
-    c.grace = 2;
-    c.epoch = 64;
     fresh(c, MODE_THREAD);
-    expect_all(40, "first epoch runs the accepted levels");
-    if (NUM_THREADS == 4) begin
-      run_epoch(50);
-      expect_levels(48, 40, 40, 40, "first epoch stores 50, thread 0 on trial");
-      run_epoch(60);
-      expect_levels(48, 48, 40, 40, "thread 0 accepted, thread 1 on trial");
-      run_epoch(60);
-      expect_levels(48, 40, 48, 40, "equal count turns thread 1, thread 2 on trial");
-      check(model.reversed[1] && model.grace[1] == 0 && !model.up[1],
-            "thread 1 reversed without grace");
-      run_epoch(70);
-      expect_levels(48, 40, 48, 48, "thread 2 accepted, thread 3 on trial");
-      run_epoch(70);
-      expect_levels(56, 48, 56, 48, "thread 3 turned, joint trial");
-      run_epoch(70);
-      expect_levels(56, 40, 48, 40, "joint turned, thread 0 on trial");
-      run_epoch(69);
-      expect_levels(48, 32, 48, 40, "worse count turns thread 0, thread 1 tries downward");
-
-      // second failure in a row
-      run_epoch(70);
-      expect_levels(48, 40, 56, 40, "thread 1 fails both ways, thread 2 on trial");
-      check(model.grace[1] == 2 && !model.reversed[1] && model.up[1], "thread 1 in grace GRACE");
-      run_epoch(75);
-      expect_levels(48, 40, 56, 32, "thread 2 accepted, thread 3 tries downward");
-      run_epoch(80);
-      expect_levels(40, 32, 48, 24, "reversed thread 3 accepted, joint tries downward");
-      check(!model.reversed[3] && model.accepted[3] == 32, "acceptance clears the reversed flag");
-      run_epoch(80);
-      expect_levels(40, 40, 56, 32, "joint fails both ways, thread 0 tries downward");
-      check(model.joint_grace == 2 && !model.joint_reversed, "joint candidate in grace");
-      run_epoch(80);
-      expect_levels(48, 40, 64, 32, "thread 0 in grace, thread 1 passed over, thread 2 on trial");
-      check(model.grace[0] == 2 && model.grace[1] == 1, "grace of thread 1 decremented");
-      run_epoch(80);
-      expect_levels(48, 40, 56, 24, "thread 2 turned, thread 3 on trial");
-      run_epoch(80);
-      expect_levels(48, 40, 48, 32, "joint, 0 and 1 passed over, thread 2 tries downward");
-      check(model.reversed[3] && model.grace[3] == 0, "thread 3 turned without grace");
-      check(model.joint_grace == 1 && model.grace[0] == 1 && model.grace[1] == 0,
-            "passed-over candidates decremented");
-      run_epoch(80);
-      expect_levels(48, 40, 56, 40, "thread 3 tried again after its acceptance");
-
-      // parked threads and the joint candidate with every thread parked keep their grace
-      park = '1;
-      run_epoch(80);
-      expect_levels(48, 40, 56, 32, "every thread parked, no trial");
-      check(
-          model.joint_grace == 1 && model.grace[0] == 1 && model.grace[2] == 2 &&
-            model.grace[3] == 2,
-          "grace kept while every thread is parked");
-      run_epoch(20);
-      expect_levels(48, 40, 56, 32, "no trial, count 20 stored");
-      park = 4'b0001;
-      run_epoch(21);
-      expect_levels(48, 48, 56, 32,
-                    "joint passed over in grace, thread 0 parked, thread 1 on trial");
-      check(model.joint_grace == 0 && model.grace[0] == 1,
-            "joint grace decremented, parked thread kept");
-      run_epoch(22);
-      expect_levels(48, 56, 64, 40,
-                    "21 above the stored 20 accepted, joint trial without thread 0");
-      run_epoch(23);
-      expect_levels(48, 64, 64, 40, "joint accepted and turned at HIGH, thread 1 on trial");
-      check(!model.joint_up && model.up[2], "joint direction down, thread 2 keeps its own");
-      park = '0;
-      run_epoch(23);
-      expect_levels(40, 48, 56, 32, "2 and 3 passed over, joint tries downward");
-    end else begin
-      for (int e = 0; e < 40; e++) begin
-        park = (e >= 20 && e < 24) ? '1 : NUM_THREADS'(e >> 2);
-        run_epoch(20 + (e * 7) % 13);
-      end
-      park = '0;
+    for (int e = 0; e < 12; e++) begin
+      run_even(100 + 20 * (e % 2));
+      expect_same(40, "LOW equal to HIGH");
     end
-    check(model.accepts > 0 && model.reverts > 0 && model.empty_epochs > 1 && model.graces > 0,
-          "accepts, reverts, graces and empty epochs seen");
+    check(model.forced_trials > 4, "trials forced at the single level");
     end_test();
   endtask
 
-  task automatic test_joint_trials();
+  // bar, floors and the counting window
+  task automatic test_window();
     csr_cfg_t c;
-    begin_test("joint trials");
-    c = default_cfg();
-    c.low = 8;
-    c.high = 64;
-    c.step = 8;
-    c.init_level = 48;
-    c.grace = 2;
-    c.epoch = 64;
+    begin_test("window and guard");
+    c = thread_cfg();
+    c.epoch = 160;
+    c.guard = 0;
     fresh(c, MODE_THREAD);
     if (NUM_THREADS == 4) begin
-      run_epoch(100);
-      for (int t = 0; t < NUM_THREADS; t++) run_epoch(100);
-      expect_levels(56, 56, 56, 56, "every thread turned once, joint trial");
-      check(model.trial && model.trial_candidate == NUM_THREADS, "joint candidate on trial");
-      run_epoch(110);
-      expect_levels(48, 56, 56, 56, "joint accepted, thread 0 tries downward");
-      check(model.joint_up && !model.joint_reversed, "joint direction held");
-      for (int t = 0; t < NUM_THREADS; t++) run_epoch(110);
-      expect_levels(64, 64, 64, 64, "every thread in grace, joint trial reaches HIGH");
+      run_even(100);
+      expect_same(48, "joint upward");
+      run4(411, 0, 0, 0);
+      expect_same(48, "GUARD 0 keeps a trial that stops three threads");
 
-      // turn at HIGH, with every thread passed over in grace
-      run_epoch(120);
-      expect_levels(56, 56, 56, 56, "joint accepted at HIGH, joint again downward");
-      check(!model.joint_up, "joint direction turned at HIGH");
-      for (int t = 0; t < NUM_THREADS; t++)
-      check(model.up[t] && model.grace[t] == 1 && model.accepted[t] == 64, $sformatf(
-            "thread %0d keeps its direction and was passed over", t));
-      run_epoch(130);
-      expect_levels(48, 48, 48, 48, "joint accepted, joint again");
-
-      // rejected twice, then passed over in grace
-      run_epoch(130);
-      expect_levels(64, 56, 56, 56, "joint turned without grace, thread 0 on trial");
-      check(model.joint_reversed && model.joint_grace == 0 && model.joint_up, "joint reversed");
-      for (int t = 0; t < NUM_THREADS; t++) run_epoch(130);
-      expect_levels(64, 64, 64, 64, "joint tries upward");
-      run_epoch(130);
-      expect_levels(48, 56, 56, 56, "joint fails both ways, thread 0 on trial");
-      check(model.joint_grace == 2 && !model.joint_reversed && !model.joint_up,
-            "joint grace GRACE");
-      for (int t = 0; t < NUM_THREADS; t++) run_epoch(130);
-      expect_levels(56, 56, 56, 56, "every candidate in grace, no trial");
-      check(!model.trial && model.joint_grace == 1, "joint passed over and decremented");
-      run_epoch(50);
-      expect_levels(56, 56, 56, 56, "every candidate passed over again");
-      check(!model.trial && model.joint_grace == 0, "joint grace at zero");
-      run_epoch(40);
-      expect_levels(48, 48, 48, 48, "joint first after its grace, downward");
-      run_epoch(50);
-      expect_levels(56, 48, 48, 48, "thread 0 goes its own way after joint acceptances");
-
-      // turn at LOW, with thread 3 parked
-      c.low = 32;
-      c.init_level = 40;
-      fresh(c, MODE_THREAD);
-      run_epoch(100);
-      for (int t = 0; t < NUM_THREADS; t++) run_epoch(100);
-      run_epoch(100);
-      expect_levels(32, 40, 40, 40, "joint turned, thread 0 tries down to LOW");
-      run_epoch(100);
-      run_epoch(100);
-      park = 4'b1000;
-      run_epoch(100);
-      expect_levels(32, 32, 32, 40, "joint trial down to LOW, parked thread 3 keeps its level");
-      check(!model.on_trial[3] && model.on_trial[2], "thread 3 not on trial");
-      run_epoch(120);
-      expect_levels(40, 40, 40, 40, "joint accepted at LOW, joint again upward without thread 3");
-      check(model.joint_up && !model.joint_reversed && model.accepted[3] == 40,
-            "joint direction turned at LOW");
-      park = '0;
-      run_epoch(120);
-      expect_levels(32, 32, 32, 32, "joint turned, 0 to 2 passed over, thread 3 tries downward");
-      run_epoch(130);
-      expect_levels(32, 32, 32, 32, "thread 3 accepted, joint trial with every level at LOW");
-      run_epoch(140);
-      expect_levels(40, 32, 32, 32, "joint accepted, thread 0 on trial");
-      check(model.joint_up, "joint turned at LOW without a level change");
-    end else begin
-      for (int e = 0; e < 40; e++) begin
-        park = (e % 9 == 8) ? '1 : NUM_THREADS'(e % 3 == 2);
-        run_epoch((e % 3 == 0) ? 30 + e : 20);
-      end
-      park = '0;
+      // the guard and the bar are taken at the end of the reference epoch
+      cfg.guard = 31;
+      run_even(100);
+      expect_same(56, "joint upward");
+      cfg.guard = 0;
+      cfg.threshold = 0;
+      run4(112, 100, 100, 99);
+      expect_same(48, "GUARD 31 taken at the reference refuses one commit less");
+      check(model.guard_refusals == 1, "guard refusal");
+      cfg.guard = 3;
+      cfg.threshold = 10;
+      run_even(100);
+      expect_same(40, "joint downward");
+      cfg.threshold = 1000;
+      cfg.guard = 0;
+      run4(150, 100, 100, 88);
+      expect_same(40, "floor 88 and bar 410 of the reference");
+      cfg.threshold = 10;
+      cfg.guard = 3;
+      run_even(100);
+      expect_same(32, "joint downward again");
+      run4(150, 100, 100, 87);
+      expect_same(40, "87 below the floor refuses");
     end
-    check(model.joint_accepts > 0 && model.joint_turns > 0 && model.joint_grace_skips > 0,
-          "joint accepts, turns and grace seen");
+
+    // a commit in the cycle before SETTLE is not counted, one in the last cycle is
+    c = thread_cfg();
+    c.epoch = 40;
+    c.settle = 20;
+    c.threshold = 0;
+    fresh(c, MODE_THREAD);
+    run_window(10, 40, 0);
+    check(model.last_total == 40, $sformatf("window count %0d", model.last_total));
+    expect_same(48, "joint upward");
+    run_window(40, 40, 0);
+    expect_same(40, "40 counted, 40 uncounted, refused");
+    check(model.last_total == 40, "commits before SETTLE left out");
+    run_window(0, 40, 0);
+    expect_same(32, "joint downward");
+    run_window(0, 40, 1);
+    expect_same(32, "the commit of the last cycle kept the trial");
+    check(model.last_total == 41, "last cycle counted");
+
+    // SETTLE at EPOCH counts nothing
+    cfg.settle = 40;
+    run_window(30, 0, 0);
+    check(model.last_total == 0, "no cycle counted");
+    expect_same(24, "joint downward");
+    run_window(30, 0, 0);
+    expect_same(32, "nothing above a bar of 0");
+    cfg.settle = 39;
+    run_window(30, 0, 2);
+    check(model.last_total == 2, "only the last cycle counted");
     end_test();
   endtask
 
-  task automatic test_thread_restart();
+  // early commits per cycle ahead of SETTLE, window commits after it, last in the last cycle
+  task automatic run_window(int early, int window, int last);
+    int placed;
+    placed = 0;
+    forever begin
+      no_commits();
+      if (model.cycles_left(cfg) == 1) begin
+        commits[0] = last;
+      end else if (model.counter < longint'(cfg.settle)) begin
+        if (model.counter + 1 == longint'(cfg.settle)) commits[1] = early % COMMIT_WIDTH;
+        else commits[1] = (early >= COMMIT_WIDTH) ? COMMIT_WIDTH : early;
+      end else if (placed < window) begin
+        commits[2] = (window - placed > COMMIT_WIDTH) ? COMMIT_WIDTH : window - placed;
+        placed += commits[2];
+      end
+      cycle();
+      if (model.epoch_ended) break;
+    end
+    no_commits();
+    check(placed == window, "window stimulus fits");
+  endtask
+
+  // parks at the choice, during a trial and during the reference epoch
+  task automatic test_parks();
+    csr_cfg_t c;
+    int choices;
+    begin_test("parked threads");
+    c = thread_cfg();
+    c.epoch = 160;
+    fresh(c, MODE_THREAD);
+    park = '1;
+    park[0] = 1'b0;
+    choices = model.idle_references;
+    for (int e = 0; e < 4; e++) begin
+      run_even(100 - 10 * e);
+      expect_same(40, "one unparked thread, no trial");
+    end
+    check(model.idle_references == choices + 4 && model.joint_phase, "references only");
+    park = '0;
+    if (NUM_THREADS == 4) begin
+      park[3] = 1'b1;
+      run_even(100);
+      expect_levels(48, 48, 48, 40, "thread 3 parked at the choice keeps its level");
+      park[3] = 1'b0;
+      run4(140, 140, 140, 0);
+      expect_levels(48, 48, 48, 40, "kept, thread 3 parked in the reference is not guarded");
+
+      // every thread but one parks during the trial, which is still judged
+      run_even(100);
+      expect_levels(56, 56, 56, 48, "joint upward");
+      idle(20);
+      park = 4'b1110;
+      run4(411, 0, 0, 0);
+      expect_levels(56, 56, 56, 48, "kept, the parked threads are not guarded");
+      run_even(100);
+      expect_levels(56, 56, 56, 48, "no trial with one unparked thread");
+      check(!model.trial_epoch, "reference epoch");
+
+      // parks of two cycles in the trial and in the reference epoch drop that thread's guard
+      park = '0;
+      run_even(100);
+      expect_levels(64, 64, 64, 56, "joint upward to HIGH");
+      idle(30);
+      park[2] = 1'b1;
+      idle(2);
+      park[2] = 1'b0;
+      run4(220, 100, 0, 100);
+      expect_levels(64, 64, 64, 56, "kept, thread 2 parked for two cycles of the trial");
+      idle(30);
+      park[1] = 1'b1;
+      idle(2);
+      park[1] = 1'b0;
+      run_even(100);
+      expect_same(64, "joint upward, threads at HIGH keep their level");
+      run4(150, 0, 150, 150);
+      expect_same(64, "kept, thread 1 parked for two cycles of the reference");
+
+      // parked threads are passed over in the thread phase
+      cfg.threshold = 32'hffff_ffff;
+      run_even(100);
+      run_even(100);
+      check(!model.joint_phase, "thread phase");
+      park = 4'b0011;
+      run_even(100);
+      expect_levels(64, 64, 56, 64, "threads 0 and 1 passed over");
+      check(model.turn == 3 && model.grace[0] == 0, "parked threads keep their turns");
+    end
+    park = '0;
+    end_test();
+  endtask
+
+  task automatic test_high_threshold();
+    csr_cfg_t c;
+    begin_test("THRESHOLD above counts");
+    c = thread_cfg();
+    c.epoch = 160;
+    c.threshold = 32'hffff_ffff;
+    fresh(c, MODE_THREAD);
+    for (int e = 0; e < 48; e++) begin
+      run_even((e % 2) ? 150 : 20);
+      for (int t = 0; t < NUM_THREADS; t++)
+      check(model.accepted[t] == 40, "accepted levels never move");
+    end
+    expect_same(40, "reference levels");
+    check(model.kept_up + model.kept_down == 0 && model.to_thread_phase > 1 &&
+          model.to_joint_phase > 0 && model.graces > 0, "phases, flags and grace go on");
+    end_test();
+  endtask
+
+  // the result of an evaluation is in force in the third cycle of the next epoch
+  task automatic test_timing();
+    csr_cfg_t c;
+    int length;
+    begin_test("per-thread timing");
+    c = thread_cfg();
+    c.epoch = 160;
+    fresh(c, MODE_THREAD);
+    run_even(100);
+    for (int k = 1; k <= 3; k++) begin
+      idle(1);
+      check(int'(level[0]) == ((k < 3) ? 40 : 48), $sformatf(
+            "o_level in cycle %0d of the trial epoch: %0d", k, level[0]));
+    end
+    run_even(100);
+    for (int k = 1; k <= 3; k++) begin
+      idle(1);
+      check(int'(level[0]) == ((k < 3) ? 48 : 40), $sformatf(
+            "o_level in cycle %0d of the reference epoch: %0d", k, level[0]));
+    end
+
+    // EPOCH 0 in the evaluation lets it finish, and the epoch runs on from cycle 0
+    run_even(100);
+    cfg.epoch = 0;
+    idle(10);
+    check(int'(level[0]) == 32 && model.trial_epoch, "trial in force with EPOCH 0");
+    cfg.epoch = 160;
+    run_even(105);
+    expect_same(32, "the held trial judged and kept");
+
+    // a mode change in the evaluation cancels it
+    run_even(100);
+    cfg.epoch = 0;
+    cfg.mode = CAP_MODE_FIXED;
+    idle(6);
+    check(model.mode == MODE_FIXED && int'(level[0]) == 40, "fixed mode, no trial");
+    cfg.mode = CAP_MODE_THREAD;
+    idle(3);
+    cfg.epoch = 160;
+    expect_same(40, "per-thread mode at LEVEL_INIT");
+    check(model.joint_phase && !model.trial_epoch, "state of a mode change");
+
+    // EPOCH 1 and 2 act as 3
+    for (int epoch = 1; epoch <= 3; epoch++) begin
+      cfg.epoch = epoch;
+      run_even(0);
+      length = 0;
+      do begin
+        idle(1);
+        length++;
+      end while (!model.epoch_ended);
+      check(length == 3, $sformatf("EPOCH %0d lasts %0d cycles", epoch, length));
+    end
+    for (int e = 0; e < 40; e++) begin
+      random_commits(rng.range(0, COMMIT_WIDTH));
+      cycle();
+    end
+    cfg.epoch = 160;
+    end_test();
+  endtask
+
+  // a trial running into a mode write is dropped at the end of its epoch
+  task automatic test_thread_mode_change();
     csr_cfg_t c;
     begin_test("per-thread mode change");
-    c = default_cfg();
-    c.low = 8;
-    c.high = 64;
-    c.step = 8;
-    c.init_level = 40;
-    c.grace = 2;
-    c.epoch = 64;
+    c = thread_cfg();
+    c.epoch = 160;
     fresh(c, MODE_THREAD);
+    run_even(100);
+    expect_same(48, "joint trial");
     if (NUM_THREADS == 4) begin
-      run_epoch(50);
-      run_epoch(50);
-      run_epoch(60);
-      run_epoch(60);
-      run_epoch(60);
-      expect_levels(48, 56, 48, 48, "joint trial");
-      run_epoch(60);
-      run_epoch(60);
-      expect_levels(40, 56, 40, 40, "thread 0 in grace, thread 1 on trial");
-      check(
-          model.grace[0] == 2 && model.reversed[2] && model.reversed[3] && model.joint_reversed &&
-            !model.joint_up && model.last_tried == 1,
-          "flags set before the mode change");
-
-      // through global mode and back
-      idle(3);
-      cfg.mode = CAP_MODE_GLOBAL;
-      run_epoch(70);
-      expect_all(40, "global mode starts at LEVEL_INIT");
-      cfg.mode = CAP_MODE_THREAD;
-      run_epoch(10);
-      expect_all(40, "per-thread mode starts at LEVEL_INIT");
-      for (int t = 0; t < NUM_THREADS; t++)
-      check(model.up[t] && !model.reversed[t] && model.grace[t] == 0, $sformatf(
-            "thread %0d flags cleared", t));
-      check(
-          model.joint_up && !model.joint_reversed && model.joint_grace == 0 &&
-            model.last_tried == 1,
-          "joint flags cleared, pointer kept");
-      run_epoch(50);
-      expect_levels(40, 40, 48, 40, "thread 2 first after the restart, upward");
-      run_epoch(50);
-      expect_levels(40, 40, 40, 48, "thread 2 turned without grace");
-      run_epoch(50);
-      expect_levels(48, 48, 48, 48, "joint upward");
-      run_epoch(50);
-      expect_levels(48, 40, 40, 40, "joint turned without grace, thread 0 out of grace");
-      run_epoch(50);
-      run_epoch(50);
-      expect_levels(40, 40, 32, 40, "thread 2 tries downward");
-      run_epoch(50);
-      run_epoch(50);
-      expect_levels(32, 32, 32, 32, "joint moves threads in grace");
-      run_epoch(50);
-      expect_levels(32, 40, 40, 40, "joint in grace, thread 0 tries downward");
-      check(model.joint_grace == 2, "joint grace GRACE");
-    end else begin
-      for (int e = 0; e < 12; e++) run_epoch(20 + 5 * (e % 2));
-      cfg.mode = CAP_MODE_GLOBAL;
-      run_epoch(30);
-      cfg.mode = CAP_MODE_THREAD;
-      run_epoch(30);
-      for (int e = 0; e < 12; e++) run_epoch(20 + 5 * (e % 3));
+      run_even(100);
+      run_even(100);
+      run_even(100);
+      check(!model.joint_phase, "thread phase before the change");
+      run_even(100);
+      run_even(100);
+      run_even(100);
+      expect_levels(40, 48, 40, 40, "thread 1 on trial");
     end
+    idle(40);
+    cfg.mode = CAP_MODE_GLOBAL;
+    run_even(200);
+    check(model.mode == MODE_GLOBAL && model.restarts > 0, "global mode");
+    expect_all(40, "global mode at LEVEL_INIT, trial dropped");
+    run_even(10);
+    expect_all(48, "first global epoch");
+    cfg.mode = CAP_MODE_THREAD;
+    run_even(10);
+    expect_all(40, "per-thread mode at LEVEL_INIT");
+    check(model.joint_phase && model.joint_up && model.turn == 0 && model.refusals == 0,
+          "state of the table");
+    for (int t = 0; t < NUM_THREADS; t++)
+    check(model.up[t] && !model.reversed[t] && model.grace[t] == 0, "thread flags cleared");
+    run_even(100);
+    expect_same(48, "joint trial first");
     end_test();
   endtask
 
@@ -885,9 +1218,9 @@ module gw_capctl_tb;
     fresh(c, MODE_THREAD);
     expect_all(511, "per-thread LEVEL_INIT 511");
     run_epoch(10);
-    expect_one(0, 128, "trial lands on HIGH");
+    expect_same(128, "forced joint trial lands on HIGH");
     run_epoch(10);
-    expect_one(0, 511, "revert returns above HIGH");
+    expect_same(511, "refusal returns above HIGH");
     for (int e = 0; e < 2 * NUM_THREADS + 2; e++) run_epoch(10);
     for (int t = 0; t < NUM_THREADS; t++)
       check(level[t] == 511 || level[t] <= 128, "trials land inside the bounds");
@@ -916,7 +1249,7 @@ module gw_capctl_tb;
     check(model.mode == MODE_THREAD, "MODE 3 started");
     expect_all(40, "MODE 3 starts at LEVEL_INIT");
     run_epoch(10);
-    expect_one(0, 48, "MODE 3 runs trials");
+    expect_same(48, "MODE 3 runs trials");
     run_epoch(20);
     cfg.mode = CAP_MODE_THREAD;
     run_epoch(20);
@@ -931,10 +1264,10 @@ module gw_capctl_tb;
     idle(7);
     cfg.epoch = 0;
     for (int i = 0; i < 300; i++) begin
-      commits = rng.range(0, COMMIT_WIDTH);
+      random_commits(rng.range(0, COMMIT_WIDTH));
       cycle();
     end
-    commits = 0;
+    no_commits();
     expect_all(48, "EPOCH 0 holds");
     for (int t = 0; t < NUM_THREADS; t++) cfg.fixed_level[t] = level_t'(60 + t);
     cfg.mode = CAP_MODE_FIXED;
@@ -964,12 +1297,12 @@ module gw_capctl_tb;
     cfg.mode = CAP_MODE_FIXED;
     held = 0;
     while (!model.epoch_ended) begin
-      commits = 1;
+      random_commits(1);
       cycle();
       held++;
       check(level[0] == 56, "old mode until the end of the epoch");
     end
-    commits = 0;
+    no_commits();
     check(level[0] == 56, "last cycle of the old mode");
     expect_one(0, 100, "fixed mode after the epoch end");
 
@@ -977,7 +1310,7 @@ module gw_capctl_tb;
     cfg.mode = CAP_MODE_THREAD;
     run_epoch(0);
     run_epoch(10);
-    expect_one(0, 48, "trial running");
+    expect_same(48, "trial running");
     idle(3);
     cfg.mode = CAP_MODE_GLOBAL;
     run_epoch(50);
@@ -999,9 +1332,9 @@ module gw_capctl_tb;
     idle(30);
     check(level[0] == 64, "EPOCH 64 running");
     cfg.epoch = 16;
-    commits   = 4;
+    random_commits(4);
     cycle();
-    commits = 0;
+    no_commits();
     check(model.epoch_ended, "lowered EPOCH ends the epoch in the same cycle");
     check(level[0] == 64, "level before the early end");
     idle(1);
@@ -1011,28 +1344,32 @@ module gw_capctl_tb;
   endtask
 
   // state and inputs of the cycle whose outputs differ
-  function automatic void describe_one(capctl_ref m, csr_cfg_t c, logic [NUM_THREADS-1:0] p, int n);
+  // state and inputs of the cycle whose outputs differ
+  function automatic void describe_one(capctl_ref m, csr_cfg_t c, logic [NUM_THREADS-1:0] p,
+                                       int n[NUM_THREADS]);
     $display(
-        "[capctl]   mode %0d (CTRL %0d) LOW %0d HIGH %0d STEP %0d INIT %0d EPOCH %0d THRESHOLD %0d GRACE %0d park %b commits %0d",
-        m.mode, c.mode, c.low, c.high, c.step, c.init_level, c.epoch, c.threshold, c.grace, p, n);
+        "[capctl]   mode %0d (CTRL %0d) LOW %0d HIGH %0d STEP %0d INIT %0d EPOCH %0d SETTLE %0d THRESHOLD %0d GUARD %0d GRACE %0d park %b commits %p",
+        m.mode, c.mode, c.low, c.high, c.step, c.init_level, c.epoch, c.settle, c.threshold,
+        c.guard, c.grace, p, n);
     $display(
-        "[capctl]   counter %0d count %0d stored %0d first %0d global %0d up %0d grace %0d last tried %0d",
-        m.counter, m.count, m.stored, m.first, m.global_level, m.global_up, m.global_grace,
-        m.last_tried);
+        "[capctl]   counter %0d counts %p total %0d global %0d up %0d grace %0d first %0d stored %0d",
+        m.counter, m.count, m.total, m.global_level, m.global_up, m.global_grace, m.first,
+        m.stored);
+    $display(
+        "[capctl]   %s epoch, %s phase, joint up %0d reversed %0d, refusals %0d, turn %0d, bar %0d, floors %p",
+        m.trial_epoch ? "trial" : "reference", m.joint_phase ? "joint" : "thread", m.joint_up,
+        m.joint_reversed, m.refusals, m.turn, m.bar, m.floor_count);
     for (int t = 0; t < NUM_THREADS; t++)
     $display(
-        "[capctl]   thread %0d accepted %0d up %0d grace %0d reversed %0d%s",
+        "[capctl]   thread %0d accepted %0d up %0d reversed %0d grace %0d in force %0d%s",
         t,
         m.accepted[t],
         m.up[t],
-        m.grace[t],
         m.reversed[t],
-        (m.trial && m.on_trial[t]) ? $sformatf(
-            " trial %0d up %0d", m.trial_level[t], m.trial_up[t]
-        ) : ""
+        m.grace[t],
+        m.in_force[t],
+        m.moved[t] ? $sformatf(" trial %0d", m.trial_level[t]) : ""
     );
-    $display("[capctl]   joint up %0d grace %0d reversed %0d%s", m.joint_up, m.joint_grace,
-             m.joint_reversed, (m.trial && m.trial_candidate == NUM_THREADS) ? " on trial" : "");
   endfunction
 
   function automatic void describe();
@@ -1049,26 +1386,18 @@ module gw_capctl_tb;
     int errors_before;
     int divergences;
     int outside_divergences;
+    int rate[NUM_THREADS];
     begin_test(name);
     outside_divergences = 0;
-    model.epochs = 0;
-    model.accepts = 0;
-    model.reverts = 0;
-    model.empty_epochs = 0;
-    model.restarts = 0;
-    model.joint_trials = 0;
-    model.joint_accepts = 0;
-    model.joint_turns = 0;
-    model.turns = 0;
-    model.graces = 0;
-    model.joint_grace_skips = 0;
+    model.clear_stats();
     divergences = 0;
     keep_previous = 1'b1;
     for (int run = 0; run < runs; run++) begin
-      int rate;
       cfg = default_cfg();
       cfg.epoch = rng.range(8, 64);
+      cfg.settle = rng.range(0, 6);
       cfg.threshold = rng.range(0, 6);
+      cfg.guard = rng.range(0, 4);
       // the bounds hold 40, the level every reset starts from
       if (bounded) begin
         int low;
@@ -1085,12 +1414,24 @@ module gw_capctl_tb;
       end
       park = '0;
       do_reset(rng.range(1, 3));
-      rate = 2;
+      for (int t = 0; t < NUM_THREADS; t++) rate[t] = 2;
       for (int i = 0; i < cycles; i++) begin
-        if (model.epoch_ended) rate = rng.range(0, 4);
-        commits = (rate == 0) ? rng.range(0, 1) :
-            rng.range(rate - 1, (rate < COMMIT_WIDTH) ? rate : COMMIT_WIDTH);
-        if (rng.chance(400)) park[rng.below(NUM_THREADS)] ^= 1'b1;
+        int room;
+        if (model.epoch_ended)
+          for (int t = 0; t < NUM_THREADS; t++) rate[t] = rng.chance(3) ? rate[t] : rng.range(0, 8);
+        // rates are in eighths of a commit slot per cycle
+        no_commits();
+        room = COMMIT_WIDTH;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          for (int k = 0; k < 2 && room > 0; k++) begin
+            if (rng.below(8) < rate[t]) begin
+              commits[t]++;
+              room--;
+            end
+          end
+        end
+        // parks stay still while EPOCH is 0, which leaves open whether those cycles count
+        if (rng.chance(300) && cfg.epoch != 0) park[rng.below(NUM_THREADS)] ^= 1'b1;
         if (rng.chance(30)) randomize_field(bounded);
         if (rng.chance(40000)) do_reset(rng.range(1, 3));
         errors_before = test_errors;
@@ -1105,33 +1446,36 @@ module gw_capctl_tb;
         end
       end
     end
+    keep_previous = 1'b0;
     $display(
-        "[capctl] random: %0d divergences (%0d with a level outside the bounds), %0d epochs, %0d accepts, %0d reverts, %0d empty epochs, %0d restarts",
-        divergences, outside_divergences, model.epochs, model.accepts, model.reverts,
-        model.empty_epochs, model.restarts);
+        "[capctl] random: %0d divergences (%0d with a level outside the bounds), %0d epochs, %0d restarts, %0d global steps, %0d global graces",
+        divergences, outside_divergences, model.epochs, model.restarts, model.global_steps,
+        model.global_graces);
     $display(
-        "[capctl] random: %0d turns, %0d graces, %0d joint trials, %0d joint accepts, %0d joint turns at a bound, %0d joint grace skips",
-        model.turns, model.graces, model.joint_trials, model.joint_accepts, model.joint_turns,
-        model.joint_grace_skips);
+        "[capctl] random: %0d thread and %0d joint trials, %0d forced, kept %0d up %0d down, refused %0d up %0d down, %0d by the guard",
+        model.thread_trials, model.joint_trials, model.forced_trials, model.kept_up,
+        model.kept_down, model.refused_up, model.refused_down, model.guard_refusals);
+    $display(
+        "[capctl] random: %0d joint kept, %0d joint refused, %0d graces, %0d turns passed in grace, %0d to thread phase, %0d to joint phase, %0d references without a trial",
+        model.joint_kept, model.joint_refused, model.graces, model.grace_skips,
+        model.to_thread_phase, model.to_joint_phase, model.idle_references);
     check(
-        model.accepts > 50 && model.reverts > 50 && model.empty_epochs > 10 && model.restarts > 10 &&
-        model.turns > 50 && model.graces > 50 && model.joint_accepts > 10 &&
-        model.joint_turns > 0 && model.joint_grace_skips > 0,
+        model.kept_up > 50 && model.kept_down > 50 && model.refused_up > 50 &&
+          model.refused_down > 50 && model.guard_refusals > 10 && model.forced_trials > 10 &&
+          model.joint_kept > 10 && model.graces > 10 && model.grace_skips > 10 &&
+          model.to_thread_phase > 10 && model.to_joint_phase > 0 && model.idle_references > 10 &&
+          model.restarts > 10 && model.global_steps > 50 && model.global_graces > 10,
         "random run reached every outcome");
     end_test();
   endtask
 
-  // bounds and STEP are only changed while no trial runs, because the
-  // specification leaves open whether a running trial follows them
   task automatic randomize_field(bit bounded);
-    bit steady;
-    steady = !(model.mode == MODE_THREAD && model.trial);
     case (rng.below(
-        12
+        14
     ))
       0: if (rng.chance(3)) cfg.mode = cap_mode_e'(rng.below(4));
       1: begin
-        if (rng.chance(4)) cfg.epoch = rng.range(1, 12);
+        if (rng.chance(4)) cfg.epoch = rng.range(0, 4);
         else cfg.epoch = rng.range(8, 64);
       end
       2: begin
@@ -1140,16 +1484,20 @@ module gw_capctl_tb;
       end
       3: cfg.grace = 8'(rng.range(0, 4));
       4:
-      if (steady && !bounded) cfg.low = level_t'(rng.chance(8) ? rng.below(512) : rng.range(0, 64));
+      if (!bounded) cfg.low = level_t'(rng.chance(8) ? rng.below(512) : rng.range(0, 64));
       5:
-      if (steady && !bounded)
-        cfg.high = level_t'(rng.chance(8) ? rng.below(512) : rng.range(32, 200));
-      6: if (steady) cfg.step = level_t'(rng.chance(8) ? rng.below(512) : rng.range(0, 24));
+      if (!bounded) cfg.high = level_t'(rng.chance(8) ? rng.below(512) : rng.range(32, 200));
+      6: cfg.step = level_t'(rng.chance(8) ? rng.below(512) : rng.range(0, 24));
       7:
       if (!bounded) cfg.init_level = level_t'(rng.chance(4) ? rng.below(512) : rng.range(8, 128));
       8: cfg.fixed_level[rng.below(NUM_THREADS)] = level_t'(rng.below(512));
       9: cfg.ratio[rng.below(NUM_RES)] = 8'(rng.chance(4) ? rng.below(256) : rng.range(0, 16));
       10: cfg.miss_level = level_t'(rng.chance(4) ? rng.below(512) : rng.range(0, 64));
+      11: begin
+        if (rng.chance(8)) cfg.settle = rng.next();
+        else cfg.settle = rng.range(0, 70);
+      end
+      12: cfg.guard = 5'(rng.chance(4) ? rng.below(32) : rng.range(0, 6));
       default: begin
         cfg.gate_miss_en = rng.below(2);
         cfg.miss_hold = 16'(rng.next());
@@ -1172,24 +1520,26 @@ module gw_capctl_tb;
     cfg = default_cfg();
     park = '0;
     rst_n = 1'b0;
-    commits = 0;
+    no_commits();
     commit = '0;
 
-    // the directed cases use levels of the full build
     test_sizes();
     test_reset();
-    if (LEVEL_W >= 9) begin
-      test_fixed_caps();
-      test_global_bounce();
-      test_threshold();
-      test_grace();
-      test_dr15();
-      test_thread_trials();
-      test_joint_trials();
-      test_thread_restart();
-      test_invalid();
-      test_mode_change();
-    end
+    test_fixed_caps();
+    test_global_bounce();
+    test_threshold();
+    test_grace();
+    test_dr15();
+    test_thread_rules();
+    test_forced();
+    test_bounds_kept();
+    test_window();
+    test_parks();
+    test_high_threshold();
+    test_timing();
+    test_thread_mode_change();
+    test_invalid();
+    test_mode_change();
     test_random("random inside bounds", 1'b1, random_runs, random_cycles);
     test_random("random", 1'b0, random_runs, random_cycles);
 

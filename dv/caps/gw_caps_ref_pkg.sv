@@ -5,6 +5,11 @@ package gw_caps_ref_pkg;
   localparam int MODE_GLOBAL = 1;
   localparam int MODE_THREAD = 2;
 
+  localparam longint unsigned COUNT_MASK = 64'hffff_ffff;
+
+  // the per-thread evaluation puts its result in force in the third cycle after the epoch end
+  localparam int EVAL_DELAY = 2;
+
   // structure sizes as the microarchitecture document gives them
   localparam int REF_SIZE[NUM_RES] = '{
       INT_PREGS - 1 - NUM_THREADS * (ARCH_REGS - 1),
@@ -15,6 +20,12 @@ package gw_caps_ref_pkg;
       SQ_ENTRIES,
       NUM_CHECKPOINTS
   };
+
+  typedef enum int {
+    TRIAL_NONE,
+    TRIAL_THREAD,
+    TRIAL_JOINT
+  } trial_kind_e;
 
   function automatic int ref_cap(int level, int ratio, int res);
     int value;
@@ -57,51 +68,109 @@ package gw_caps_ref_pkg;
 
   class capctl_ref;
     int mode;
+
+    // epoch counter and the counts of the window
     longint unsigned counter;
-    longint unsigned count;
-    longint unsigned stored;
-    bit first;
+    longint unsigned count[NUM_THREADS];
+    longint unsigned total;
+    bit park_seen[NUM_THREADS];
 
     // global mode
+    longint unsigned stored;
+    bit first;
     int global_level;
     bit global_up;
     int global_grace;
 
-    // per-thread mode, candidate NUM_THREADS is the joint candidate
+    // per-thread mode
     int accepted[NUM_THREADS];
     bit up[NUM_THREADS];
-    int grace[NUM_THREADS];
     bit reversed[NUM_THREADS];
+    int grace[NUM_THREADS];
+    bit joint_phase;
     bit joint_up;
-    int joint_grace;
     bit joint_reversed;
-    bit trial;
-    int trial_candidate;
-    bit on_trial[NUM_THREADS];
+    int refusals;
+    int turn;
+    bit trial_epoch;
+    trial_kind_e trial_kind;
+    int trial_thread;
+    bit trial_up;
+    bit trial_forced;
+    bit moved[NUM_THREADS];
     int trial_level[NUM_THREADS];
-    bit trial_up[NUM_THREADS];
-    int last_tried;
+    longint unsigned bar;
+    longint unsigned floor_count[NUM_THREADS];
+    bit reference_park[NUM_THREADS];
+
+    // levels in force and the per-thread result on its way
+    int in_force[NUM_THREADS];
+    int pending[NUM_THREADS];
+    int pending_delay;
 
     // registered outputs
     int out_level[NUM_THREADS];
     int out_cap[NUM_THREADS][NUM_RES];
     int out_miss_cap[NUM_RES];
 
-    // epoch bookkeeping for the testbench
+    // last epoch, for the testbench
     bit epoch_ended;
-    longint unsigned last_count;
-    int epochs;
-    int accepts;
-    int reverts;
-    int joint_trials;
-    int joint_accepts;
-    int joint_turns;
-    int turns;
-    int graces;
-    int joint_grace_skips;
-    int empty_epochs;
-    int restarts;
+    longint unsigned last_count[NUM_THREADS];
+    longint unsigned last_total;
+    bit last_was_trial;
+    bit last_accepted;
+    bit last_guard_refused;
 
+    // outcomes reached
+    int epochs;
+    int restarts;
+    int reference_epochs;
+    int idle_references;
+    int thread_trials;
+    int joint_trials;
+    int forced_trials;
+    int kept_up;
+    int kept_down;
+    int refused_up;
+    int refused_down;
+    int joint_kept;
+    int joint_refused;
+    int guard_refusals;
+    int graces;
+    int grace_skips;
+    int to_thread_phase;
+    int to_joint_phase;
+    int global_steps;
+    int global_graces;
+
+    function void clear_stats();
+      epochs = 0;
+      restarts = 0;
+      reference_epochs = 0;
+      idle_references = 0;
+      thread_trials = 0;
+      joint_trials = 0;
+      forced_trials = 0;
+      kept_up = 0;
+      kept_down = 0;
+      refused_up = 0;
+      refused_down = 0;
+      joint_kept = 0;
+      joint_refused = 0;
+      guard_refusals = 0;
+      graces = 0;
+      grace_skips = 0;
+      to_thread_phase = 0;
+      to_joint_phase = 0;
+      global_steps = 0;
+      global_graces = 0;
+    endfunction
+
+    function new();
+      clear_stats();
+    endfunction
+
+    // state of the mode-change table, levels at LEVEL_INIT from the next cycle
     function void start(int new_mode, csr_cfg_t cfg);
       mode = new_mode;
       first = 1'b1;
@@ -112,35 +181,44 @@ package gw_caps_ref_pkg;
       for (int t = 0; t < NUM_THREADS; t++) begin
         accepted[t] = int'(cfg.init_level);
         up[t] = 1'b1;
-        grace[t] = 0;
         reversed[t] = 1'b0;
-        on_trial[t] = 1'b0;
-        trial_level[t] = 0;
-        trial_up[t] = 1'b1;
+        grace[t] = 0;
+        moved[t] = 1'b0;
+        trial_level[t] = int'(cfg.init_level);
+        floor_count[t] = 0;
+        reference_park[t] = 1'b0;
+        in_force[t] = int'(cfg.init_level);
       end
+      joint_phase = 1'b1;
       joint_up = 1'b1;
-      joint_grace = 0;
       joint_reversed = 1'b0;
-      trial = 1'b0;
-      trial_candidate = 0;
+      refusals = 0;
+      turn = 0;
+      trial_epoch = 1'b0;
+      trial_kind = TRIAL_NONE;
+      trial_thread = 0;
+      trial_up = 1'b1;
+      trial_forced = 1'b0;
+      bar = 0;
+      pending_delay = 0;
     endfunction
 
-    // the round-robin position is kept over mode changes and starts at thread 0 after reset
+    function void clear_counts();
+      counter = 0;
+      total = 0;
+      for (int t = 0; t < NUM_THREADS; t++) count[t] = 0;
+    endfunction
+
     function void reset(csr_cfg_t cfg);
       start(ref_mode(cfg.mode), cfg);
-      last_tried = NUM_THREADS;
-      counter = 0;
-      count = 0;
+      clear_counts();
+      for (int t = 0; t < NUM_THREADS; t++) park_seen[t] = 1'b0;
       epoch_ended = 1'b0;
       register_outputs(cfg);
     endfunction
 
     function int level_now(int t, csr_cfg_t cfg);
-      case (mode)
-        MODE_FIXED: return int'(cfg.fixed_level[t]);
-        MODE_GLOBAL: return global_level;
-        default: return (trial && on_trial[t]) ? trial_level[t] : accepted[t];
-      endcase
+      return (mode == MODE_FIXED) ? int'(cfg.fixed_level[t]) : in_force[t];
     endfunction
 
     function void register_outputs(csr_cfg_t cfg);
@@ -153,163 +231,218 @@ package gw_caps_ref_pkg;
       out_miss_cap[r] = ref_cap(int'(cfg.miss_level), int'(cfg.ratio[r]), r);
     endfunction
 
-    // a step that ends outside the bounds lands on the bound
-    function void step(int level, bit going_up, csr_cfg_t cfg, output int new_level,
-                       output bit new_up);
-      int low;
-      int high;
-      int stride;
+    function int bound_low(csr_cfg_t cfg);
+      return (cfg.low > cfg.high) ? int'(cfg.high) : int'(cfg.low);
+    endfunction
+
+    function int bound_high(csr_cfg_t cfg);
+      return (cfg.low > cfg.high) ? int'(cfg.low) : int'(cfg.high);
+    endfunction
+
+    // global step of the reference climber, turned at the bounds
+    function void global_step(csr_cfg_t cfg);
       int target;
-      low  = int'(cfg.low);
-      high = int'(cfg.high);
-      if (low > high) begin
-        low  = int'(cfg.high);
-        high = int'(cfg.low);
-      end
-      stride = int'(cfg.step);
-      new_level = level;
-      new_up = going_up;
-      if (stride == 0) return;
-      if (going_up) begin
-        target = level + stride;
-        if (target >= high) begin
-          new_level = high;
-          new_up = 1'b0;
-        end else if (target < low) begin
-          new_level = low;
-        end else begin
-          new_level = target;
-        end
+      if (cfg.step == 0) return;
+      if (global_up) target = global_level + int'(cfg.step);
+      else target = global_level - int'(cfg.step);
+      if (target >= bound_high(cfg)) begin
+        global_level = bound_high(cfg);
+        global_up = 1'b0;
+      end else if (target <= bound_low(cfg)) begin
+        global_level = bound_low(cfg);
+        global_up = 1'b1;
       end else begin
-        target = level - stride;
-        if (target <= low) begin
-          new_level = low;
-          new_up = 1'b1;
-        end else if (target > high) begin
-          new_level = high;
-        end else begin
-          new_level = target;
-        end
+        global_level = target;
       end
     endfunction
 
-    function bit improved(longint unsigned total, csr_cfg_t cfg);
-      return total > stored + longint'(cfg.threshold);
-    endfunction
-
-    function void evaluate_global(longint unsigned total, csr_cfg_t cfg);
+    function void evaluate_global(csr_cfg_t cfg);
       if (global_grace > 0) begin
         global_grace--;
         if (global_grace == 0) first = 1'b1;
-      end else if (first || improved(total, cfg)) begin
+      end else if (first || total > stored + longint'(cfg.threshold)) begin
         stored = total;
         first  = 1'b0;
-        step(global_level, global_up, cfg, global_level, global_up);
+        global_step(cfg);
+        global_steps++;
       end else begin
         global_grace = int'(cfg.grace);
+        global_graces++;
         if (global_grace == 0) first = 1'b1;
       end
+      for (int t = 0; t < NUM_THREADS; t++) in_force[t] = global_level;
     endfunction
 
-    function void evaluate_thread(longint unsigned total, csr_cfg_t cfg,
-                                  logic [NUM_THREADS-1:0] park);
-      bit joint;
-      joint = trial_candidate == NUM_THREADS;
+    // per-thread steps never turn the direction
+    function bit blocked(int level, bit going_up, csr_cfg_t cfg);
+      return going_up ? (level >= bound_high(cfg)) : (level <= bound_low(cfg));
+    endfunction
 
-      // outcome of the trial
-      if (trial && improved(total, cfg)) begin
-        stored = total;
-        accepts++;
-        if (joint) begin
-          bit turned;
-          turned = 1'b0;
-          for (int t = 0; t < NUM_THREADS; t++) begin
-            if (!on_trial[t]) continue;
-            accepted[t] = trial_level[t];
-            if (trial_up[t] != joint_up) turned = 1'b1;
-          end
-          if (turned) begin
-            joint_up = !joint_up;
-            joint_turns++;
-          end
-          joint_accepts++;
-          joint_reversed = 1'b0;
-        end else begin
-          accepted[trial_candidate] = trial_level[trial_candidate];
-          up[trial_candidate] = trial_up[trial_candidate];
-          reversed[trial_candidate] = 1'b0;
-        end
-      end else if (trial) begin
-        reverts++;
-        if (joint) begin
-          joint_up = !joint_up;
-          if (joint_reversed) begin
-            joint_grace = int'(cfg.grace);
-            graces++;
-          end else begin
-            turns++;
-          end
-          joint_reversed = !joint_reversed;
-        end else begin
-          up[trial_candidate] = !up[trial_candidate];
-          if (reversed[trial_candidate]) begin
-            grace[trial_candidate] = int'(cfg.grace);
-            graces++;
-          end else begin
-            turns++;
-          end
-          reversed[trial_candidate] = !reversed[trial_candidate];
-        end
-      end else begin
-        stored = total;
-        empty_epochs++;
+    function int thread_step(int level, bit going_up, csr_cfg_t cfg);
+      int target;
+      if (blocked(level, going_up, cfg)) return level;
+      if (going_up) target = level + int'(cfg.step);
+      else target = (level > int'(cfg.step)) ? level - int'(cfg.step) : 0;
+      if (target < bound_low(cfg)) target = bound_low(cfg);
+      if (target > bound_high(cfg)) target = bound_high(cfg);
+      return target;
+    endfunction
+
+    function void schedule(bit trial_levels);
+      for (int t = 0; t < NUM_THREADS; t++)
+      pending[t] = (trial_levels && moved[t]) ? trial_level[t] : accepted[t];
+      pending_delay = EVAL_DELAY;
+    endfunction
+
+    function void choose_trial(csr_cfg_t cfg, logic [NUM_THREADS-1:0] park);
+      int unparked;
+      int chosen;
+      unparked = 0;
+      for (int t = 0; t < NUM_THREADS; t++) if (!park[t]) unparked++;
+      trial_kind = TRIAL_NONE;
+      if (unparked < 2) return;
+
+      if (!joint_phase && refusals >= 2 * unparked) begin
+        joint_phase = 1'b1;
+        joint_reversed = 1'b0;
+        refusals = 0;
+        to_joint_phase++;
       end
-      trial = 1'b0;
-      for (int t = 0; t < NUM_THREADS; t++) on_trial[t] = 1'b0;
 
-      // next trial, round-robin after the last candidate tried
-      for (int k = 1; k <= NUM_THREADS + 1; k++) begin
-        int c;
-        c = (last_tried + k) % (NUM_THREADS + 1);
-        if (c < NUM_THREADS) begin
-          if (park[c]) continue;
-          if (grace[c] > 0) begin
-            grace[c]--;
-            continue;
-          end
-        end else begin
-          if (&park) continue;
-          if (joint_grace > 0) begin
-            joint_grace--;
-            joint_grace_skips++;
-            continue;
-          end
+      if (joint_phase) begin
+        bit all_blocked;
+        all_blocked = 1'b1;
+        for (int t = 0; t < NUM_THREADS; t++)
+        if (!park[t] && !blocked(accepted[t], joint_up, cfg)) all_blocked = 1'b0;
+        trial_forced = all_blocked;
+        if (all_blocked) begin
+          joint_up = !joint_up;
+          joint_reversed = 1'b1;
         end
-        trial = 1'b1;
-        trial_candidate = c;
-        last_tried = c;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          moved[t] = !park[t];
+          trial_level[t] = moved[t] ? thread_step(accepted[t], joint_up, cfg) : accepted[t];
+        end
+        trial_kind = TRIAL_JOINT;
+        trial_up = joint_up;
+        joint_trials++;
+        forced_trials += all_blocked;
+        return;
+      end
+
+      chosen = -1;
+      for (int k = 0; k < NUM_THREADS; k++) begin
+        int t;
+        t = (turn + k) % NUM_THREADS;
+        if (park[t]) continue;
+        if (grace[t] > 0) begin
+          grace[t]--;
+          grace_skips++;
+          continue;
+        end
+        chosen = t;
         break;
       end
+      if (chosen < 0) return;
+      turn = (chosen + 1) % NUM_THREADS;
+      trial_forced = blocked(accepted[chosen], up[chosen], cfg);
+      if (trial_forced) begin
+        up[chosen] = !up[chosen];
+        reversed[chosen] = 1'b1;
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        moved[t] = t == chosen;
+        trial_level[t] = moved[t] ? thread_step(accepted[t], up[t], cfg) : accepted[t];
+      end
+      trial_kind = TRIAL_THREAD;
+      trial_thread = chosen;
+      trial_up = up[chosen];
+      thread_trials++;
+      forced_trials += trial_forced;
+    endfunction
 
-      // trial levels
-      if (trial && trial_candidate < NUM_THREADS) begin
-        on_trial[trial_candidate] = 1'b1;
-        step(accepted[trial_candidate], up[trial_candidate], cfg, trial_level[trial_candidate],
-             trial_up[trial_candidate]);
-      end else if (trial) begin
-        joint_trials++;
-        for (int t = 0; t < NUM_THREADS; t++) begin
-          if (park[t]) continue;
-          on_trial[t] = 1'b1;
-          step(accepted[t], joint_up, cfg, trial_level[t], trial_up[t]);
+    function void end_reference(csr_cfg_t cfg, logic [NUM_THREADS-1:0] park);
+      reference_epochs++;
+      bar = total + longint'(cfg.threshold);
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        floor_count[u] = count[u] - (count[u] >> cfg.guard);
+        reference_park[u] = park_seen[u];
+      end
+      choose_trial(cfg, park);
+      if (trial_kind == TRIAL_NONE) begin
+        idle_references++;
+        return;
+      end
+      trial_epoch = 1'b1;
+      schedule(1'b1);
+    endfunction
+
+    function void end_trial(csr_cfg_t cfg);
+      bit above_bar;
+      bit guard_ok;
+      above_bar = total > bar;
+      guard_ok  = 1'b1;
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        bit guarded;
+        guarded = (trial_kind == TRIAL_JOINT || u != trial_thread) && !reference_park[u] &&
+            !park_seen[u];
+        if (guarded && count[u] < floor_count[u]) guard_ok = 1'b0;
+      end
+      last_accepted = above_bar && guard_ok;
+      last_guard_refused = above_bar && !guard_ok;
+      guard_refusals += last_guard_refused;
+      if (last_accepted) begin
+        if (trial_up) kept_up++;
+        else kept_down++;
+      end else begin
+        if (trial_up) refused_up++;
+        else refused_down++;
+      end
+
+      if (trial_kind == TRIAL_JOINT) begin
+        if (last_accepted) begin
+          for (int t = 0; t < NUM_THREADS; t++) if (moved[t]) accepted[t] = trial_level[t];
+          joint_reversed = 1'b0;
+          joint_kept++;
+        end else begin
+          joint_refused++;
+          joint_up = !joint_up;
+          if (!joint_reversed) begin
+            joint_reversed = 1'b1;
+          end else begin
+            joint_phase = 1'b0;
+            joint_reversed = 1'b0;
+            refusals = 0;
+            to_thread_phase++;
+          end
+        end
+      end else begin
+        if (last_accepted) begin
+          accepted[trial_thread] = trial_level[trial_thread];
+          reversed[trial_thread] = 1'b0;
+          refusals = 0;
+        end else begin
+          up[trial_thread] = !up[trial_thread];
+          if (!reversed[trial_thread]) begin
+            reversed[trial_thread] = 1'b1;
+          end else begin
+            reversed[trial_thread] = 1'b0;
+            grace[trial_thread] = int'(cfg.grace);
+            graces++;
+          end
+          if (refusals < 2 * NUM_THREADS) refusals++;
         end
       end
+      for (int t = 0; t < NUM_THREADS; t++) moved[t] = 1'b0;
+      trial_epoch = 1'b0;
+      schedule(1'b0);
     endfunction
 
     // one clock edge with the inputs of the cycle before it
-    function void clock(bit rst_n, csr_cfg_t cfg, int commits, logic [NUM_THREADS-1:0] park);
+    function void clock(bit rst_n, csr_cfg_t cfg, int commits[NUM_THREADS],
+                        logic [NUM_THREADS-1:0] park);
       int next_mode;
-      longint unsigned total;
+      longint unsigned length;
       epoch_ended = 1'b0;
       if (!rst_n) begin
         reset(cfg);
@@ -317,11 +450,15 @@ package gw_caps_ref_pkg;
       end
 
       register_outputs(cfg);
+      if (pending_delay > 0) begin
+        pending_delay--;
+        if (pending_delay == 0) in_force = pending;
+      end
       next_mode = ref_mode(cfg.mode);
+      for (int t = 0; t < NUM_THREADS; t++) if (park[t]) park_seen[t] = 1'b1;
 
       if (cfg.epoch == 0) begin
-        counter = 0;
-        count   = 0;
+        clear_counts();
         if (next_mode != mode) begin
           start(next_mode, cfg);
           restarts++;
@@ -329,45 +466,57 @@ package gw_caps_ref_pkg;
         return;
       end
 
-      total = count + longint'(commits);
-      if (counter + 1 >= longint'(cfg.epoch)) begin
-        epoch_ended = 1'b1;
-        last_count  = total;
-        epochs++;
-        if (next_mode != mode) begin
-          start(next_mode, cfg);
-          restarts++;
-        end else if (mode == MODE_GLOBAL) begin
-          evaluate_global(total, cfg);
-        end else if (mode == MODE_THREAD) begin
-          evaluate_thread(total, cfg, park);
+      if (counter >= longint'(cfg.settle)) begin
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          count[t] = (count[t] + longint'(commits[t])) & COUNT_MASK;
+          total = (total + longint'(commits[t])) & COUNT_MASK;
         end
-        counter = 0;
-        count   = 0;
-      end else begin
-        counter++;
-        count = total;
       end
-    endfunction
 
-    // a level that the bounds rule cannot describe
-    function bit outside(csr_cfg_t cfg);
-      int low;
-      int high;
-      low  = (cfg.low > cfg.high) ? int'(cfg.high) : int'(cfg.low);
-      high = (cfg.low > cfg.high) ? int'(cfg.low) : int'(cfg.high);
-      if (mode == MODE_GLOBAL) return global_level < low || global_level > high;
-      if (mode != MODE_THREAD) return 1'b0;
-      for (int t = 0; t < NUM_THREADS; t++)
-      if (accepted[t] < low || accepted[t] > high) return 1'b1;
-      return 1'b0;
+      length = longint'(cfg.epoch);
+      if (mode == MODE_THREAD && length < 3) length = 3;
+      if (counter + 1 < length) begin
+        counter++;
+        return;
+      end
+
+      epoch_ended = 1'b1;
+      epochs++;
+      last_count = count;
+      last_total = total;
+      last_was_trial = mode == MODE_THREAD && trial_epoch;
+      last_accepted = 1'b0;
+      last_guard_refused = 1'b0;
+      if (next_mode != mode) begin
+        start(next_mode, cfg);
+        restarts++;
+      end else if (mode == MODE_GLOBAL) begin
+        evaluate_global(cfg);
+      end else if (mode == MODE_THREAD) begin
+        if (trial_epoch) end_trial(cfg);
+        else end_reference(cfg, park);
+      end
+      clear_counts();
+      for (int t = 0; t < NUM_THREADS; t++) park_seen[t] = 1'b0;
     endfunction
 
     // cycles left in the epoch, the current one included
     function longint unsigned cycles_left(csr_cfg_t cfg);
+      longint unsigned length;
       if (cfg.epoch == 0) return 0;
-      if (counter + 1 >= longint'(cfg.epoch)) return 1;
-      return longint'(cfg.epoch) - counter;
+      length = longint'(cfg.epoch);
+      if (mode == MODE_THREAD && length < 3) length = 3;
+      if (counter + 1 >= length) return 1;
+      return length - counter;
+    endfunction
+
+    // a level that the bounds rule cannot describe
+    function bit outside(csr_cfg_t cfg);
+      if (mode == MODE_GLOBAL) return global_level < bound_low(cfg) || global_level > bound_high(cfg);
+      if (mode != MODE_THREAD) return 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++)
+      if (accepted[t] < bound_low(cfg) || accepted[t] > bound_high(cfg)) return 1'b1;
+      return 1'b0;
     endfunction
   endclass
 
