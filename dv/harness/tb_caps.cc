@@ -16,9 +16,11 @@ namespace {
 enum Res { RES_INT, RES_FP, RES_ROB, RES_SCHED, RES_LQ, RES_SQ, RES_CKPT, NUM_RES };
 const char *res_name[NUM_RES] = {"INT", "FP", "ROB", "SCHED", "LQ", "SQ", "CKPT"};
 const int res_size[NUM_RES] = {131, 64, 192, 64, 64, 48, 16};
+static_assert(NUM_RES == NUM_CAP_RES, "cap structures");
 
-// the caps are registered twice after an epoch end or a register write before gw_acct uses them
-constexpr uint64_t SETTLE = 4;
+// cycles after an epoch end or a register write before gw_acct uses the new caps (three
+// for a per-thread result, one more for the caps register)
+constexpr uint64_t CAP_DELAY = 4;
 // a margin for the head, miss and hold flags, which are registered on their way to gw_acct
 constexpr uint64_t HOLD_MARGIN = 4;
 
@@ -57,6 +59,8 @@ bool CapRegs::write(uint32_t addr, uint32_t data) {
     case GW_LEVEL_INIT: init = int(data & GW_LEVEL_MASK); return true;
     case GW_EPOCH: epoch = data; return true;
     case GW_THRESHOLD: threshold = data; return true;
+    case GW_SETTLE: settle = data; return true;
+    case GW_GUARD: guard = int(data & 0x1F); return true;
     case GW_GRACE: grace = int(data & 0xFF); return true;
     case GW_MISS_LEVEL: miss_level = int(data & GW_LEVEL_MASK); return true;
     case GW_MISS_HOLD: miss_hold = int(data & 0xFFFF); return true;
@@ -76,177 +80,231 @@ bool CapRegs::write(uint32_t addr, uint32_t data) {
 
 // reference climber
 
-void Climber::start(int mode, const CapRegs &regs) {
+void Climber::restart(int mode, const CapRegs &regs) {
   mode_ = mode;
   first_ = true;
   stored_ = 0;
   global_level_ = regs.init;
   global_up_ = true;
   global_grace_ = 0;
-  for (int t = 0; t < NUM_THREADS; t++) {
-    accepted_[t] = regs.init;
-    up_[t] = true;
-    grace_[t] = 0;
-    reversed_[t] = false;
-    on_trial_[t] = false;
-  }
+  for (ThreadClimb &climb : climb_) climb = ThreadClimb{regs.init, true, false, 0};
+  joint_phase_ = true;
   joint_up_ = true;
-  joint_grace_ = 0;
   joint_reversed_ = false;
-  trial_ = false;
+  refusals_ = 0;
+  turn_ = 0;
+  trial_ = Trial();
+  bar_ = 0;
+  for (int t = 0; t < NUM_THREADS; t++) {
+    floor_[t] = 0;
+    reference_parked_[t] = false;
+  }
 }
 
-// the round-robin position is kept over mode changes and starts at thread 0 after reset
-void Climber::reset(const CapRegs &regs) {
-  start(regs.mode, regs);
-  last_tried_ = NUM_THREADS;
-}
+void Climber::reset(const CapRegs &regs) { restart(regs.mode, regs); }
 
-// a step that ends on or past a bound lands on it and turns
-void Climber::step(int level, bool up, const CapRegs &regs, int &new_level, bool &new_up) const {
-  int low = std::min(regs.low, regs.high);
-  int high = std::max(regs.low, regs.high);
-  new_level = level;
-  new_up = up;
+int Climber::bound_low(const CapRegs &regs) const { return std::min(regs.low, regs.high); }
+
+int Climber::bound_high(const CapRegs &regs) const { return std::max(regs.low, regs.high); }
+
+// the reference climber's step, which lands on a bound and turns there
+void Climber::global_epoch(uint32_t total, const CapRegs &regs) {
+  if (global_grace_ > 0) {
+    global_grace_--;
+    first_ = global_grace_ == 0;
+    return;
+  }
+  if (!first_ && uint64_t(total) <= stored_ + regs.threshold) {
+    drops++;
+    below_threshold += uint64_t(total) > stored_;
+    global_grace_ = regs.grace;
+    first_ = global_grace_ == 0;
+    return;
+  }
+  stored_ = total;
+  first_ = false;
+  steps++;
   if (regs.step == 0) return;
-  if (up) {
-    int target = level + regs.step;
-    if (target >= high) {
-      new_level = high;
-      new_up = false;
-    } else {
-      new_level = std::max(target, low);
-    }
+  int target = global_level_ + (global_up_ ? regs.step : -regs.step);
+  bool was_up = global_up_;
+  if (target >= bound_high(regs)) {
+    global_level_ = bound_high(regs);
+    global_up_ = false;
+  } else if (target <= bound_low(regs)) {
+    global_level_ = bound_low(regs);
+    global_up_ = true;
   } else {
-    int target = level - regs.step;
-    if (target <= low) {
-      new_level = low;
-      new_up = true;
-    } else {
-      new_level = std::min(target, high);
-    }
+    global_level_ = target;
   }
+  turns += was_up != global_up_;
 }
 
-void Climber::epoch_end(uint64_t total, const CapRegs &regs, const bool parked[NUM_THREADS]) {
-  if (regs.mode != mode_) {
-    start(regs.mode, regs);
+bool Climber::blocked(int level, bool up, const CapRegs &regs) const {
+  return up ? level >= bound_high(regs) : level <= bound_low(regs);
+}
+
+// per-thread steps stop at a bound and never turn by themselves
+int Climber::moved_level(int level, bool up, const CapRegs &regs) const {
+  if (blocked(level, up, regs)) return level;
+  int target = up ? level + regs.step : std::max(level - regs.step, 0);
+  return std::clamp(target, bound_low(regs), bound_high(regs));
+}
+
+void Climber::reference_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
+                            const bool parked_in_epoch[NUM_THREADS]) {
+  bar_ = uint64_t(counts.total) + regs.threshold;
+  for (int u = 0; u < NUM_THREADS; u++) {
+    floor_[u] = counts.thread[u] - (counts.thread[u] >> regs.guard);
+    reference_parked_[u] = parked_in_epoch[u];
+  }
+  trial_ = Trial();
+  std::vector<int> unparked;
+  for (int t = 0; t < NUM_THREADS; t++) {
+    if (!parked[t]) unparked.push_back(t);
+  }
+  if (unparked.size() < 2) {
+    idle_references++;
     return;
   }
-  bool improved = total > stored_ + regs.threshold;
-  if (mode_ == CAP_GLOBAL) {
-    if (global_grace_ > 0) {
-      if (--global_grace_ == 0) first_ = true;
-    } else if (first_ || improved) {
-      bool was_up = global_up_;
-      stored_ = total;
-      first_ = false;
-      step(global_level_, global_up_, regs, global_level_, global_up_);
-      steps++;
-      turns += was_up != global_up_;
-    } else {
-      drops++;
-      below_threshold += total > stored_;
-      global_grace_ = regs.grace;
-      if (global_grace_ == 0) first_ = true;
+  if (!joint_phase_ && refusals_ >= 2 * int(unparked.size())) {
+    joint_phase_ = true;
+    joint_reversed_ = false;
+    refusals_ = 0;
+    phase_changes++;
+  }
+
+  if (joint_phase_) {
+    bool stuck = std::all_of(unparked.begin(), unparked.end(),
+                             [&](int t) { return blocked(climb_[t].accepted, joint_up_, regs); });
+    if (stuck) {
+      joint_up_ = !joint_up_;
+      joint_reversed_ = true;
+      forced++;
     }
+    trial_.kind = TRIAL_JOINT;
+    trial_.up = joint_up_;
+    for (int t : unparked) {
+      trial_.moved[t] = true;
+      trial_.level[t] = moved_level(climb_[t].accepted, joint_up_, regs);
+    }
+    trials++;
+    joint_trials++;
     return;
   }
-  if (mode_ != CAP_THREAD) return;
 
-  // outcome of the trial
-  bool joint = trial_candidate_ == NUM_THREADS;
-  if (trial_ && improved) {
-    stored_ = total;
-    accepts++;
-    if (joint) {
-      bool turned = false;
-      for (int t = 0; t < NUM_THREADS; t++) {
-        if (!on_trial_[t]) continue;
-        accepted_[t] = trial_level_[t];
-        turned = turned || trial_up_[t] != joint_up_;
-      }
-      if (turned) joint_up_ = !joint_up_;
-      joint_reversed_ = false;
-    } else {
-      accepted_[trial_candidate_] = trial_level_[trial_candidate_];
-      up_[trial_candidate_] = trial_up_[trial_candidate_];
-      reversed_[trial_candidate_] = false;
-    }
-  } else if (trial_) {
-    bool &up = joint ? joint_up_ : up_[trial_candidate_];
-    bool &reversed = joint ? joint_reversed_ : reversed_[trial_candidate_];
-    int &grace = joint ? joint_grace_ : grace_[trial_candidate_];
-    up = !up;
-    if (reversed) grace = regs.grace;
-    reversed = !reversed;
-  } else {
-    stored_ = total;
-  }
-  trial_ = false;
-  for (int t = 0; t < NUM_THREADS; t++) on_trial_[t] = false;
-
-  // next trial, round-robin after the last candidate tried
-  bool all_parked = true;
-  for (int t = 0; t < NUM_THREADS; t++) all_parked = all_parked && parked[t];
-  for (int k = 1; k <= NUM_THREADS + 1; k++) {
-    int c = (last_tried_ + k) % (NUM_THREADS + 1);
-    bool skip = c < NUM_THREADS ? parked[c] : all_parked;
-    int &grace = c < NUM_THREADS ? grace_[c] : joint_grace_;
-    if (skip) continue;
-    if (grace > 0) {
-      grace--;
+  for (int k = 0; k < NUM_THREADS; k++) {
+    int t = (turn_ + k) % NUM_THREADS;
+    ThreadClimb &climb = climb_[t];
+    if (parked[t]) continue;
+    if (climb.grace > 0) {
+      climb.grace--;
       continue;
     }
-    trial_ = true;
-    trial_candidate_ = c;
-    last_tried_ = c;
-    break;
-  }
-  if (!trial_) return;
-
-  // trial levels
-  trials++;
-  if (trial_candidate_ < NUM_THREADS) {
-    int t = trial_candidate_;
-    on_trial_[t] = true;
-    step(accepted_[t], up_[t], regs, trial_level_[t], trial_up_[t]);
+    turn_ = (t + 1) % NUM_THREADS;
+    if (blocked(climb.accepted, climb.up, regs)) {
+      climb.up = !climb.up;
+      climb.reversed = true;
+      forced++;
+    }
+    trial_.kind = TRIAL_THREAD;
+    trial_.thread = t;
+    trial_.up = climb.up;
+    trial_.moved[t] = true;
+    trial_.level[t] = moved_level(climb.accepted, climb.up, regs);
+    trials++;
     return;
   }
-  joint_trials++;
-  for (int t = 0; t < NUM_THREADS; t++) {
-    if (parked[t]) continue;
-    on_trial_[t] = true;
-    step(accepted_[t], joint_up_, regs, trial_level_[t], trial_up_[t]);
+  idle_references++;
+}
+
+void Climber::trial_end(const EpochCounts &counts, const CapRegs &regs, const bool parked_in_epoch[NUM_THREADS]) {
+  bool guard_held = true;
+  for (int u = 0; u < NUM_THREADS; u++) {
+    if (trial_.kind == TRIAL_THREAD && u == trial_.thread) continue;
+    if (reference_parked_[u] || parked_in_epoch[u]) continue;
+    guard_held = guard_held && counts.thread[u] >= floor_[u];
+  }
+  bool above = uint64_t(counts.total) > bar_;
+  last_outcome = above && guard_held ? KEPT : above ? GUARD_REFUSED : REFUSED;
+  guard_refusals += last_outcome == GUARD_REFUSED;
+  bool keep = last_outcome == KEPT;
+  (keep ? kept : refused)[trial_.up ? 1 : 0]++;
+
+  if (trial_.kind == TRIAL_JOINT) {
+    if (keep) {
+      for (int t = 0; t < NUM_THREADS; t++) {
+        if (trial_.moved[t]) climb_[t].accepted = trial_.level[t];
+      }
+      joint_reversed_ = false;
+    } else {
+      joint_up_ = !joint_up_;
+      if (joint_reversed_) {
+        joint_phase_ = false;
+        joint_reversed_ = false;
+        refusals_ = 0;
+        phase_changes++;
+      } else {
+        joint_reversed_ = true;
+      }
+    }
+  } else {
+    ThreadClimb &climb = climb_[trial_.thread];
+    if (keep) {
+      climb.accepted = trial_.level[trial_.thread];
+      climb.reversed = false;
+      refusals_ = 0;
+    } else {
+      climb.up = !climb.up;
+      if (climb.reversed) climb.grace = regs.grace;
+      climb.reversed = !climb.reversed;
+      refusals_ = std::min(refusals_ + 1, 2 * NUM_THREADS);
+    }
+  }
+  trial_ = Trial();
+}
+
+void Climber::epoch_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
+                        const bool parked_in_epoch[NUM_THREADS]) {
+  last_outcome = NO_TRIAL;
+  if (regs.mode != mode_) {
+    restart(regs.mode, regs);
+    return;
+  }
+  if (mode_ == CAP_GLOBAL) {
+    global_epoch(counts.total, regs);
+  } else if (mode_ == CAP_THREAD && trial_.kind != TRIAL_NONE) {
+    trial_end(counts, regs, parked_in_epoch);
+  } else if (mode_ == CAP_THREAD) {
+    reference_end(counts, regs, parked, parked_in_epoch);
   }
 }
 
 int Climber::level(int thread, const CapRegs &regs) const {
   if (mode_ == CAP_FIXED) return regs.fixed[thread];
   if (mode_ == CAP_GLOBAL) return global_level_;
-  return trial_ && on_trial_[thread] ? trial_level_[thread] : accepted_[thread];
+  return trial_.moved[thread] ? trial_.level[thread] : climb_[thread].accepted;
 }
 
 std::string Climber::describe() const {
   std::ostringstream out;
   if (mode_ == CAP_GLOBAL) {
-    out << "global " << global_level_ << (global_up_ ? " up" : " down") << " grace " << global_grace_;
+    out << "global " << global_level_ << (global_up_ ? " up" : " down") << " grace " << global_grace_ << " stored "
+        << stored_;
   } else if (mode_ == CAP_THREAD) {
-    out << "per-thread";
-    for (int t = 0; t < NUM_THREADS; t++) {
-      out << " " << accepted_[t] << (up_[t] ? "+" : "-") << grace_[t] << (reversed_[t] ? "r" : "");
+    out << "per-thread " << (joint_phase_ ? "joint" : "thread") << " phase, joint " << (joint_up_ ? "+" : "-")
+        << (joint_reversed_ ? "r" : "") << ", refusals " << refusals_ << ", turn " << turn_ << ", levels";
+    for (const ThreadClimb &climb : climb_) {
+      out << " " << climb.accepted << (climb.up ? "+" : "-") << (climb.reversed ? "r" : "") << climb.grace;
     }
-    out << " joint " << (joint_up_ ? "+" : "-") << joint_grace_ << (joint_reversed_ ? "r" : "");
-    if (trial_ && trial_candidate_ < NUM_THREADS) {
-      out << " trial t" << trial_candidate_ << " " << trial_level_[trial_candidate_];
-    } else if (trial_) {
-      out << " joint trial";
-      for (int t = 0; t < NUM_THREADS; t++) out << " " << (on_trial_[t] ? trial_level_[t] : accepted_[t]);
+    if (trial_.kind == TRIAL_JOINT) out << ", joint trial";
+    if (trial_.kind == TRIAL_THREAD) out << ", trial of t" << trial_.thread;
+    for (int t = 0; t < NUM_THREADS && trial_.kind != TRIAL_NONE; t++) {
+      out << " " << (trial_.moved[t] ? trial_.level[t] : climb_[t].accepted);
     }
+    out << ", bar " << bar_;
   } else {
     out << "fixed";
   }
-  out << " stored " << stored_;
   return out.str();
 }
 
@@ -374,8 +432,9 @@ void CapsMonitor::on_reset() {
   pending_ = CapRegs();
   climber_.reset(regs_);
   next_write_ = 0;
-  epoch_count_ = 0;
+  epoch_counts_ = EpochCounts();
   epoch_index_ = 0;
+  drains_past_settle_ = 0;
   seen_levels_.clear();
   blocks_.clear();
   epoch_start_ = 0;
@@ -388,6 +447,8 @@ void CapsMonitor::on_reset() {
     last_maybe_[t] = NO_CYCLE;
     last_sure_[t] = NO_CYCLE;
     parked_prev_[t] = false;
+    parked_in_epoch_[t] = false;
+    lowered_to_[t] = -1;
     stall_cap_[t] = -1;
     hold_sure_[t] = 0;
     hold_unsure_[t] = 0;
@@ -463,6 +524,44 @@ void CapsMonitor::track_hold(int thread) {
   if (run >= uint64_t(regs_.miss_delay) + HOLD_MARGIN) last_sure_[thread] = now;
 }
 
+// occupancy after this cycle's commits, kills and releases, which is no more than the engine's
+void CapsMonitor::holdings(int thread, int held[NUM_CAP_RES]) const {
+  uint64_t now = env_.since_reset_;
+  const ThreadState &th = env_.th_[thread];
+  for (int r = 0; r < NUM_RES; r++) held[r] = 0;
+  for (auto &uop : th.live) {
+    if (uop->r1_cycle >= now) continue;
+    held[RES_ROB]++;
+    if (uop->op.dec_exc) continue;
+    if (has_dst(uop->op.dst)) held[uop->op.dst.fp ? RES_FP : RES_INT]++;
+    if (uop->op.cls == LOAD) held[RES_LQ]++;
+  }
+  for (auto &store : th.sq) held[RES_SQ] += store->r1_cycle < now;
+}
+
+// a thread whose level fell at the last epoch end and still holds more than its new caps when
+// counting starts
+void CapsMonitor::check_drains() {
+  int unparked = 0;
+  for (int t = 0; t < NUM_THREADS; t++) unparked += !env_.th_[t].park_prev;
+  for (int t = 0; t < NUM_THREADS; t++) {
+    if (lowered_to_[t] < 0 || unparked < 2 || env_.th_[t].park_prev) continue;
+    int held[NUM_RES];
+    holdings(t, held);
+    for (int r : {RES_INT, RES_FP, RES_ROB, RES_LQ, RES_SQ}) {
+      if (held[r] <= regs_.cap(lowered_to_[t], r)) continue;
+      drains_past_settle_++;
+      if (plan_.trace) {
+        trace_.push_back("epoch " + std::to_string(epoch_index_) + " t" + std::to_string(t) + " holds " +
+                         std::to_string(held[r]) + " " + res_name[r] + " at cycle SETTLE, cap " +
+                         std::to_string(regs_.cap(lowered_to_[t], r)) + " at level " + std::to_string(lowered_to_[t]));
+      }
+      break;
+    }
+    lowered_to_[t] = -1;
+  }
+}
+
 void CapsMonitor::check_bounds() {
   uint64_t now = env_.since_reset_;
   int renamed[NUM_THREADS] = {};
@@ -490,7 +589,7 @@ void CapsMonitor::check_bounds() {
 
   int unparked = 0;
   for (int t = 0; t < NUM_THREADS; t++) unparked += !env_.th_[t].park_prev;
-  if (unparked < 2 || now < last_write_ + SETTLE || now < epoch_start_ + SETTLE) return;
+  if (unparked < 2 || now < last_write_ + CAP_DELAY || now < epoch_start_ + CAP_DELAY) return;
 
   int state[NUM_THREADS];
   for (int t = 0; t < NUM_THREADS; t++) state[t] = env_.th_[t].park_prev ? 2 : held_state(t);
@@ -498,17 +597,8 @@ void CapsMonitor::check_bounds() {
     if (state[t] == 1 && renamed[t]) held_cycles_++;
     if (!renamed[t] || state[t] < 0 || state[t] == 2) continue;
 
-    // occupancy after this cycle's commits, kills and releases, which is no more than the engine's
-    ThreadState &th = env_.th_[t];
-    int held[NUM_RES] = {};
-    for (auto &uop : th.live) {
-      if (uop->r1_cycle >= now) continue;
-      held[RES_ROB]++;
-      if (uop->op.dec_exc) continue;
-      if (has_dst(uop->op.dst)) held[uop->op.dst.fp ? RES_FP : RES_INT]++;
-      if (uop->op.cls == LOAD) held[RES_LQ]++;
-    }
-    for (auto &store : th.sq) held[RES_SQ] += store->r1_cycle < now;
+    int held[NUM_RES];
+    holdings(t, held);
 
     bool others_held = true;
     bool others_known = true;
@@ -581,29 +671,53 @@ void CapsMonitor::on_cycle() {
     }
   }
 
-  // epoch end: the count includes the commits of its last cycle and the registers before any write in it
-  epoch_count_ += uint64_t(commits);
+  // epoch end: the counts take the commits of the cycles from SETTLE on, the last one included,
+  // and the registers before any write in that cycle
+  uint64_t offset = now - epoch_start_;
+  for (int t = 0; t < NUM_THREADS; t++) parked_in_epoch_[t] = parked_in_epoch_[t] || env_.th_[t].park_prev;
+  if (regs_.epoch > 0 && offset >= regs_.settle) {
+    for (int c = 0; c < COMMIT_WIDTH; c++) {
+      if (!env_.cmt_valid_[c]) continue;
+      epoch_counts_.thread[env_.cmt_[c].thread]++;
+      epoch_counts_.total++;
+    }
+  }
+  if (offset == regs_.settle) check_drains();
+  uint64_t length = regs_.epoch;
+  if (climber_.mode() == CAP_THREAD && length > 0 && length < 3) length = 3;
   if (regs_.epoch == 0) {
-    epoch_count_ = 0;
+    epoch_counts_ = EpochCounts();
     epoch_start_ = now + 1;
-  } else if (now + 1 >= epoch_start_ + regs_.epoch) {
+    if (regs_.mode != climber_.mode()) climber_.restart(regs_.mode, regs_);
+  } else if (offset + 1 >= length) {
     bool parked[NUM_THREADS];
-    for (int t = 0; t < NUM_THREADS; t++) parked[t] = env_.th_[t].park_prev;
+    int before[NUM_THREADS];
+    for (int t = 0; t < NUM_THREADS; t++) {
+      parked[t] = env_.th_[t].park_prev;
+      before[t] = climber_.level(t, regs_);
+    }
     int mode = climber_.mode();
-    climber_.epoch_end(epoch_count_, regs_, parked);
+    climber_.epoch_end(epoch_counts_, regs_, parked, parked_in_epoch_);
+    for (int t = 0; t < NUM_THREADS; t++) {
+      int after = climber_.level(t, regs_);
+      lowered_to_[t] = mode == climber_.mode() && after < before[t] ? after : -1;
+      parked_in_epoch_[t] = false;
+    }
     if (plan_.trace || plan_.print_levels) {
+      static const char *outcome[] = {"", " kept", " refused", " refused by the guard"};
       std::ostringstream line;
-      line << "epoch " << epoch_index_ << " count " << epoch_count_ << (mode != climber_.mode() ? " mode change" : "")
-           << " levels";
+      line << "epoch " << epoch_index_ << " count " << epoch_counts_.total << " (";
+      for (int t = 0; t < NUM_THREADS; t++) line << (t ? " " : "") << epoch_counts_.thread[t];
+      line << ")" << outcome[climber_.last_outcome] << (mode != climber_.mode() ? " mode change" : "") << " levels";
       for (int t = 0; t < NUM_THREADS; t++) line << " " << climber_.level(t, regs_);
       line << " (" << climber_.describe() << ")";
       trace_.push_back(line.str());
     }
     epoch_index_++;
-    epoch_count_ = 0;
+    epoch_counts_ = EpochCounts();
     epoch_start_ = now + 1;
   }
-  if (regs_.epoch > 2 * SETTLE && now == epoch_start_ + regs_.epoch / 2) sample_levels();
+  if (regs_.epoch > 2 * CAP_DELAY && now == epoch_start_ + regs_.epoch / 2) sample_levels();
   queue_writes();
 }
 
@@ -658,10 +772,18 @@ void CapsMonitor::report() {
   if (plan_.trace) {
     std::printf("global climber: %d steps, %d turns at a bound, %d drops into grace, %d of them below THRESHOLD\n",
                 climber_.steps, climber_.turns, climber_.drops, climber_.below_threshold);
-    std::printf("per-thread climber: %d trials, %d of them joint, %d accepted\n", climber_.trials,
-                climber_.joint_trials, climber_.accepts);
+    std::printf("per-thread climber: %d trials, %d of them joint, %d forced, kept %d up and %d down, refused %d up "
+                "and %d down, %d by the guard, %d references without a trial, %d phase changes\n",
+                climber_.trials, climber_.joint_trials, climber_.forced, climber_.kept[1], climber_.kept[0],
+                climber_.refused[1], climber_.refused[0], climber_.guard_refusals, climber_.idle_references,
+                climber_.phase_changes);
+    std::printf("drains past SETTLE: %llu\n", static_cast<unsigned long long>(drains_past_settle_));
     if (levels_checked_ == 0) env_.fail("caps: no level was read");
     if (climber_.joint_trials == 0) env_.fail("caps: the per-thread trace ran no joint trial");
+    if (climber_.kept[0] == 0 || climber_.kept[1] == 0) env_.fail("caps: no trial was kept in one direction");
+    if (climber_.refused[0] == 0 || climber_.refused[1] == 0) env_.fail("caps: no trial was refused in one direction");
+    if (climber_.guard_refusals == 0) env_.fail("caps: no trial was refused by the guard");
+    if (drains_past_settle_ == 0) env_.fail("caps: no lowered thread was still draining at SETTLE");
     if (climber_.turns < 2 || climber_.drops < 1) {
       env_.fail("caps: the global trace did not turn at both bounds and drop into grace");
     }

@@ -12,6 +12,9 @@ namespace gwtb {
 
 enum CapMode { CAP_FIXED = 0, CAP_GLOBAL = 1, CAP_THREAD = 2 };
 
+// structures with a cap: INT, FP, ROB, SCHED, LQ, SQ, CKPT
+constexpr int NUM_CAP_RES = 7;
+
 // register accesses of the monitor, apart from the kinds of tb_run.cc
 constexpr int APB_CAPS_WRITE = 100;
 constexpr int APB_CAPS_READ = 101;
@@ -25,6 +28,8 @@ struct CapRegs {
   int init = 40;
   uint32_t epoch = 65536;
   uint32_t threshold = 655;
+  uint32_t settle = 16384;
+  int guard = 3;
   int grace = 5;
   int miss_level = 8;
   int miss_hold = 64;
@@ -38,13 +43,25 @@ struct CapRegs {
   bool write(uint32_t addr, uint32_t data);
 };
 
-// the hill climber of both adaptive modes, from the unit description
+// committed micro-ops of one epoch's counting window, 32 bits and wrapping like the unit's
+struct EpochCounts {
+  uint32_t thread[NUM_THREADS] = {};
+  uint32_t total = 0;
+};
+
+// the level algorithms of the unit description, one evaluation per epoch
 class Climber {
  public:
+  enum Outcome { NO_TRIAL, KEPT, REFUSED, GUARD_REFUSED };
+
   void reset(const CapRegs &regs);
-  void epoch_end(uint64_t total, const CapRegs &regs, const bool parked[NUM_THREADS]);
+  void restart(int mode, const CapRegs &regs);
+  void epoch_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
+                 const bool parked_in_epoch[NUM_THREADS]);
+  // in per-thread mode the level of the next epoch from its third cycle on
   int level(int thread, const CapRegs &regs) const;
   int mode() const { return mode_; }
+  bool trial_next() const { return trial_.kind != TRIAL_NONE; }
   std::string describe() const;
 
   // what the global trace has gone through
@@ -53,36 +70,64 @@ class Climber {
   int drops = 0;
   int below_threshold = 0;
 
-  // what the per-thread trials have gone through
+  // what the per-thread trials have gone through, [0] down and [1] up
   int trials = 0;
   int joint_trials = 0;
-  int accepts = 0;
+  int forced = 0;
+  int kept[2] = {};
+  int refused[2] = {};
+  int guard_refusals = 0;
+  int idle_references = 0;
+  int phase_changes = 0;
+  Outcome last_outcome = NO_TRIAL;
 
  private:
-  void start(int mode, const CapRegs &regs);
-  void step(int level, bool up, const CapRegs &regs, int &new_level, bool &new_up) const;
+  enum TrialKind { TRIAL_NONE, TRIAL_THREAD, TRIAL_JOINT };
+
+  struct ThreadClimb {
+    int accepted = 40;
+    bool up = true;
+    bool reversed = false;
+    int grace = 0;
+  };
+
+  struct Trial {
+    TrialKind kind = TRIAL_NONE;
+    int thread = 0;
+    bool up = true;
+    bool moved[NUM_THREADS] = {};
+    int level[NUM_THREADS] = {};
+  };
+
+  int bound_low(const CapRegs &regs) const;
+  int bound_high(const CapRegs &regs) const;
+  void global_epoch(uint32_t total, const CapRegs &regs);
+  void reference_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
+                     const bool parked_in_epoch[NUM_THREADS]);
+  void trial_end(const EpochCounts &counts, const CapRegs &regs, const bool parked_in_epoch[NUM_THREADS]);
+  bool blocked(int level, bool up, const CapRegs &regs) const;
+  int moved_level(int level, bool up, const CapRegs &regs) const;
 
   int mode_ = CAP_THREAD;
+
+  // global mode
   bool first_ = true;
   uint64_t stored_ = 0;
   int global_level_ = 40;
   bool global_up_ = true;
   int global_grace_ = 0;
 
-  // per-thread mode, candidate NUM_THREADS is the joint candidate
-  int accepted_[NUM_THREADS] = {};
-  bool up_[NUM_THREADS] = {};
-  int grace_[NUM_THREADS] = {};
-  bool reversed_[NUM_THREADS] = {};
+  // per-thread mode
+  ThreadClimb climb_[NUM_THREADS];
+  bool joint_phase_ = true;
   bool joint_up_ = true;
-  int joint_grace_ = 0;
   bool joint_reversed_ = false;
-  bool trial_ = false;
-  int trial_candidate_ = 0;
-  bool on_trial_[NUM_THREADS] = {};
-  int trial_level_[NUM_THREADS] = {};
-  bool trial_up_[NUM_THREADS] = {};
-  int last_tried_ = NUM_THREADS;
+  int refusals_ = 0;
+  int turn_ = 0;
+  Trial trial_;
+  uint64_t bar_ = 0;
+  uint32_t floor_[NUM_THREADS] = {};
+  bool reference_parked_[NUM_THREADS] = {};
 };
 
 struct TimedWrite {
@@ -126,6 +171,8 @@ class CapsMonitor {
   void sample_levels();
   void track_hold(int thread);
   void check_bounds();
+  void check_drains();
+  void holdings(int thread, int held[NUM_CAP_RES]) const;
   int held_state(int thread) const;
 
   Env &env_;
@@ -134,7 +181,10 @@ class CapsMonitor {
   CapRegs pending_;
   Climber climber_;
   size_t next_write_ = 0;
-  uint64_t epoch_count_ = 0;
+  EpochCounts epoch_counts_;
+  bool parked_in_epoch_[NUM_THREADS] = {};
+  int lowered_to_[NUM_THREADS] = {};
+  uint64_t drains_past_settle_ = 0;
   uint64_t epoch_index_ = 0;
   uint64_t epoch_start_ = 0;
   uint64_t commits_ = 0;
