@@ -145,6 +145,8 @@ module gw_csr_tb;
     define_config('h02c, 32'h0000_00ff, 16);
     define_config('h030, 32'hffff_ffff, 32'h040c_0408);
     define_config('h034, 32'h00ff_ffff, 32'h0001_0304);
+    define_config('h038, 32'hffff_ffff, 16384);
+    define_config('h03c, 32'h0000_001f, 3);
     for (int t = 0; t < NUM_THREADS; t++) define_config('h040 + 4 * t, 32'h0000_01ff, 40);
   endfunction
 
@@ -246,6 +248,8 @@ module gw_csr_tb;
     c.epoch = config_value['h014/4];
     c.threshold = config_value['h018/4];
     c.grace = config_value['h01c/4][7:0];
+    c.settle = config_value['h038/4];
+    c.guard = config_value['h03c/4][4:0];
     c.ratio[RES_INT] = config_value['h030/4][7:0];
     c.ratio[RES_FP] = config_value['h030/4][15:8];
     c.ratio[RES_ROB] = config_value['h030/4][23:16];
@@ -447,8 +451,8 @@ module gw_csr_tb;
     int addresses[$];
     begin_test("unmapped and unaligned");
     addresses = '{
-        'h038,
-        'h03c,
+        'h050,
+        'h0f4,
         'h0f8,
         'h040 + 4 * NUM_THREADS,
         THREAD_BASE + THREAD_STRIDE * NUM_THREADS,

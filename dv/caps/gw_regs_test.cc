@@ -34,6 +34,8 @@ int main() {
   expect("GW_STARVE_LIMIT", GW_STARVE_LIMIT, 0x02C);
   expect("GW_RATIO0", GW_RATIO0, 0x030);
   expect("GW_RATIO1", GW_RATIO1, 0x034);
+  expect("GW_SETTLE", GW_SETTLE, 0x038);
+  expect("GW_GUARD", GW_GUARD, 0x03C);
   expect("GW_ID", GW_ID, 0x0FC);
 
   // per-thread blocks
@@ -89,6 +91,8 @@ int main() {
   expect("GW_STARVE_LIMIT_RESET", GW_STARVE_LIMIT_RESET, 16);
   expect("GW_RATIO0_RESET", GW_RATIO0_RESET, 0x040C0408);
   expect("GW_RATIO1_RESET", GW_RATIO1_RESET, 0x00010304);
+  expect("GW_SETTLE_RESET", GW_SETTLE_RESET, 16384);
+  expect("GW_GUARD_RESET", GW_GUARD_RESET, 3);
   expect("GW_FIXED_LEVEL_RESET", GW_FIXED_LEVEL_RESET, 40);
 
   // the reset fields agree with the CTRL and RATIO field layout
