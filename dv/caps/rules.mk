@@ -7,7 +7,8 @@ CAPS_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 # assertion failures are counted from the log, so the run goes on past the first
 CAPS_RUN := +verilator+rand+reset+2 +verilator+error+limit+1000000
 
-CAPS_CAPCTL_SRC := rtl/gw_pkg.sv rtl/gw_capctl.sv dv/caps/gw_caps_ref_pkg.sv dv/caps/gw_capctl_tb.sv
+CAPS_CAPCTL_SRC := rtl/gw_pkg.sv rtl/gw_capctl.sv dv/caps/gw_caps_ref_pkg.sv dv/caps/gw_capctl_tb.sv \
+  $(if $(COVERAGE),dv/coverage/gw_capctl_cover.sv)
 CAPS_CSR_SRC := rtl/gw_pkg.sv rtl/gw_csr.sv dv/caps/gw_caps_ref_pkg.sv dv/caps/gw_csr_tb.sv
 
 # runs one testbench, prints its results and fails on a failed check or assertion
@@ -41,7 +42,6 @@ $(CAPS_OUT)/gw_regs_test: dv/caps/gw_regs_test.cc sw/include/gw_regs.h
 	@mkdir -p $(@D)
 	$(CAPS_CXX) -std=c++17 -O2 -Wall -Wextra -Werror -Isw/include -o $@ $<
 
-# the small build runs the reset and random tests only, its levels are 5 bits
 test-capctl: $(CAPS_OUT)/capctl_full/Vgw_capctl_tb $(CAPS_OUT)/capctl_small/Vgw_capctl_tb
 	@failed=0; \
 	for seed in $(CAPS_SEEDS); do \

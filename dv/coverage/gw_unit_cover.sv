@@ -147,60 +147,6 @@ module gw_tsel_cover
 
 endmodule
 
-module gw_capctl_cover
-  import gw_pkg::*;
-(
-    input logic i_clk,
-    input logic i_rst_n,
-
-    input logic                                     epoch_end,
-    input cap_mode_e                                mode_r,
-    input logic      [NUM_THREADS-1:0][GRACE_W-1:0] grace_r,
-    input level_t    [NUM_THREADS-1:0]              level_r,
-    input level_t    [NUM_THREADS-1:0]              level_nxt,
-    input level_t                                   bound_low,
-    input level_t                                   bound_high,
-    input logic                                     trial_valid_r,
-    input logic                                     trial_accept
-);
-
-  logic global_epoch;
-  logic thread_epoch;
-
-  assign global_epoch = epoch_end && mode_r == CAP_MODE_GLOBAL;
-  assign thread_epoch = epoch_end && mode_r == CAP_MODE_THREAD;
-
-  c_dr15_global_at_high :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    global_epoch && level_nxt[0] == bound_high && level_r[0] != bound_high);
-  c_dr15_global_at_low :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    global_epoch && level_nxt[0] == bound_low && level_r[0] != bound_low);
-  c_dr15_grace_ends :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) global_epoch && grace_r[0] == GRACE_W'(1));
-  c_trial_accepted :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) thread_epoch && trial_accept);
-  c_trial_refused :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) thread_epoch && trial_valid_r && !trial_accept);
-
-  logic thread_at_high;
-  logic thread_at_low;
-
-  always_comb begin
-    thread_at_high = 1'b0;
-    thread_at_low  = 1'b0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (level_nxt[t] == bound_high && level_r[t] != bound_high) thread_at_high = 1'b1;
-      if (level_nxt[t] == bound_low && level_r[t] != bound_low) thread_at_low = 1'b1;
-    end
-  end
-
-  c_dr15_thread_at_high :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) thread_epoch && thread_at_high);
-  c_dr15_thread_at_low :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) thread_epoch && thread_at_low);
-
-endmodule
 
 bind gw_replay gw_replay_cover u_replay_cover (
     .i_clk             (i_clk),
@@ -239,18 +185,4 @@ bind gw_tsel gw_tsel_cover u_tsel_cover (
     .i_rst_n  (i_rst_n),
     .rq_cnt_r (rq_cnt_r),
     .starved_r(starved_r)
-);
-
-bind gw_capctl gw_capctl_cover u_capctl_cover (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .epoch_end    (epoch_end),
-    .mode_r       (mode_r),
-    .grace_r      (grace_r),
-    .level_r      (level_r),
-    .level_nxt    (level_nxt),
-    .bound_low    (bound_low),
-    .bound_high   (bound_high),
-    .trial_valid_r(trial_valid_r),
-    .trial_accept (trial_accept)
 );
