@@ -883,16 +883,31 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
     cfg.max_cycles = cfg.stop_at + 1000;
     cfg.max_errors = 20;
   } else if (test == "caps-trace") {
-    const uint64_t epoch = 1500;
-    if (!load_mix(file, option(argc, argv, "mix", "fp_alu_split"), *plan, cfg, error)) return false;
-    plan->writes = {{0, GW_LEVEL_LOW, 16},     {0, GW_LEVEL_HIGH, 64}, {0, GW_LEVEL_STEP, 12},
-                    {0, GW_LEVEL_INIT, 28},    {0, GW_EPOCH, epoch},   {0, GW_THRESHOLD, 30},
-                    {0, GW_GRACE, 2},          {700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_GLOBAL},
-                    {14 * epoch + 700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_THREAD},
-                    {22 * epoch + 700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_GLOBAL}};
+    // thread 0 fills its window behind 300-cycle misses, so a lowered level drains past SETTLE
+    const uint64_t epoch = 1000;
+    plan->mix = "trace";
+    knob(*plan, cfg, 0, "chain", "8");
+    knob(*plan, cfg, 0, "latency", "300");
+    for (int t = 1; t < 3; t++) {
+      knob(*plan, cfg, t, "weights", "20,5,0,0,15,5,50,5");
+      knob(*plan, cfg, t, "fpint", "0");
+    }
+    knob(*plan, cfg, 3, "regs", "8");
+    plan->writes = {{0, GW_LEVEL_LOW, 16},
+                    {0, GW_LEVEL_HIGH, 64},
+                    {0, GW_LEVEL_STEP, 12},
+                    {0, GW_LEVEL_INIT, 28},
+                    {0, GW_EPOCH, epoch},
+                    {0, GW_SETTLE, 250},
+                    {0, GW_THRESHOLD, 0},
+                    {0, GW_GUARD, 3},
+                    {0, GW_GRACE, 2},
+                    {700, GW_CTRL, GW_CTRL_GATE_MISS_EN | GW_CTRL_MODE_GLOBAL},
+                    {20 * epoch + 700, GW_CTRL, GW_CTRL_GATE_MISS_EN | GW_CTRL_MODE_THREAD},
+                    {62 * epoch + 700, GW_CTRL, GW_CTRL_GATE_MISS_EN | GW_CTRL_MODE_GLOBAL}};
     plan->trace = true;
     plan->check_bounds = true;
-    cfg.stop_at = 40 * epoch;
+    cfg.stop_at = 72 * epoch;
     cfg.max_cycles = cfg.stop_at + 1000;
   } else if (test == "caps-hold") {
     plan->mix = "hold";
