@@ -98,10 +98,19 @@ void Climber::restart(int mode, const CapRegs &regs) {
   for (int t = 0; t < NUM_THREADS; t++) {
     floor_[t] = 0;
     reference_parked_[t] = false;
+    in_force_[t] = regs.init;
   }
+  pending_cycles_ = 0;
 }
 
-void Climber::reset(const CapRegs &regs) { restart(regs.mode, regs); }
+void Climber::reset(const CapRegs &regs) {
+  restart(regs.mode, regs);
+  offset = 0;
+  ended = false;
+  counts = EpochCounts();
+  last_counts = EpochCounts();
+  for (bool &parked : parked_in_epoch) parked = false;
+}
 
 int Climber::bound_low(const CapRegs &regs) const { return std::min(regs.low, regs.high); }
 
@@ -279,6 +288,53 @@ void Climber::epoch_end(const EpochCounts &counts, const CapRegs &regs, const bo
   }
 }
 
+// A per-thread result is registered over two cycles, so it is in force from the third cycle
+// after the epoch end. A global step and a mode change are in force in the next cycle.
+void Climber::cycle(const CapRegs &regs, const int commits[NUM_THREADS], const bool parked[NUM_THREADS]) {
+  ended = false;
+  if (pending_cycles_ > 0 && --pending_cycles_ == 0) {
+    for (int t = 0; t < NUM_THREADS; t++) in_force_[t] = pending_[t];
+  }
+  for (int t = 0; t < NUM_THREADS; t++) parked_in_epoch[t] = parked_in_epoch[t] || parked[t];
+
+  if (regs.epoch == 0) {
+    offset = 0;
+    counts = EpochCounts();
+    if (regs.mode != mode_) restart(regs.mode, regs);
+    return;
+  }
+  if (offset >= regs.settle) {
+    for (int t = 0; t < NUM_THREADS; t++) {
+      counts.thread[t] += uint32_t(commits[t]);
+      counts.total += uint32_t(commits[t]);
+    }
+  }
+  uint64_t length = mode_ == CAP_THREAD ? std::max<uint64_t>(regs.epoch, 3) : regs.epoch;
+  if (offset + 1 < length) {
+    offset++;
+    return;
+  }
+
+  ended = true;
+  last_counts = counts;
+  int mode = mode_;
+  epoch_end(counts, regs, parked, parked_in_epoch);
+  if (mode == CAP_THREAD && mode_ == CAP_THREAD) {
+    for (int t = 0; t < NUM_THREADS; t++) pending_[t] = level(t, regs);
+    pending_cycles_ = 2;
+  } else {
+    for (int t = 0; t < NUM_THREADS; t++) in_force_[t] = level(t, regs);
+    pending_cycles_ = 0;
+  }
+  offset = 0;
+  counts = EpochCounts();
+  for (bool &parked_now : parked_in_epoch) parked_now = false;
+}
+
+int Climber::level_in_force(int thread, const CapRegs &regs) const {
+  return mode_ == CAP_FIXED ? regs.fixed[thread] : in_force_[thread];
+}
+
 int Climber::level(int thread, const CapRegs &regs) const {
   if (mode_ == CAP_FIXED) return regs.fixed[thread];
   if (mode_ == CAP_GLOBAL) return global_level_;
@@ -432,7 +488,6 @@ void CapsMonitor::on_reset() {
   pending_ = CapRegs();
   climber_.reset(regs_);
   next_write_ = 0;
-  epoch_counts_ = EpochCounts();
   epoch_index_ = 0;
   drains_past_settle_ = 0;
   seen_levels_.clear();
@@ -447,7 +502,6 @@ void CapsMonitor::on_reset() {
     last_maybe_[t] = NO_CYCLE;
     last_sure_[t] = NO_CYCLE;
     parked_prev_[t] = false;
-    parked_in_epoch_[t] = false;
     lowered_to_[t] = -1;
     stall_cap_[t] = -1;
     hold_sure_[t] = 0;
@@ -671,50 +725,37 @@ void CapsMonitor::on_cycle() {
     }
   }
 
-  // epoch end: the counts take the commits of the cycles from SETTLE on, the last one included,
-  // and the registers before any write in that cycle
-  uint64_t offset = now - epoch_start_;
-  for (int t = 0; t < NUM_THREADS; t++) parked_in_epoch_[t] = parked_in_epoch_[t] || env_.th_[t].park_prev;
-  if (regs_.epoch > 0 && offset >= regs_.settle) {
-    for (int c = 0; c < COMMIT_WIDTH; c++) {
-      if (!env_.cmt_valid_[c]) continue;
-      epoch_counts_.thread[env_.cmt_[c].thread]++;
-      epoch_counts_.total++;
-    }
+  // the counts take the commits of the cycles from SETTLE on, the last one included, and the
+  // registers before any write in that cycle
+  int per_thread[NUM_THREADS] = {};
+  bool parked[NUM_THREADS];
+  int before[NUM_THREADS];
+  for (int c = 0; c < COMMIT_WIDTH; c++) per_thread[env_.cmt_[c].thread] += env_.cmt_valid_[c];
+  for (int t = 0; t < NUM_THREADS; t++) {
+    parked[t] = env_.th_[t].park_prev;
+    before[t] = climber_.level(t, regs_);
   }
-  if (offset == regs_.settle) check_drains();
-  uint64_t length = regs_.epoch;
-  if (climber_.mode() == CAP_THREAD && length > 0 && length < 3) length = 3;
-  if (regs_.epoch == 0) {
-    epoch_counts_ = EpochCounts();
-    epoch_start_ = now + 1;
-    if (regs_.mode != climber_.mode()) climber_.restart(regs_.mode, regs_);
-  } else if (offset + 1 >= length) {
-    bool parked[NUM_THREADS];
-    int before[NUM_THREADS];
-    for (int t = 0; t < NUM_THREADS; t++) {
-      parked[t] = env_.th_[t].park_prev;
-      before[t] = climber_.level(t, regs_);
-    }
-    int mode = climber_.mode();
-    climber_.epoch_end(epoch_counts_, regs_, parked, parked_in_epoch_);
+  if (regs_.epoch > 0 && climber_.offset == regs_.settle) check_drains();
+  int mode = climber_.mode();
+  climber_.cycle(regs_, per_thread, parked);
+  if (regs_.epoch == 0) epoch_start_ = now + 1;
+  if (climber_.ended) {
+    const EpochCounts &counts = climber_.last_counts;
     for (int t = 0; t < NUM_THREADS; t++) {
       int after = climber_.level(t, regs_);
       lowered_to_[t] = mode == climber_.mode() && after < before[t] ? after : -1;
-      parked_in_epoch_[t] = false;
     }
     if (plan_.trace || plan_.print_levels) {
       static const char *outcome[] = {"", " kept", " refused", " refused by the guard"};
       std::ostringstream line;
-      line << "epoch " << epoch_index_ << " count " << epoch_counts_.total << " (";
-      for (int t = 0; t < NUM_THREADS; t++) line << (t ? " " : "") << epoch_counts_.thread[t];
+      line << "epoch " << epoch_index_ << " count " << counts.total << " (";
+      for (int t = 0; t < NUM_THREADS; t++) line << (t ? " " : "") << counts.thread[t];
       line << ")" << outcome[climber_.last_outcome] << (mode != climber_.mode() ? " mode change" : "") << " levels";
       for (int t = 0; t < NUM_THREADS; t++) line << " " << climber_.level(t, regs_);
       line << " (" << climber_.describe() << ")";
       trace_.push_back(line.str());
     }
     epoch_index_++;
-    epoch_counts_ = EpochCounts();
     epoch_start_ = now + 1;
   }
   if (regs_.epoch > 2 * CAP_DELAY && now == epoch_start_ + regs_.epoch / 2) sample_levels();

@@ -56,13 +56,26 @@ class Climber {
 
   void reset(const CapRegs &regs);
   void restart(int mode, const CapRegs &regs);
+  // one cycle of the unit with its registers, commits per thread and i_park_active, ending
+  // with the clock edge
+  void cycle(const CapRegs &regs, const int commits[NUM_THREADS], const bool parked[NUM_THREADS]);
   void epoch_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
                  const bool parked_in_epoch[NUM_THREADS]);
-  // in per-thread mode the level of the next epoch from its third cycle on
+  // the level after the last evaluation, which per-thread mode puts in force in the third cycle
+  // of the next epoch
   int level(int thread, const CapRegs &regs) const;
+  // the level in force in the current cycle
+  int level_in_force(int thread, const CapRegs &regs) const;
   int mode() const { return mode_; }
   bool trial_next() const { return trial_.kind != TRIAL_NONE; }
   std::string describe() const;
+
+  // the epoch as cycle() follows it
+  uint64_t offset = 0;
+  bool ended = false;
+  EpochCounts counts;
+  EpochCounts last_counts;
+  bool parked_in_epoch[NUM_THREADS] = {};
 
   // what the global trace has gone through
   int steps = 0;
@@ -109,6 +122,9 @@ class Climber {
   int moved_level(int level, bool up, const CapRegs &regs) const;
 
   int mode_ = CAP_THREAD;
+  int in_force_[NUM_THREADS] = {};
+  int pending_[NUM_THREADS] = {};
+  int pending_cycles_ = 0;
 
   // global mode
   bool first_ = true;
@@ -181,8 +197,6 @@ class CapsMonitor {
   CapRegs pending_;
   Climber climber_;
   size_t next_write_ = 0;
-  EpochCounts epoch_counts_;
-  bool parked_in_epoch_[NUM_THREADS] = {};
   int lowered_to_[NUM_THREADS] = {};
   uint64_t drains_past_settle_ = 0;
   uint64_t epoch_index_ = 0;
