@@ -66,7 +66,6 @@ void Invariants::reset() {
   cap_regs_ = CapRegs();
   climber_.reset(cap_regs_);
   force_regs_ = cap_regs_;
-  epoch_counter_ = epoch_commits_ = 0;
   for (int t = 0; t < NUM_THREADS; t++) {
     force_level_[t] = cap_regs_.init;
     held_[t] = false;
@@ -534,32 +533,19 @@ void Invariants::check_level() {
 // epoch end, mode change and miss hold of this cycle, which the caps of the next cycle follow
 void Invariants::advance_caps_model() {
   for (int t = 0; t < NUM_THREADS; t++) {
-    force_level_[t] = climber_.level(t, cap_regs_);
+    force_level_[t] = climber_.level_in_force(t, cap_regs_);
     if (miss_run_[t] > cap_regs_.miss_delay) last_hold_cond_[t] = now_;
     uint64_t hold = uint64_t(std::max(cap_regs_.miss_hold, 1));
     held_[t] = cap_regs_.miss_hold_en && last_hold_cond_[t] != NEVER && now_ + 1 <= last_hold_cond_[t] + hold;
   }
   force_regs_ = cap_regs_;
 
-  int commits = 0;
-  for (int c = 0; c < COMMIT_WIDTH; c++) commits += env_.cmt_valid_[c];
+  int commits[NUM_THREADS] = {};
+  for (int c = 0; c < COMMIT_WIDTH; c++) commits[env_.cmt_[c].thread] += env_.cmt_valid_[c];
   bool parked[NUM_THREADS];
   for (int t = 0; t < NUM_THREADS; t++) parked[t] = env_.th_[t].park_prev;
-
-  // with EPOCH 0 the counter stays at zero, and a mode write restarts the controller at once
-  if (cap_regs_.epoch == 0) {
-    epoch_counter_ = epoch_commits_ = 0;
-    if (cap_regs_.mode != climber_.mode()) climber_.epoch_end(0, cap_regs_, parked);
-    return;
-  }
-  epoch_commits_ += uint64_t(commits);
-  if (epoch_counter_ + 1 >= cap_regs_.epoch) {
-    climber_.epoch_end(epoch_commits_, cap_regs_, parked);
-    epochs_++;
-    epoch_counter_ = epoch_commits_ = 0;
-  } else {
-    epoch_counter_++;
-  }
+  climber_.cycle(cap_regs_, commits, parked);
+  epochs_ += climber_.ended;
 }
 
 // the occupancy registers against the reference, which sees allocation in R1

@@ -127,8 +127,6 @@ class Invariants {
   // caps of this cycle were registered from
   CapRegs cap_regs_;
   Climber climber_;
-  uint64_t epoch_counter_ = 0;
-  uint64_t epoch_commits_ = 0;
   uint64_t epochs_ = 0;
   int force_level_[NUM_THREADS] = {};
   CapRegs force_regs_;
