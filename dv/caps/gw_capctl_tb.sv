@@ -788,8 +788,10 @@ module gw_capctl_tb;
       check(model.joint_phase && model.refusals == 0 && model.to_joint_phase == 1, "joint phase");
       run_even(105);
       expect_levels(32, 16, 24, 24, "kept downward");
-      check(model.kept_up == 1 && model.kept_down == 3 && model.refused_up > 0 &&
-            model.refused_down > 0, "kept and refused both ways");
+      check(
+          model.kept_up == 1 && model.kept_down == 3 && model.refused_up > 0 &&
+            model.refused_down > 0,
+          "kept and refused both ways");
     end else begin
       for (int e = 0; e < 40; e++) run_even(20 + ((e * 7) % 5));
       check(model.thread_trials > 0 && model.joint_trials > 0, "both trial kinds ran");
@@ -807,25 +809,26 @@ module gw_capctl_tb;
     for (int level_now = 48; level_now <= 64; level_now += 8) begin
       run_even(100);
       expect_same(level_now, "joint upward");
-      run_even(105);
+      run_even(106);
       expect_same(level_now, "kept");
     end
     run_even(100);
     expect_same(56, "forced downward at HIGH");
-    run_even(105);
+    run_even(106);
     expect_same(56, "kept");
     for (int level_now = 48; level_now >= 8; level_now -= 8) begin
       run_even(100);
       expect_same(level_now, "joint downward");
-      run_even(105);
+      run_even(106);
       expect_same(level_now, "kept");
     end
     run_even(100);
     expect_same(16, "forced upward at LOW");
     run_even(100);
     expect_same(8, "refused, thread phase");
-    check(!model.joint_phase && model.kept_up == 3 && model.kept_down == 7 && model.forced_trials == 2,
-          "three kept upward, seven downward, two forced");
+    check(
+        !model.joint_phase && model.kept_up == 3 && model.kept_down == 7 && model.forced_trials == 2,
+        "three kept upward, seven downward, two forced");
     end_test();
   endtask
 
@@ -844,7 +847,8 @@ module gw_capctl_tb;
       expect_same(8, "refused");
       run_even(100);
       expect_same(16, "every thread blocked at LOW, forced upward");
-      check(model.forced_trials == 1 && model.joint_up && model.joint_reversed, "forced joint trial");
+      check(model.forced_trials == 1 && model.joint_up && model.joint_reversed,
+            "forced joint trial");
       run_even(100);
       expect_same(8, "a refused forced trial ends the joint phase");
       check(!model.joint_phase && !model.joint_up, "thread phase");
@@ -970,11 +974,11 @@ module gw_capctl_tb;
       if (model.cycles_left(cfg) == 1) begin
         commits[0] = last;
       end else if (model.counter < longint'(cfg.settle)) begin
-        if (model.counter + 1 == longint'(cfg.settle)) commits[1] = early % COMMIT_WIDTH;
-        else commits[1] = (early >= COMMIT_WIDTH) ? COMMIT_WIDTH : early;
+        if (model.counter + 1 == longint'(cfg.settle)) commits[0] = early % COMMIT_WIDTH;
+        else commits[0] = (early >= COMMIT_WIDTH) ? COMMIT_WIDTH : early;
       end else if (placed < window) begin
-        commits[2] = (window - placed > COMMIT_WIDTH) ? COMMIT_WIDTH : window - placed;
-        placed += commits[2];
+        commits[NUM_THREADS-1] = (window - placed > COMMIT_WIDTH) ? COMMIT_WIDTH : window - placed;
+        placed += commits[NUM_THREADS-1];
       end
       cycle();
       if (model.epoch_ended) break;
@@ -1065,8 +1069,10 @@ module gw_capctl_tb;
       check(model.accepted[t] == 40, "accepted levels never move");
     end
     expect_same(40, "reference levels");
-    check(model.kept_up + model.kept_down == 0 && model.to_thread_phase > 1 &&
-          model.to_joint_phase > 0 && model.graces > 0, "phases, flags and grace go on");
+    check(
+        model.kept_up + model.kept_down == 0 && model.to_thread_phase > 1 &&
+          model.to_joint_phase > 0 && model.graces > 0,
+        "phases, flags and grace go on");
     end_test();
   endtask
 
@@ -1097,13 +1103,13 @@ module gw_capctl_tb;
     idle(10);
     check(int'(level[0]) == 32 && model.trial_epoch, "trial in force with EPOCH 0");
     cfg.epoch = 160;
-    run_even(105);
+    run_even(106);
     expect_same(32, "the held trial judged and kept");
 
     // a mode change in the evaluation cancels it
     run_even(100);
     cfg.epoch = 0;
-    cfg.mode = CAP_MODE_FIXED;
+    cfg.mode  = CAP_MODE_FIXED;
     idle(6);
     check(model.mode == MODE_FIXED && int'(level[0]) == 40, "fixed mode, no trial");
     cfg.mode = CAP_MODE_THREAD;
@@ -1152,7 +1158,7 @@ module gw_capctl_tb;
     end
     idle(40);
     cfg.mode = CAP_MODE_GLOBAL;
-    run_even(200);
+    run_even(50);
     check(model.mode == MODE_GLOBAL && model.restarts > 0, "global mode");
     expect_all(40, "global mode at LEVEL_INIT, trial dropped");
     run_even(10);
@@ -1163,7 +1169,7 @@ module gw_capctl_tb;
     check(model.joint_phase && model.joint_up && model.turn == 0 && model.refusals == 0,
           "state of the table");
     for (int t = 0; t < NUM_THREADS; t++)
-    check(model.up[t] && !model.reversed[t] && model.grace[t] == 0, "thread flags cleared");
+      check(model.up[t] && !model.reversed[t] && model.grace[t] == 0, "thread flags cleared");
     run_even(100);
     expect_same(48, "joint trial first");
     end_test();
@@ -1368,7 +1374,9 @@ module gw_capctl_tb;
         m.reversed[t],
         m.grace[t],
         m.in_force[t],
-        m.moved[t] ? $sformatf(" trial %0d", m.trial_level[t]) : ""
+        m.moved[t] ? $sformatf(
+            " trial %0d", m.trial_level[t]
+        ) : ""
     );
   endfunction
 
@@ -1387,10 +1395,12 @@ module gw_capctl_tb;
     int divergences;
     int outside_divergences;
     int rate[NUM_THREADS];
+    bit held_epoch;
+    bit parked_epoch;
     begin_test(name);
     outside_divergences = 0;
     model.clear_stats();
-    divergences = 0;
+    divergences   = 0;
     keep_previous = 1'b1;
     for (int run = 0; run < runs; run++) begin
       cfg = default_cfg();
@@ -1415,10 +1425,16 @@ module gw_capctl_tb;
       park = '0;
       do_reset(rng.range(1, 3));
       for (int t = 0; t < NUM_THREADS; t++) rate[t] = 2;
+      held_epoch   = 1'b0;
+      parked_epoch = 1'b0;
       for (int i = 0; i < cycles; i++) begin
         int room;
-        if (model.epoch_ended)
-          for (int t = 0; t < NUM_THREADS; t++) rate[t] = rng.chance(3) ? rate[t] : rng.range(0, 8);
+        if (model.epoch_ended) begin
+          // rates mostly hold from a reference to its trial, so trials are kept as well as refused
+          for (int t = 0; t < NUM_THREADS; t++) if (rng.chance(6)) rate[t] = rng.range(0, 8);
+          held_epoch   = 1'b0;
+          parked_epoch = 1'b0;
+        end
         // rates are in eighths of a commit slot per cycle
         no_commits();
         room = COMMIT_WIDTH;
@@ -1430,9 +1446,15 @@ module gw_capctl_tb;
             end
           end
         end
-        // parks stay still while EPOCH is 0, which leaves open whether those cycles count
-        if (rng.chance(300) && cfg.epoch != 0) park[rng.below(NUM_THREADS)] ^= 1'b1;
+        // The description leaves open what EPOCH 0 does to the park record of the epoch, so
+        // an epoch has a park change or EPOCH 0, never both.
         if (rng.chance(30)) randomize_field(bounded);
+        if (cfg.epoch == 0 && parked_epoch) cfg.epoch = rng.range(8, 64);
+        held_epoch |= cfg.epoch == 0;
+        if (rng.chance(300) && !held_epoch) begin
+          park[rng.below(NUM_THREADS)] ^= 1'b1;
+          parked_epoch = 1'b1;
+        end
         if (rng.chance(40000)) do_reset(rng.range(1, 3));
         errors_before = test_errors;
         cycle();
@@ -1483,10 +1505,8 @@ module gw_capctl_tb;
         else cfg.threshold = rng.range(0, 8);
       end
       3: cfg.grace = 8'(rng.range(0, 4));
-      4:
-      if (!bounded) cfg.low = level_t'(rng.chance(8) ? rng.below(512) : rng.range(0, 64));
-      5:
-      if (!bounded) cfg.high = level_t'(rng.chance(8) ? rng.below(512) : rng.range(32, 200));
+      4: if (!bounded) cfg.low = level_t'(rng.chance(8) ? rng.below(512) : rng.range(0, 64));
+      5: if (!bounded) cfg.high = level_t'(rng.chance(8) ? rng.below(512) : rng.range(32, 200));
       6: cfg.step = level_t'(rng.chance(8) ? rng.below(512) : rng.range(0, 24));
       7:
       if (!bounded) cfg.init_level = level_t'(rng.chance(4) ? rng.below(512) : rng.range(8, 128));
@@ -1515,10 +1535,10 @@ module gw_capctl_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("runs=%d", random_runs)) random_runs = 4;
     if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = 50000;
-    rng = new(seed);
+    rng   = new(seed);
     model = new();
-    cfg = default_cfg();
-    park = '0;
+    cfg   = default_cfg();
+    park  = '0;
     rst_n = 1'b0;
     no_commits();
     commit = '0;

@@ -205,7 +205,7 @@ package gw_caps_ref_pkg;
 
     function void clear_counts();
       counter = 0;
-      total = 0;
+      total   = 0;
       for (int t = 0; t < NUM_THREADS; t++) count[t] = 0;
     endfunction
 
@@ -324,7 +324,7 @@ package gw_caps_ref_pkg;
           trial_level[t] = moved[t] ? thread_step(accepted[t], joint_up, cfg) : accepted[t];
         end
         trial_kind = TRIAL_JOINT;
-        trial_up = joint_up;
+        trial_up   = joint_up;
         joint_trials++;
         forced_trials += all_blocked;
         return;
@@ -512,7 +512,8 @@ package gw_caps_ref_pkg;
 
     // a level that the bounds rule cannot describe
     function bit outside(csr_cfg_t cfg);
-      if (mode == MODE_GLOBAL) return global_level < bound_low(cfg) || global_level > bound_high(cfg);
+      if (mode == MODE_GLOBAL)
+        return global_level < bound_low(cfg) || global_level > bound_high(cfg);
       if (mode != MODE_THREAD) return 1'b0;
       for (int t = 0; t < NUM_THREADS; t++)
       if (accepted[t] < bound_low(cfg) || accepted[t] > bound_high(cfg)) return 1'b1;
