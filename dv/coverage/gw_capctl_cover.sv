@@ -1,26 +1,25 @@
-// The points read only the ports of gw_capctl. The mode in force and the epoch counter are
-// followed from i_cfg as the unit description gives them, and levels are taken from o_level.
 module gw_capctl_cover
   import gw_pkg::*;
 (
-    input logic                             i_clk,
-    input logic                             i_rst_n,
-    input csr_cfg_t                         i_cfg,
-    input level_t   [NUM_THREADS-1:0]       o_level
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input csr_cfg_t                   i_cfg,
+    input level_t   [NUM_THREADS-1:0] o_level
 );
 
   localparam int HISTORY = 3;
 
-  cap_mode_e                                mode_cfg;
-  cap_mode_e                                mode_r;
-  logic      [COUNTER_W-1:0]                counter_r;
-  logic      [COUNTER_W-1:0]                length;
-  logic                                     epoch_end;
-  logic                                     mode_change;
-  level_t                                   bound_low;
-  level_t                                   bound_high;
+  cap_mode_e                 mode_cfg;
+  cap_mode_e                 mode_r;
+  logic      [COUNTER_W-1:0] counter_r;
+  logic      [COUNTER_W-1:0] length;
+  logic                      epoch_end;
+  logic                      mode_change;
+  level_t                    bound_low;
+  level_t                    bound_high;
 
-  // mode in force and epoch counter
+  // The points read only the ports. The mode in force and the epoch counter are followed from
+  // i_cfg as the unit description gives them, and levels are taken from o_level.
   assign mode_cfg = (i_cfg.mode == cap_mode_e'(2'd3)) ? CAP_MODE_THREAD : i_cfg.mode;
   assign bound_low = (i_cfg.low > i_cfg.high) ? i_cfg.high : i_cfg.low;
   assign bound_high = (i_cfg.low > i_cfg.high) ? i_cfg.low : i_cfg.high;
@@ -40,18 +39,18 @@ module gw_capctl_cover
   end
 
   // global evaluations, seen on o_level two cycles later
-  logic   global_eval;
-  logic   global_eval_d1_r;
-  logic   global_eval_d2_r;
+  logic global_eval;
+  logic global_eval_d1_r;
+  logic global_eval_d2_r;
   level_t before_r;
   level_t low_d1_r;
   level_t low_d2_r;
   level_t high_d1_r;
   level_t high_d2_r;
-  logic   global_moved;
-  logic   [1:0] holds_r;
+  logic global_moved;
+  logic [1:0] holds_r;
 
-  assign global_eval = epoch_end && !mode_change && mode_r == CAP_MODE_GLOBAL;
+  assign global_eval  = epoch_end && !mode_change && mode_r == CAP_MODE_GLOBAL;
   assign global_moved = o_level[0] != before_r;
 
   always_ff @(posedge i_clk) begin
@@ -62,7 +61,8 @@ module gw_capctl_cover
     end else begin
       global_eval_d1_r <= global_eval;
       global_eval_d2_r <= global_eval_d1_r;
-      if (global_eval_d2_r) holds_r <= global_moved ? '0 : (holds_r == 2'd3) ? holds_r : holds_r + 1;
+      if (global_eval_d2_r)
+        holds_r <= global_moved ? '0 : (holds_r == 2'd3) ? holds_r : holds_r + 1;
     end
     before_r  <= o_level[0];
     low_d1_r  <= bound_low;
@@ -86,7 +86,7 @@ module gw_capctl_cover
   // when o_level shows the levels of that epoch. Two trial epochs never follow each other, so
   // a level seen in two epochs in a row is an accepted level, and a trial that moved a level
   // shows as a change that returns (refused) or stays (kept).
-  level_t [NUM_THREADS-1:0]       history_r  [HISTORY];
+  level_t [      NUM_THREADS-1:0] history_r      [HISTORY];
   logic   [$clog2(HISTORY+1)-1:0] samples_r;
   level_t                         start_low_r;
   level_t                         start_high_r;
@@ -124,7 +124,7 @@ module gw_capctl_cover
     end else if (epoch_end && !thread_sample) begin
       samples_r <= '0;
     end else if (thread_sample) begin
-      samples_r <= (samples_r == HISTORY) ? samples_r : samples_r + 1;
+      samples_r <= (int'(samples_r) == HISTORY) ? samples_r : samples_r + 1;
       history_r[0] <= o_level;
       for (int h = 1; h < HISTORY; h++) history_r[h] <= history_r[h-1];
     end
