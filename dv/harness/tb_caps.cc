@@ -44,7 +44,7 @@ int CapRegs::cap(int level, int res) const {
   uint32_t word = res < RES_LQ ? ratio0 : ratio1;
   int shift = 8 * (res < RES_LQ ? res : res - RES_LQ);
   int ratio = int((word >> shift) & 0xFF);
-  return std::min(level * ratio / 8, res_size[res]);
+  return std::max(1, std::min(level * ratio / 8, res_size[res]));
 }
 
 bool CapRegs::write(uint32_t addr, uint32_t data) {
@@ -60,7 +60,10 @@ bool CapRegs::write(uint32_t addr, uint32_t data) {
     case GW_EPOCH: epoch = data; return true;
     case GW_THRESHOLD: threshold = data; return true;
     case GW_SETTLE: settle = data; return true;
-    case GW_GUARD: guard = int(data & 0x1F); return true;
+    case GW_GUARD:
+      guard_shift = int(data & 0x1F);
+      guard_slack = data >> 16;
+      return true;
     case GW_GRACE: grace = int(data & 0xFF); return true;
     case GW_MISS_LEVEL: miss_level = int(data & GW_LEVEL_MASK); return true;
     case GW_MISS_HOLD: miss_hold = int(data & 0xFFFF); return true;
@@ -92,13 +95,15 @@ void Climber::restart(int mode, const CapRegs &regs) {
   joint_up_ = true;
   joint_reversed_ = false;
   refusals_ = 0;
+  run_ = 0;
+  run_up_ = true;
   turn_ = 0;
   trial_ = Trial();
   bar_ = 0;
+  reference_park_ = false;
   for (int t = 0; t < NUM_THREADS; t++) {
     floor_[t] = 0;
-    reference_parked_[t] = false;
-    in_force_[t] = regs.init;
+    in_force_[t] = mode == CAP_FIXED ? regs.fixed[t] : regs.init;
   }
   pending_cycles_ = 0;
 }
@@ -109,7 +114,8 @@ void Climber::reset(const CapRegs &regs) {
   ended = false;
   counts = EpochCounts();
   last_counts = EpochCounts();
-  for (bool &parked : parked_in_epoch) parked = false;
+  park_record = false;
+  for (bool &parked : parked_last_) parked = false;
 }
 
 int Climber::bound_low(const CapRegs &regs) const { return std::min(regs.low, regs.high); }
@@ -134,7 +140,7 @@ void Climber::global_epoch(uint32_t total, const CapRegs &regs) {
   first_ = false;
   steps++;
   if (regs.step == 0) return;
-  int target = global_level_ + (global_up_ ? regs.step : -regs.step);
+  int target = std::max(global_level_ + (global_up_ ? regs.step : -regs.step), 0);
   bool was_up = global_up_;
   if (target >= bound_high(regs)) {
     global_level_ = bound_high(regs);
@@ -152,53 +158,80 @@ bool Climber::blocked(int level, bool up, const CapRegs &regs) const {
   return up ? level >= bound_high(regs) : level <= bound_low(regs);
 }
 
-// per-thread steps stop at a bound and never turn by themselves
+// per-thread steps stop at a bound and never turn by themselves, and STEP 0 moves nothing
 int Climber::moved_level(int level, bool up, const CapRegs &regs) const {
-  if (blocked(level, up, regs)) return level;
+  if (regs.step == 0 || blocked(level, up, regs)) return level;
   int target = up ? level + regs.step : std::max(level - regs.step, 0);
   return std::clamp(target, bound_low(regs), bound_high(regs));
 }
 
+// directions from the joint direction, flags and runs cleared, grace counts kept
+void Climber::thread_phase_start() {
+  joint_phase_ = false;
+  for (ThreadClimb &climb : climb_) {
+    climb.up = joint_up_;
+    climb.reversed = false;
+  }
+  joint_reversed_ = false;
+  refusals_ = 0;
+  run_ = 0;
+  phase_changes++;
+}
+
 void Climber::reference_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
-                            const bool parked_in_epoch[NUM_THREADS]) {
+                            bool park_changed) {
   bar_ = uint64_t(counts.total) + regs.threshold;
   for (int u = 0; u < NUM_THREADS; u++) {
-    floor_[u] = counts.thread[u] - (counts.thread[u] >> regs.guard);
-    reference_parked_[u] = parked_in_epoch[u];
+    int64_t count = counts.thread[u];
+    int64_t floor = regs.guard_shift == 0 ? 0 : count - (count >> regs.guard_shift) - int64_t(regs.guard_slack);
+    floor_[u] = uint32_t(std::max<int64_t>(floor, 0));
   }
+  reference_park_ = park_changed;
   trial_ = Trial();
   std::vector<int> unparked;
   for (int t = 0; t < NUM_THREADS; t++) {
     if (!parked[t]) unparked.push_back(t);
   }
-  if (unparked.size() < 2) {
+  int active = int(unparked.size());
+  if (active < 2) {
     idle_references++;
     return;
   }
-  if (!joint_phase_ && refusals_ >= 2 * int(unparked.size())) {
+  if (!joint_phase_ && (refusals_ >= 2 * active || run_ >= active)) {
+    if (refusals_ < 2 * active) {
+      joint_up_ = run_up_;
+      run_entries++;
+    }
     joint_phase_ = true;
     joint_reversed_ = false;
     refusals_ = 0;
+    run_ = 0;
     phase_changes++;
   }
 
   if (joint_phase_) {
     bool stuck = std::all_of(unparked.begin(), unparked.end(),
                              [&](int t) { return blocked(climb_[t].accepted, joint_up_, regs); });
-    if (stuck) {
-      joint_up_ = !joint_up_;
-      joint_reversed_ = true;
-      forced++;
+    if (stuck && joint_reversed_) {
+      skipped++;
+      thread_phase_start();
+    } else {
+      if (stuck) {
+        joint_up_ = !joint_up_;
+        joint_reversed_ = true;
+        forced++;
+      }
+      trial_.kind = TRIAL_JOINT;
+      trial_.up = joint_up_;
+      for (int t : unparked) {
+        trial_.moved[t] = true;
+        trial_.guarded[t] = true;
+        trial_.level[t] = moved_level(climb_[t].accepted, joint_up_, regs);
+      }
+      trials++;
+      joint_trials++;
+      return;
     }
-    trial_.kind = TRIAL_JOINT;
-    trial_.up = joint_up_;
-    for (int t : unparked) {
-      trial_.moved[t] = true;
-      trial_.level[t] = moved_level(climb_[t].accepted, joint_up_, regs);
-    }
-    trials++;
-    joint_trials++;
-    return;
   }
 
   for (int k = 0; k < NUM_THREADS; k++) {
@@ -209,8 +242,17 @@ void Climber::reference_end(const EpochCounts &counts, const CapRegs &regs, cons
       climb.grace--;
       continue;
     }
+    bool stuck = blocked(climb.accepted, climb.up, regs);
+    if (stuck && climb.reversed) {
+      climb.reversed = false;
+      climb.grace = regs.grace;
+      refusals_ = std::min(refusals_ + 1, 2 * NUM_THREADS);
+      run_ = 0;
+      skipped++;
+      continue;
+    }
     turn_ = (t + 1) % NUM_THREADS;
-    if (blocked(climb.accepted, climb.up, regs)) {
+    if (stuck) {
       climb.up = !climb.up;
       climb.reversed = true;
       forced++;
@@ -220,18 +262,23 @@ void Climber::reference_end(const EpochCounts &counts, const CapRegs &regs, cons
     trial_.up = climb.up;
     trial_.moved[t] = true;
     trial_.level[t] = moved_level(climb.accepted, climb.up, regs);
+    for (int u : unparked) trial_.guarded[u] = true;
     trials++;
     return;
   }
   idle_references++;
 }
 
-void Climber::trial_end(const EpochCounts &counts, const CapRegs &regs, const bool parked_in_epoch[NUM_THREADS]) {
+void Climber::trial_end(const EpochCounts &counts, const CapRegs &regs, bool park_changed) {
+  if (reference_park_ || park_changed) {
+    last_outcome = VOID;
+    void_trials++;
+    trial_ = Trial();
+    return;
+  }
   bool guard_held = true;
   for (int u = 0; u < NUM_THREADS; u++) {
-    if (trial_.kind == TRIAL_THREAD && u == trial_.thread) continue;
-    if (reference_parked_[u] || parked_in_epoch[u]) continue;
-    guard_held = guard_held && counts.thread[u] >= floor_[u];
+    if (trial_.guarded[u]) guard_held = guard_held && counts.thread[u] >= floor_[u];
   }
   bool above = uint64_t(counts.total) > bar_;
   last_outcome = above && guard_held ? KEPT : above ? GUARD_REFUSED : REFUSED;
@@ -248,10 +295,7 @@ void Climber::trial_end(const EpochCounts &counts, const CapRegs &regs, const bo
     } else {
       joint_up_ = !joint_up_;
       if (joint_reversed_) {
-        joint_phase_ = false;
-        joint_reversed_ = false;
-        refusals_ = 0;
-        phase_changes++;
+        thread_phase_start();
       } else {
         joint_reversed_ = true;
       }
@@ -262,18 +306,25 @@ void Climber::trial_end(const EpochCounts &counts, const CapRegs &regs, const bo
       climb.accepted = trial_.level[trial_.thread];
       climb.reversed = false;
       refusals_ = 0;
+      if (run_ > 0 && run_up_ == trial_.up) {
+        run_ = std::min(run_ + 1, NUM_THREADS);
+      } else {
+        run_ = 1;
+        run_up_ = trial_.up;
+      }
     } else {
       climb.up = !climb.up;
       if (climb.reversed) climb.grace = regs.grace;
       climb.reversed = !climb.reversed;
       refusals_ = std::min(refusals_ + 1, 2 * NUM_THREADS);
+      run_ = 0;
     }
   }
   trial_ = Trial();
 }
 
 void Climber::epoch_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
-                        const bool parked_in_epoch[NUM_THREADS]) {
+                        bool park_changed) {
   last_outcome = NO_TRIAL;
   if (regs.mode != mode_) {
     restart(regs.mode, regs);
@@ -282,34 +333,73 @@ void Climber::epoch_end(const EpochCounts &counts, const CapRegs &regs, const bo
   if (mode_ == CAP_GLOBAL) {
     global_epoch(counts.total, regs);
   } else if (mode_ == CAP_THREAD && trial_.kind != TRIAL_NONE) {
-    trial_end(counts, regs, parked_in_epoch);
+    trial_end(counts, regs, park_changed);
   } else if (mode_ == CAP_THREAD) {
-    reference_end(counts, regs, parked, parked_in_epoch);
+    reference_end(counts, regs, parked, park_changed);
   }
+}
+
+// EPOCH 0 in E+1 or E+2 drops the evaluation: the state before it returns, the accepted levels
+// are in force and the epoch kind becomes reference
+void Climber::drop_evaluation() {
+  const SearchState &saved = before_evaluation_;
+  for (int t = 0; t < NUM_THREADS; t++) climb_[t] = saved.climb[t];
+  joint_phase_ = saved.joint_phase;
+  joint_up_ = saved.joint_up;
+  joint_reversed_ = saved.joint_reversed;
+  refusals_ = saved.refusals;
+  run_ = saved.run;
+  run_up_ = saved.run_up;
+  turn_ = saved.turn;
+  bar_ = saved.bar;
+  for (int t = 0; t < NUM_THREADS; t++) floor_[t] = saved.floor[t];
+  reference_park_ = saved.reference_park;
+  trial_ = Trial();
+  pending_cycles_ = 0;
+  dropped++;
 }
 
 // A per-thread result is registered over two cycles, so it is in force from the third cycle
 // after the epoch end. A global step and a mode change are in force in the next cycle.
 void Climber::cycle(const CapRegs &regs, const int commits[NUM_THREADS], const bool parked[NUM_THREADS]) {
   ended = false;
+  bool changed = false;
+  for (int t = 0; t < NUM_THREADS; t++) {
+    changed = changed || parked[t] != parked_last_[t];
+    parked_last_[t] = parked[t];
+  }
+
+  if (regs.epoch == 0) {
+    if (pending_cycles_ > 0 && mode_ == CAP_THREAD) drop_evaluation();
+    offset = 0;
+    counts = EpochCounts();
+    park_record = false;
+    if (regs.mode != mode_) {
+      restart(regs.mode, regs);
+      return;
+    }
+    if (mode_ == CAP_THREAD) {
+      trial_ = Trial();
+      for (int t = 0; t < NUM_THREADS; t++) in_force_[t] = climb_[t].accepted;
+    }
+    return;
+  }
   if (pending_cycles_ > 0 && --pending_cycles_ == 0) {
     for (int t = 0; t < NUM_THREADS; t++) in_force_[t] = pending_[t];
   }
-  for (int t = 0; t < NUM_THREADS; t++) parked_in_epoch[t] = parked_in_epoch[t] || parked[t];
+  park_record = park_record || changed;
 
-  if (regs.epoch == 0) {
-    offset = 0;
-    counts = EpochCounts();
-    if (regs.mode != mode_) restart(regs.mode, regs);
-    return;
-  }
-  if (offset >= regs.settle) {
+  bool per_thread = mode_ == CAP_THREAD;
+  uint64_t settle = per_thread ? std::max<uint64_t>(regs.settle, 3) : regs.settle;
+  if (offset >= settle) {
     for (int t = 0; t < NUM_THREADS; t++) {
-      counts.thread[t] += uint32_t(commits[t]);
-      counts.total += uint32_t(commits[t]);
+      uint64_t thread = uint64_t(counts.thread[t]) + uint64_t(commits[t]);
+      uint64_t total = uint64_t(counts.total) + uint64_t(commits[t]);
+      counts.thread[t] = uint32_t(std::min<uint64_t>(thread, UINT32_MAX));
+      counts.total = uint32_t(std::min<uint64_t>(total, UINT32_MAX));
     }
   }
-  uint64_t length = mode_ == CAP_THREAD ? std::max<uint64_t>(regs.epoch, 3) : regs.epoch;
+  uint64_t length = per_thread ? std::max<uint64_t>(regs.epoch, 3) : regs.epoch;
   if (offset + 1 < length) {
     offset++;
     return;
@@ -318,7 +408,23 @@ void Climber::cycle(const CapRegs &regs, const int commits[NUM_THREADS], const b
   ended = true;
   last_counts = counts;
   int mode = mode_;
-  epoch_end(counts, regs, parked, parked_in_epoch);
+  if (mode == CAP_THREAD) {
+    SearchState &saved = before_evaluation_;
+    for (int t = 0; t < NUM_THREADS; t++) {
+      saved.climb[t] = climb_[t];
+      saved.floor[t] = floor_[t];
+    }
+    saved.joint_phase = joint_phase_;
+    saved.joint_up = joint_up_;
+    saved.joint_reversed = joint_reversed_;
+    saved.refusals = refusals_;
+    saved.run = run_;
+    saved.run_up = run_up_;
+    saved.turn = turn_;
+    saved.bar = bar_;
+    saved.reference_park = reference_park_;
+  }
+  epoch_end(counts, regs, parked, park_record);
   if (mode == CAP_THREAD && mode_ == CAP_THREAD) {
     for (int t = 0; t < NUM_THREADS; t++) pending_[t] = level(t, regs);
     pending_cycles_ = 2;
@@ -328,7 +434,7 @@ void Climber::cycle(const CapRegs &regs, const int commits[NUM_THREADS], const b
   }
   offset = 0;
   counts = EpochCounts();
-  for (bool &parked_now : parked_in_epoch) parked_now = false;
+  park_record = false;
 }
 
 int Climber::level_in_force(int thread, const CapRegs &regs) const {
@@ -746,7 +852,7 @@ void CapsMonitor::on_cycle() {
       lowered_to_[t] = mode == climber_.mode() && after < before[t] ? after : -1;
     }
     if (plan_.trace || plan_.print_levels) {
-      static const char *outcome[] = {"", " kept", " refused", " refused by the guard"};
+      static const char *outcome[] = {"", " kept", " refused", " refused by the guard", " void"};
       std::ostringstream line;
       line << "epoch " << epoch_index_ << " count " << counts.total << " (";
       for (int t = 0; t < NUM_THREADS; t++) line << (t ? " " : "") << counts.thread[t];
@@ -814,10 +920,11 @@ void CapsMonitor::report() {
     std::printf("global climber: %d steps, %d turns at a bound, %d drops into grace, %d of them below THRESHOLD\n",
                 climber_.steps, climber_.turns, climber_.drops, climber_.below_threshold);
     std::printf("per-thread climber: %d trials, %d of them joint, %d forced, kept %d up and %d down, refused %d up "
-                "and %d down, %d by the guard, %d references without a trial, %d phase changes\n",
+                "and %d down, %d by the guard, %d void, %d not run at a bound, %d references without a trial, %d phase "
+                "changes, %d of them after a run of accepted thread trials\n",
                 climber_.trials, climber_.joint_trials, climber_.forced, climber_.kept[1], climber_.kept[0],
-                climber_.refused[1], climber_.refused[0], climber_.guard_refusals, climber_.idle_references,
-                climber_.phase_changes);
+                climber_.refused[1], climber_.refused[0], climber_.guard_refusals, climber_.void_trials,
+                climber_.skipped, climber_.idle_references, climber_.phase_changes, climber_.run_entries);
     std::printf("drains past SETTLE: %llu\n", static_cast<unsigned long long>(drains_past_settle_));
     if (levels_checked_ == 0) env_.fail("caps: no level was read");
     if (climber_.joint_trials == 0) env_.fail("caps: the per-thread trace ran no joint trial");
@@ -836,6 +943,12 @@ void CapsMonitor::report() {
     env_.fail("caps: no rename past the miss caps was seen before MISS_DELAY");
   }
   if (plan_.check_bounds && bound_checks_ == 0) env_.fail("caps: no rename was checked against a cap");
+  for (int t = 0; t < NUM_THREADS && plan_.min_commits; t++) {
+    if (window_[t] < plan_.min_commits) {
+      env_.fail("caps: t" + std::to_string(t) + " committed " + std::to_string(window_[t]) + " in the window, below " +
+                std::to_string(plan_.min_commits));
+    }
+  }
   if (plan_.count_stalls) {
     for (int t = 0; t < NUM_THREADS; t++) {
       if (stall_cap_[t] < 0) env_.fail("caps: STALL_CAP of t" + std::to_string(t) + " was not read after the window");
@@ -949,6 +1062,18 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
     plan->trace = true;
     plan->check_bounds = true;
     cfg.stop_at = 72 * epoch;
+    cfg.max_cycles = cfg.stop_at + 1000;
+  } else if (test == "caps-floor") {
+    // levels whose checkpoint cap, or every cap, would be 0 without the floor of 1
+    const int levels[NUM_THREADS] = {0, 3, 7, 40};
+    plan->mix = "floor";
+    for (int t = 0; t < 3; t++) knob(*plan, cfg, t, "group", "1");
+    plan->writes.push_back({0, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_FIXED});
+    for (int t = 0; t < NUM_THREADS; t++) plan->writes.push_back({0, GW_FIXED_LEVEL(t), uint32_t(levels[t])});
+    plan->check_bounds = true;
+    plan->count_from = 2000;
+    plan->min_commits = 100;
+    cfg.stop_at = 20000;
     cfg.max_cycles = cfg.stop_at + 1000;
   } else if (test == "caps-hold") {
     plan->mix = "hold";

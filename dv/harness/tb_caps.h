@@ -26,10 +26,11 @@ struct CapRegs {
   int high = 128;
   int step = 8;
   int init = 40;
-  uint32_t epoch = 65536;
-  uint32_t threshold = 655;
-  uint32_t settle = 16384;
-  int guard = 3;
+  uint32_t epoch = 4096;
+  uint32_t threshold = 300;
+  uint32_t settle = 1024;
+  int guard_shift = 3;
+  uint32_t guard_slack = 256;
   int grace = 5;
   int miss_level = 8;
   int miss_hold = 64;
@@ -43,7 +44,7 @@ struct CapRegs {
   bool write(uint32_t addr, uint32_t data);
 };
 
-// committed micro-ops of one epoch's counting window, 32 bits and wrapping like the unit's
+// committed micro-ops of one epoch's counting window, 32 bits and saturating like the unit's
 struct EpochCounts {
   uint32_t thread[NUM_THREADS] = {};
   uint32_t total = 0;
@@ -52,7 +53,7 @@ struct EpochCounts {
 // the level algorithms of the unit description, one evaluation per epoch
 class Climber {
  public:
-  enum Outcome { NO_TRIAL, KEPT, REFUSED, GUARD_REFUSED };
+  enum Outcome { NO_TRIAL, KEPT, REFUSED, GUARD_REFUSED, VOID };
 
   void reset(const CapRegs &regs);
   void restart(int mode, const CapRegs &regs);
@@ -60,7 +61,7 @@ class Climber {
   // with the clock edge
   void cycle(const CapRegs &regs, const int commits[NUM_THREADS], const bool parked[NUM_THREADS]);
   void epoch_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
-                 const bool parked_in_epoch[NUM_THREADS]);
+                 bool park_changed);
   // the level after the last evaluation, which per-thread mode puts in force in the third cycle
   // of the next epoch
   int level(int thread, const CapRegs &regs) const;
@@ -75,7 +76,7 @@ class Climber {
   bool ended = false;
   EpochCounts counts;
   EpochCounts last_counts;
-  bool parked_in_epoch[NUM_THREADS] = {};
+  bool park_record = false;
 
   // what the global trace has gone through
   int steps = 0;
@@ -90,6 +91,10 @@ class Climber {
   int kept[2] = {};
   int refused[2] = {};
   int guard_refusals = 0;
+  int void_trials = 0;
+  int skipped = 0;
+  int dropped = 0;
+  int run_entries = 0;
   int idle_references = 0;
   int phase_changes = 0;
   Outcome last_outcome = NO_TRIAL;
@@ -109,15 +114,34 @@ class Climber {
     int thread = 0;
     bool up = true;
     bool moved[NUM_THREADS] = {};
+    bool guarded[NUM_THREADS] = {};
     int level[NUM_THREADS] = {};
+  };
+
+  // the per-thread state an evaluation in flight may still drop
+  struct SearchState {
+    ThreadClimb climb[NUM_THREADS];
+    bool joint_phase = true;
+    bool joint_up = true;
+    bool joint_reversed = false;
+    int refusals = 0;
+    int run = 0;
+    bool run_up = true;
+    int turn = 0;
+    Trial trial;
+    uint64_t bar = 0;
+    uint32_t floor[NUM_THREADS] = {};
+    bool reference_park = false;
   };
 
   int bound_low(const CapRegs &regs) const;
   int bound_high(const CapRegs &regs) const;
   void global_epoch(uint32_t total, const CapRegs &regs);
   void reference_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
-                     const bool parked_in_epoch[NUM_THREADS]);
-  void trial_end(const EpochCounts &counts, const CapRegs &regs, const bool parked_in_epoch[NUM_THREADS]);
+                     bool park_changed);
+  void trial_end(const EpochCounts &counts, const CapRegs &regs, bool park_changed);
+  void thread_phase_start();
+  void drop_evaluation();
   bool blocked(int level, bool up, const CapRegs &regs) const;
   int moved_level(int level, bool up, const CapRegs &regs) const;
 
@@ -139,11 +163,15 @@ class Climber {
   bool joint_up_ = true;
   bool joint_reversed_ = false;
   int refusals_ = 0;
+  int run_ = 0;
+  bool run_up_ = true;
   int turn_ = 0;
   Trial trial_;
   uint64_t bar_ = 0;
   uint32_t floor_[NUM_THREADS] = {};
-  bool reference_parked_[NUM_THREADS] = {};
+  bool reference_park_ = false;
+  SearchState before_evaluation_;
+  bool parked_last_[NUM_THREADS] = {};
 };
 
 struct TimedWrite {
@@ -163,6 +191,7 @@ struct CapsPlan {
   bool expect_uncapped = false;
   bool expect_late_hold = false;
   bool count_stalls = false;
+  uint64_t min_commits = 0;
   uint64_t count_from = 0;
   uint64_t count_to = 0;
   uint64_t block_cycles = 0;

@@ -20,7 +20,9 @@ enum Res { RES_INT, RES_FP, RES_ROB, RES_SCHED, RES_LQ, RES_SQ, RES_CKPT, NUM_RE
 const int res_size[NUM_RES] = {131, 64, 192, 64, 64, 48, 16};
 const uint32_t ratio[NUM_RES] = {8, 4, 12, 4, 4, 3, 1};
 
-uint32_t cap_of(uint32_t level, int res) { return std::min<uint32_t>(level * ratio[res] / 8, res_size[res]); }
+uint32_t cap_of(uint32_t level, int res) {
+  return std::max<uint32_t>(1, std::min<uint32_t>(level * ratio[res] / 8, res_size[res]));
+}
 
 std::string hex(uint64_t value) {
   char text[24];

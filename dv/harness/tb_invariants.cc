@@ -119,7 +119,7 @@ namespace {
 uint32_t derive_cap(const CapRegs &regs, int level, int res) {
   uint32_t word = res < 4 ? regs.ratio0 : regs.ratio1;
   uint32_t ratio = (word >> (8 * (res < 4 ? res : res - 4))) & 0xFF;
-  return std::min<uint32_t>(uint32_t(level) * ratio / 8, uint32_t(res_size[res]));
+  return std::max<uint32_t>(1, std::min<uint32_t>(uint32_t(level) * ratio / 8, uint32_t(res_size[res])));
 }
 
 }  // namespace

@@ -43,7 +43,7 @@ uint32_t ratio_cap(uint32_t level, int res) {
   uint32_t ratio1 = GW_RATIO1_RESET;
   uint32_t ratio[NUM_RES] = {ratio0 & 0xFF, (ratio0 >> 8) & 0xFF, (ratio0 >> 16) & 0xFF, (ratio0 >> 24) & 0xFF,
                              ratio1 & 0xFF, (ratio1 >> 8) & 0xFF, (ratio1 >> 16) & 0xFF};
-  return std::min<uint32_t>(level * ratio[res] / 8, res_size[res]);
+  return std::max<uint32_t>(1, std::min<uint32_t>(level * ratio[res] / 8, res_size[res]));
 }
 
 }  // namespace
