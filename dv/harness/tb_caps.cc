@@ -1065,11 +1065,14 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
     cfg.max_cycles = cfg.stop_at + 1000;
   } else if (test == "caps-floor") {
     // levels whose checkpoint cap, or every cap, would be 0 without the floor of 1
-    const int levels[NUM_THREADS] = {0, 3, 7, 40};
+    const int levels[4] = {0, 3, 7, 40};
     plan->mix = "floor";
-    for (int t = 0; t < 3; t++) knob(*plan, cfg, t, "group", "1");
     plan->writes.push_back({0, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_FIXED});
-    for (int t = 0; t < NUM_THREADS; t++) plan->writes.push_back({0, GW_FIXED_LEVEL(t), uint32_t(levels[t])});
+    for (int t = 0; t < NUM_THREADS; t++) {
+      int level = levels[t % 4];
+      if (level < 8) knob(*plan, cfg, t, "group", "1");
+      plan->writes.push_back({0, GW_FIXED_LEVEL(t), uint32_t(level)});
+    }
     plan->check_bounds = true;
     plan->count_from = 2000;
     plan->min_commits = 100;
