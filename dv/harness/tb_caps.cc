@@ -943,6 +943,11 @@ void CapsMonitor::report() {
     env_.fail("caps: no rename past the miss caps was seen before MISS_DELAY");
   }
   if (plan_.check_bounds && bound_checks_ == 0) env_.fail("caps: no rename was checked against a cap");
+  if (plan_.expect_void) {
+    std::printf("per-thread climber: %d trials, %d void, %d kept, %d refused\n", climber_.trials, climber_.void_trials,
+                climber_.kept[0] + climber_.kept[1], climber_.refused[0] + climber_.refused[1]);
+    if (climber_.void_trials == 0) env_.fail("caps: no trial was void on a park change");
+  }
   for (int t = 0; t < NUM_THREADS && plan_.min_commits; t++) {
     if (window_[t] < plan_.min_commits) {
       env_.fail("caps: t" + std::to_string(t) + " committed " + std::to_string(window_[t]) + " in the window, below " +
@@ -1077,6 +1082,15 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
     plan->count_from = 2000;
     plan->min_commits = 100;
     cfg.stop_at = 20000;
+    cfg.max_cycles = cfg.stop_at + 1000;
+  } else if (test == "caps-park") {
+    // parks in per-thread epochs, so that trials are void
+    plan->mix = "park";
+    cfg.park_interval = 6000;
+    plan->writes = {{0, GW_EPOCH, 512}, {0, GW_SETTLE, 64}, {0, GW_THRESHOLD, 0}, {0, GW_GRACE, 1},
+                    {0, GW_CTRL, GW_CTRL_MODE_THREAD}};
+    plan->expect_void = true;
+    cfg.stop_at = 40000;
     cfg.max_cycles = cfg.stop_at + 1000;
   } else if (test == "caps-hold") {
     plan->mix = "hold";

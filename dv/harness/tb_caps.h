@@ -192,6 +192,7 @@ struct CapsPlan {
   bool expect_late_hold = false;
   bool count_stalls = false;
   uint64_t min_commits = 0;
+  bool expect_void = false;
   uint64_t count_from = 0;
   uint64_t count_to = 0;
   uint64_t block_cycles = 0;
