@@ -251,7 +251,7 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
      - medium
      - Such a trial is void. The accepted levels return and no direction,
        flag, grace count, phase or count of the controller changes.
-     - ``make test-capctl`` (case to be named from the verifier's list)
+     - ``make test-capctl`` (case to be named from the verifier's list), ``make test-top-caps`` (caps-park, void trials on parks checked against the harness climber)
    * - R4-4
      - A rising program phase does not cancel in the difference of adjacent
        epochs, so null trials are kept while it lasts. The rules claimed that
@@ -284,7 +284,7 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
        setting, in every mode.
      - high
      - Every cap and miss cap is ``max(1, min(level * ratio / 8, size))``.
-     - ``make test-capctl`` (case to be named from the verifier's list), ``make test-top-caps`` (caps-trace)
+     - ``make test-capctl`` (case to be named from the verifier's list), ``make test-top-caps`` (caps-floor, fixed levels 0, 3 and 7)
    * - R4-8
      - With SETTLE below 3 in per-thread mode the first counted cycles run
        the caps of the previous configuration, because the levels of a new
