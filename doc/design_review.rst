@@ -237,7 +237,7 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
      - high
      - Every thread unparked at the choice is guarded in every trial, the
        thread on trial included.
-     - ``make test-capctl`` (case to be named from the verifier's list)
+     - ``make test-capctl`` (case to be named from the verifier's list), ``make test-top-caps`` (caps-trace, which fails on the RTL when the harness climber leaves the thread on trial unguarded)
    * - R4-2
      - Each accepted trial may cost a neighbor just under its guard margin,
        so its losses compound over successive trials.
