@@ -12,6 +12,9 @@ namespace gwtb {
 
 enum CapMode { CAP_FIXED = 0, CAP_GLOBAL = 1, CAP_THREAD = 2 };
 
+// structures with a cap: INT, FP, ROB, SCHED, LQ, SQ, CKPT
+constexpr int NUM_CAP_RES = 7;
+
 // register accesses of the monitor, apart from the kinds of tb_run.cc
 constexpr int APB_CAPS_WRITE = 100;
 constexpr int APB_CAPS_READ = 101;
@@ -23,8 +26,11 @@ struct CapRegs {
   int high = 128;
   int step = 8;
   int init = 40;
-  uint32_t epoch = 65536;
-  uint32_t threshold = 655;
+  uint32_t epoch = 4096;
+  uint32_t threshold = 300;
+  uint32_t settle = 1024;
+  int guard_shift = 3;
+  uint32_t guard_slack = 256;
   int grace = 5;
   int miss_level = 8;
   int miss_hold = 64;
@@ -38,14 +44,39 @@ struct CapRegs {
   bool write(uint32_t addr, uint32_t data);
 };
 
-// the hill climber of both adaptive modes, from the unit description
+// committed micro-ops of one epoch's counting window, 32 bits and saturating like the unit's
+struct EpochCounts {
+  uint32_t thread[NUM_THREADS] = {};
+  uint32_t total = 0;
+};
+
+// the level algorithms of the unit description, one evaluation per epoch
 class Climber {
  public:
+  enum Outcome { NO_TRIAL, KEPT, REFUSED, GUARD_REFUSED, VOID };
+
   void reset(const CapRegs &regs);
-  void epoch_end(uint64_t total, const CapRegs &regs, const bool parked[NUM_THREADS]);
+  void restart(int mode, const CapRegs &regs);
+  // one cycle of the unit with its registers, commits per thread and i_park_active, ending
+  // with the clock edge
+  void cycle(const CapRegs &regs, const int commits[NUM_THREADS], const bool parked[NUM_THREADS]);
+  void epoch_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
+                 bool park_changed);
+  // the level after the last evaluation, which per-thread mode puts in force in the third cycle
+  // of the next epoch
   int level(int thread, const CapRegs &regs) const;
+  // the level in force in the current cycle
+  int level_in_force(int thread, const CapRegs &regs) const;
   int mode() const { return mode_; }
+  bool trial_next() const { return trial_.kind != TRIAL_NONE; }
   std::string describe() const;
+
+  // the epoch as cycle() follows it
+  uint64_t offset = 0;
+  bool ended = false;
+  EpochCounts counts;
+  EpochCounts last_counts;
+  bool park_record = false;
 
   // what the global trace has gone through
   int steps = 0;
@@ -53,36 +84,94 @@ class Climber {
   int drops = 0;
   int below_threshold = 0;
 
-  // what the per-thread trials have gone through
+  // what the per-thread trials have gone through, [0] down and [1] up
   int trials = 0;
   int joint_trials = 0;
-  int accepts = 0;
+  int forced = 0;
+  int kept[2] = {};
+  int refused[2] = {};
+  int guard_refusals = 0;
+  int void_trials = 0;
+  int skipped = 0;
+  int dropped = 0;
+  int run_entries = 0;
+  int idle_references = 0;
+  int phase_changes = 0;
+  Outcome last_outcome = NO_TRIAL;
 
  private:
-  void start(int mode, const CapRegs &regs);
-  void step(int level, bool up, const CapRegs &regs, int &new_level, bool &new_up) const;
+  enum TrialKind { TRIAL_NONE, TRIAL_THREAD, TRIAL_JOINT };
+
+  struct ThreadClimb {
+    int accepted = 40;
+    bool up = true;
+    bool reversed = false;
+    int grace = 0;
+  };
+
+  struct Trial {
+    TrialKind kind = TRIAL_NONE;
+    int thread = 0;
+    bool up = true;
+    bool moved[NUM_THREADS] = {};
+    bool guarded[NUM_THREADS] = {};
+    int level[NUM_THREADS] = {};
+  };
+
+  // the per-thread state an evaluation in flight may still drop
+  struct SearchState {
+    ThreadClimb climb[NUM_THREADS];
+    bool joint_phase = true;
+    bool joint_up = true;
+    bool joint_reversed = false;
+    int refusals = 0;
+    int run = 0;
+    bool run_up = true;
+    int turn = 0;
+    Trial trial;
+    uint64_t bar = 0;
+    uint32_t floor[NUM_THREADS] = {};
+    bool reference_park = false;
+  };
+
+  int bound_low(const CapRegs &regs) const;
+  int bound_high(const CapRegs &regs) const;
+  void global_epoch(uint32_t total, const CapRegs &regs);
+  void reference_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
+                     bool park_changed);
+  void trial_end(const EpochCounts &counts, const CapRegs &regs, bool park_changed);
+  void thread_phase_start();
+  void drop_evaluation();
+  bool blocked(int level, bool up, const CapRegs &regs) const;
+  int moved_level(int level, bool up, const CapRegs &regs) const;
 
   int mode_ = CAP_THREAD;
+  int in_force_[NUM_THREADS] = {};
+  int pending_[NUM_THREADS] = {};
+  int pending_cycles_ = 0;
+
+  // global mode
   bool first_ = true;
   uint64_t stored_ = 0;
   int global_level_ = 40;
   bool global_up_ = true;
   int global_grace_ = 0;
 
-  // per-thread mode, candidate NUM_THREADS is the joint candidate
-  int accepted_[NUM_THREADS] = {};
-  bool up_[NUM_THREADS] = {};
-  int grace_[NUM_THREADS] = {};
-  bool reversed_[NUM_THREADS] = {};
+  // per-thread mode
+  ThreadClimb climb_[NUM_THREADS];
+  bool joint_phase_ = true;
   bool joint_up_ = true;
-  int joint_grace_ = 0;
   bool joint_reversed_ = false;
-  bool trial_ = false;
-  int trial_candidate_ = 0;
-  bool on_trial_[NUM_THREADS] = {};
-  int trial_level_[NUM_THREADS] = {};
-  bool trial_up_[NUM_THREADS] = {};
-  int last_tried_ = NUM_THREADS;
+  int refusals_ = 0;
+  int run_ = 0;
+  bool run_up_ = true;
+  int turn_ = 0;
+  Trial trial_;
+  uint64_t bar_ = 0;
+  uint32_t floor_[NUM_THREADS] = {};
+  bool reference_park_ = false;
+  SearchState before_evaluation_;
+  bool parked_last_[NUM_THREADS] = {};
 };
 
 struct TimedWrite {
@@ -102,6 +191,8 @@ struct CapsPlan {
   bool expect_uncapped = false;
   bool expect_late_hold = false;
   bool count_stalls = false;
+  uint64_t min_commits = 0;
+  bool expect_void = false;
   uint64_t count_from = 0;
   uint64_t count_to = 0;
   uint64_t block_cycles = 0;
@@ -126,6 +217,8 @@ class CapsMonitor {
   void sample_levels();
   void track_hold(int thread);
   void check_bounds();
+  void check_drains();
+  void holdings(int thread, int held[NUM_CAP_RES]) const;
   int held_state(int thread) const;
 
   Env &env_;
@@ -134,7 +227,8 @@ class CapsMonitor {
   CapRegs pending_;
   Climber climber_;
   size_t next_write_ = 0;
-  uint64_t epoch_count_ = 0;
+  int lowered_to_[NUM_THREADS] = {};
+  uint64_t drains_past_settle_ = 0;
   uint64_t epoch_index_ = 0;
   uint64_t epoch_start_ = 0;
   uint64_t commits_ = 0;
