@@ -1514,8 +1514,10 @@ module gw_capctl_tb;
       9: cfg.ratio[rng.below(NUM_RES)] = 8'(rng.chance(4) ? rng.below(256) : rng.range(0, 16));
       10: cfg.miss_level = level_t'(rng.chance(4) ? rng.below(512) : rng.range(0, 64));
       11: begin
-        if (rng.chance(8)) cfg.settle = rng.next();
-        else cfg.settle = rng.range(0, 70);
+        // mostly inside the epoch, so that most windows count something
+        if (rng.chance(32)) cfg.settle = rng.next();
+        else if (rng.chance(8)) cfg.settle = rng.range(0, 70);
+        else cfg.settle = rng.range(0, 6);
       end
       12: cfg.guard = 5'(rng.chance(4) ? rng.below(32) : rng.range(0, 6));
       default: begin
