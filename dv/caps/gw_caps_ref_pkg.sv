@@ -30,7 +30,8 @@ package gw_caps_ref_pkg;
   function automatic int ref_cap(int level, int ratio, int res);
     int value;
     value = (level * ratio) / 8;
-    return (value < REF_SIZE[res]) ? value : REF_SIZE[res];
+    if (value > REF_SIZE[res]) value = REF_SIZE[res];
+    return (value < 1) ? 1 : value;
   endfunction
 
   function automatic int ref_mode(logic [1:0] mode);
@@ -66,6 +67,32 @@ package gw_caps_ref_pkg;
     endfunction
   endclass
 
+  // per-thread state that an evaluation changes, kept so that a dropped one can be undone
+  typedef struct {
+    int accepted[NUM_THREADS];
+    bit up[NUM_THREADS];
+    bit reversed[NUM_THREADS];
+    int grace[NUM_THREADS];
+    bit joint_phase;
+    bit joint_up;
+    bit joint_reversed;
+    int refusals;
+    int run;
+    bit run_up;
+    int turn;
+    bit trial_epoch;
+    trial_kind_e trial_kind;
+    int trial_thread;
+    bit trial_up;
+    bit trial_forced;
+    bit moved[NUM_THREADS];
+    bit guarded[NUM_THREADS];
+    int trial_level[NUM_THREADS];
+    longint unsigned bar;
+    longint unsigned floor_count[NUM_THREADS];
+    bit reference_record;
+  } thread_state_t;
+
   class capctl_ref;
     int mode;
 
@@ -73,7 +100,8 @@ package gw_caps_ref_pkg;
     longint unsigned counter;
     longint unsigned count[NUM_THREADS];
     longint unsigned total;
-    bit park_seen[NUM_THREADS];
+    bit park_record;
+    logic [NUM_THREADS-1:0] park_before;
 
     // global mode
     longint unsigned stored;
@@ -91,6 +119,8 @@ package gw_caps_ref_pkg;
     bit joint_up;
     bit joint_reversed;
     int refusals;
+    int run;
+    bit run_up;
     int turn;
     bit trial_epoch;
     trial_kind_e trial_kind;
@@ -98,10 +128,12 @@ package gw_caps_ref_pkg;
     bit trial_up;
     bit trial_forced;
     bit moved[NUM_THREADS];
+    bit guarded[NUM_THREADS];
     int trial_level[NUM_THREADS];
     longint unsigned bar;
     longint unsigned floor_count[NUM_THREADS];
-    bit reference_park[NUM_THREADS];
+    bit reference_record;
+    thread_state_t saved;
 
     // levels in force and the per-thread result on its way
     int in_force[NUM_THREADS];
@@ -120,6 +152,7 @@ package gw_caps_ref_pkg;
     bit last_was_trial;
     bit last_accepted;
     bit last_guard_refused;
+    bit last_void;
 
     // outcomes reached
     int epochs;
@@ -142,6 +175,12 @@ package gw_caps_ref_pkg;
     int to_joint_phase;
     int global_steps;
     int global_graces;
+    int void_trials;
+    int dropped;
+    int skipped_repeats;
+    int joint_skipped;
+    int to_joint_on_run;
+    int forced_after_refusal;
 
     function void clear_stats();
       epochs = 0;
@@ -164,6 +203,12 @@ package gw_caps_ref_pkg;
       to_joint_phase = 0;
       global_steps = 0;
       global_graces = 0;
+      void_trials = 0;
+      dropped = 0;
+      skipped_repeats = 0;
+      joint_skipped = 0;
+      to_joint_on_run = 0;
+      forced_after_refusal = 0;
     endfunction
 
     function new();
@@ -186,14 +231,17 @@ package gw_caps_ref_pkg;
         moved[t] = 1'b0;
         trial_level[t] = int'(cfg.init_level);
         floor_count[t] = 0;
-        reference_park[t] = 1'b0;
+        guarded[t] = 1'b0;
         in_force[t] = int'(cfg.init_level);
       end
       joint_phase = 1'b1;
       joint_up = 1'b1;
       joint_reversed = 1'b0;
       refusals = 0;
+      run = 0;
+      run_up = 1'b1;
       turn = 0;
+      reference_record = 1'b0;
       trial_epoch = 1'b0;
       trial_kind = TRIAL_NONE;
       trial_thread = 0;
@@ -205,14 +253,65 @@ package gw_caps_ref_pkg;
 
     function void clear_counts();
       counter = 0;
-      total   = 0;
+      total = 0;
+      park_record = 1'b0;
       for (int t = 0; t < NUM_THREADS; t++) count[t] = 0;
+    endfunction
+
+    function void save();
+      saved.accepted = accepted;
+      saved.up = up;
+      saved.reversed = reversed;
+      saved.grace = grace;
+      saved.joint_phase = joint_phase;
+      saved.joint_up = joint_up;
+      saved.joint_reversed = joint_reversed;
+      saved.refusals = refusals;
+      saved.run = run;
+      saved.run_up = run_up;
+      saved.turn = turn;
+      saved.trial_epoch = trial_epoch;
+      saved.trial_kind = trial_kind;
+      saved.trial_thread = trial_thread;
+      saved.trial_up = trial_up;
+      saved.trial_forced = trial_forced;
+      saved.moved = moved;
+      saved.guarded = guarded;
+      saved.trial_level = trial_level;
+      saved.bar = bar;
+      saved.floor_count = floor_count;
+      saved.reference_record = reference_record;
+    endfunction
+
+    function void restore();
+      accepted = saved.accepted;
+      up = saved.up;
+      reversed = saved.reversed;
+      grace = saved.grace;
+      joint_phase = saved.joint_phase;
+      joint_up = saved.joint_up;
+      joint_reversed = saved.joint_reversed;
+      refusals = saved.refusals;
+      run = saved.run;
+      run_up = saved.run_up;
+      turn = saved.turn;
+      trial_epoch = saved.trial_epoch;
+      trial_kind = saved.trial_kind;
+      trial_thread = saved.trial_thread;
+      trial_up = saved.trial_up;
+      trial_forced = saved.trial_forced;
+      moved = saved.moved;
+      guarded = saved.guarded;
+      trial_level = saved.trial_level;
+      bar = saved.bar;
+      floor_count = saved.floor_count;
+      reference_record = saved.reference_record;
     endfunction
 
     function void reset(csr_cfg_t cfg);
       start(ref_mode(cfg.mode), cfg);
       clear_counts();
-      for (int t = 0; t < NUM_THREADS; t++) park_seen[t] = 1'b0;
+      park_before = '0;
       epoch_ended = 1'b0;
       register_outputs(cfg);
     endfunction
@@ -280,7 +379,7 @@ package gw_caps_ref_pkg;
 
     function int thread_step(int level, bit going_up, csr_cfg_t cfg);
       int target;
-      if (blocked(level, going_up, cfg)) return level;
+      if (blocked(level, going_up, cfg) || cfg.step == 0) return level;
       if (going_up) target = level + int'(cfg.step);
       else target = (level > int'(cfg.step)) ? level - int'(cfg.step) : 0;
       if (target < bound_low(cfg)) target = bound_low(cfg);
@@ -292,6 +391,23 @@ package gw_caps_ref_pkg;
       for (int t = 0; t < NUM_THREADS; t++)
       pending[t] = (trial_levels && moved[t]) ? trial_level[t] : accepted[t];
       pending_delay = EVAL_DELAY;
+    endfunction
+
+    function void start_thread_phase();
+      joint_phase = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        up[t] = joint_up;
+        reversed[t] = 1'b0;
+      end
+      joint_reversed = 1'b0;
+      refusals = 0;
+      run = 0;
+      to_thread_phase++;
+    endfunction
+
+    function void count_refusal();
+      if (refusals < 2 * NUM_THREADS) refusals++;
+      run = 0;
     endfunction
 
     function void choose_trial(csr_cfg_t cfg, logic [NUM_THREADS-1:0] park);
@@ -306,7 +422,16 @@ package gw_caps_ref_pkg;
         joint_phase = 1'b1;
         joint_reversed = 1'b0;
         refusals = 0;
+        run = 0;
         to_joint_phase++;
+      end else if (!joint_phase && run >= unparked) begin
+        joint_phase = 1'b1;
+        joint_up = run_up;
+        joint_reversed = 1'b0;
+        refusals = 0;
+        run = 0;
+        to_joint_phase++;
+        to_joint_on_run++;
       end
 
       if (joint_phase) begin
@@ -314,20 +439,26 @@ package gw_caps_ref_pkg;
         all_blocked = 1'b1;
         for (int t = 0; t < NUM_THREADS; t++)
         if (!park[t] && !blocked(accepted[t], joint_up, cfg)) all_blocked = 1'b0;
-        trial_forced = all_blocked;
-        if (all_blocked) begin
-          joint_up = !joint_up;
-          joint_reversed = 1'b1;
+        if (all_blocked && joint_reversed) begin
+          joint_skipped++;
+          start_thread_phase();
+        end else begin
+          trial_forced = all_blocked;
+          if (all_blocked) begin
+            joint_up = !joint_up;
+            joint_reversed = 1'b1;
+          end
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            moved[t] = !park[t];
+            guarded[t] = !park[t];
+            trial_level[t] = moved[t] ? thread_step(accepted[t], joint_up, cfg) : accepted[t];
+          end
+          trial_kind = TRIAL_JOINT;
+          trial_up   = joint_up;
+          joint_trials++;
+          forced_trials += all_blocked;
+          return;
         end
-        for (int t = 0; t < NUM_THREADS; t++) begin
-          moved[t] = !park[t];
-          trial_level[t] = moved[t] ? thread_step(accepted[t], joint_up, cfg) : accepted[t];
-        end
-        trial_kind = TRIAL_JOINT;
-        trial_up   = joint_up;
-        joint_trials++;
-        forced_trials += all_blocked;
-        return;
       end
 
       chosen = -1;
@@ -338,6 +469,13 @@ package gw_caps_ref_pkg;
         if (grace[t] > 0) begin
           grace[t]--;
           grace_skips++;
+          continue;
+        end
+        if (reversed[t] && blocked(accepted[t], up[t], cfg)) begin
+          reversed[t] = 1'b0;
+          grace[t] = int'(cfg.grace);
+          count_refusal();
+          skipped_repeats++;
           continue;
         end
         chosen = t;
@@ -352,6 +490,7 @@ package gw_caps_ref_pkg;
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
         moved[t] = t == chosen;
+        guarded[t] = !park[t];
         trial_level[t] = moved[t] ? thread_step(accepted[t], up[t], cfg) : accepted[t];
       end
       trial_kind = TRIAL_THREAD;
@@ -359,15 +498,19 @@ package gw_caps_ref_pkg;
       trial_up = up[chosen];
       thread_trials++;
       forced_trials += trial_forced;
+      forced_after_refusal += trial_forced && refusals > 0;
     endfunction
 
     function void end_reference(csr_cfg_t cfg, logic [NUM_THREADS-1:0] park);
       reference_epochs++;
       bar = total + longint'(cfg.threshold);
       for (int u = 0; u < NUM_THREADS; u++) begin
-        floor_count[u] = count[u] - (count[u] >> cfg.guard);
-        reference_park[u] = park_seen[u];
+        longint signed value;
+        value = longint'(count[u]) - longint'(count[u] >> cfg.guard_shift) -
+            longint'(cfg.guard_slack);
+        floor_count[u] = (value < 0) ? 0 : longint'(value);
       end
+      reference_record = park_record;
       choose_trial(cfg, park);
       if (trial_kind == TRIAL_NONE) begin
         idle_references++;
@@ -380,14 +523,19 @@ package gw_caps_ref_pkg;
     function void end_trial(csr_cfg_t cfg);
       bit above_bar;
       bit guard_ok;
+      last_void = reference_record || park_record;
+      if (last_void) begin
+        void_trials++;
+        for (int t = 0; t < NUM_THREADS; t++) moved[t] = 1'b0;
+        trial_epoch = 1'b0;
+        schedule(1'b0);
+        return;
+      end
+
       above_bar = total > bar;
       guard_ok  = 1'b1;
-      for (int u = 0; u < NUM_THREADS; u++) begin
-        bit guarded;
-        guarded = (trial_kind == TRIAL_JOINT || u != trial_thread) && !reference_park[u] &&
-            !park_seen[u];
-        if (guarded && count[u] < floor_count[u]) guard_ok = 1'b0;
-      end
+      for (int u = 0; u < NUM_THREADS; u++)
+      if (guarded[u] && count[u] < floor_count[u]) guard_ok = 1'b0;
       last_accepted = above_bar && guard_ok;
       last_guard_refused = above_bar && !guard_ok;
       guard_refusals += last_guard_refused;
@@ -407,20 +555,20 @@ package gw_caps_ref_pkg;
         end else begin
           joint_refused++;
           joint_up = !joint_up;
-          if (!joint_reversed) begin
-            joint_reversed = 1'b1;
-          end else begin
-            joint_phase = 1'b0;
-            joint_reversed = 1'b0;
-            refusals = 0;
-            to_thread_phase++;
-          end
+          if (!joint_reversed) joint_reversed = 1'b1;
+          else start_thread_phase();
         end
       end else begin
         if (last_accepted) begin
           accepted[trial_thread] = trial_level[trial_thread];
           reversed[trial_thread] = 1'b0;
           refusals = 0;
+          if (run > 0 && run_up == trial_up) begin
+            if (run < NUM_THREADS) run++;
+          end else begin
+            run = 1;
+            run_up = trial_up;
+          end
         end else begin
           up[trial_thread] = !up[trial_thread];
           if (!reversed[trial_thread]) begin
@@ -430,7 +578,7 @@ package gw_caps_ref_pkg;
             grace[trial_thread] = int'(cfg.grace);
             graces++;
           end
-          if (refusals < 2 * NUM_THREADS) refusals++;
+          count_refusal();
         end
       end
       for (int t = 0; t < NUM_THREADS; t++) moved[t] = 1'b0;
@@ -438,11 +586,29 @@ package gw_caps_ref_pkg;
       schedule(1'b0);
     endfunction
 
+    function longint unsigned epoch_in_force(csr_cfg_t cfg);
+      if (mode == MODE_THREAD && cfg.epoch != 0 && cfg.epoch < 3) return 3;
+      return longint'(cfg.epoch);
+    endfunction
+
+    function longint unsigned settle_in_force(csr_cfg_t cfg);
+      if (mode == MODE_THREAD && cfg.settle < 3) return 3;
+      return longint'(cfg.settle);
+    endfunction
+
+    // an evaluation in flight is undone, so the state is that of before the epoch end
+    function void drop_evaluation();
+      if (pending_delay == 0) return;
+      restore();
+      pending_delay = 0;
+      dropped++;
+    endfunction
+
     // one clock edge with the inputs of the cycle before it
     function void clock(bit rst_n, csr_cfg_t cfg, int commits[NUM_THREADS],
                         logic [NUM_THREADS-1:0] park);
       int next_mode;
-      longint unsigned length;
+      bit park_change;
       epoch_ended = 1'b0;
       if (!rst_n) begin
         reset(cfg);
@@ -450,32 +616,41 @@ package gw_caps_ref_pkg;
       end
 
       register_outputs(cfg);
+      if (cfg.epoch == 0) drop_evaluation();
       if (pending_delay > 0) begin
         pending_delay--;
         if (pending_delay == 0) in_force = pending;
       end
       next_mode = ref_mode(cfg.mode);
-      for (int t = 0; t < NUM_THREADS; t++) if (park[t]) park_seen[t] = 1'b1;
+      park_change = park != park_before;
+      park_before = park;
 
       if (cfg.epoch == 0) begin
         clear_counts();
         if (next_mode != mode) begin
           start(next_mode, cfg);
           restarts++;
+        end else if (mode == MODE_THREAD) begin
+          trial_epoch = 1'b0;
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            moved[t] = 1'b0;
+            in_force[t] = accepted[t];
+          end
         end
         return;
       end
 
-      if (counter >= longint'(cfg.settle)) begin
+      if (park_change) park_record = 1'b1;
+      if (counter >= settle_in_force(cfg)) begin
         for (int t = 0; t < NUM_THREADS; t++) begin
-          count[t] = (count[t] + longint'(commits[t])) & COUNT_MASK;
-          total = (total + longint'(commits[t])) & COUNT_MASK;
+          count[t] += longint'(commits[t]);
+          if (count[t] > COUNT_MASK) count[t] = COUNT_MASK;
+          total += longint'(commits[t]);
+          if (total > COUNT_MASK) total = COUNT_MASK;
         end
       end
 
-      length = longint'(cfg.epoch);
-      if (mode == MODE_THREAD && length < 3) length = 3;
-      if (counter + 1 < length) begin
+      if (counter + 1 < epoch_in_force(cfg)) begin
         counter++;
         return;
       end
@@ -487,25 +662,26 @@ package gw_caps_ref_pkg;
       last_was_trial = mode == MODE_THREAD && trial_epoch;
       last_accepted = 1'b0;
       last_guard_refused = 1'b0;
+      last_void = 1'b0;
       if (next_mode != mode) begin
         start(next_mode, cfg);
         restarts++;
       end else if (mode == MODE_GLOBAL) begin
         evaluate_global(cfg);
       end else if (mode == MODE_THREAD) begin
+        save();
         if (trial_epoch) end_trial(cfg);
         else end_reference(cfg, park);
+        schedule(trial_epoch);
       end
       clear_counts();
-      for (int t = 0; t < NUM_THREADS; t++) park_seen[t] = 1'b0;
     endfunction
 
     // cycles left in the epoch, the current one included
     function longint unsigned cycles_left(csr_cfg_t cfg);
       longint unsigned length;
       if (cfg.epoch == 0) return 0;
-      length = longint'(cfg.epoch);
-      if (mode == MODE_THREAD && length < 3) length = 3;
+      length = epoch_in_force(cfg);
       if (counter + 1 >= length) return 1;
       return length - counter;
     endfunction

@@ -136,8 +136,8 @@ module gw_csr_tb;
     define_config('h008, 32'h0000_01ff, 128);
     define_config('h00c, 32'h0000_01ff, 8);
     define_config('h010, 32'h0000_01ff, 40);
-    define_config('h014, 32'hffff_ffff, 65536);
-    define_config('h018, 32'hffff_ffff, 655);
+    define_config('h014, 32'hffff_ffff, 4096);
+    define_config('h018, 32'hffff_ffff, 300);
     define_config('h01c, 32'h0000_00ff, 5);
     define_config('h020, 32'h0000_01ff, 8);
     define_config('h024, 32'h0000_ffff, 64);
@@ -145,8 +145,8 @@ module gw_csr_tb;
     define_config('h02c, 32'h0000_00ff, 16);
     define_config('h030, 32'hffff_ffff, 32'h040c_0408);
     define_config('h034, 32'h00ff_ffff, 32'h0001_0304);
-    define_config('h038, 32'hffff_ffff, 16384);
-    define_config('h03c, 32'h0000_001f, 3);
+    define_config('h038, 32'hffff_ffff, 1024);
+    define_config('h03c, 32'hffff_001f, 32'h0100_0003);
     for (int t = 0; t < NUM_THREADS; t++) define_config('h040 + 4 * t, 32'h0000_01ff, 40);
   endfunction
 
@@ -249,7 +249,8 @@ module gw_csr_tb;
     c.threshold = config_value['h018/4];
     c.grace = config_value['h01c/4][7:0];
     c.settle = config_value['h038/4];
-    c.guard = config_value['h03c/4][4:0];
+    c.guard_shift = config_value['h03c/4][4:0];
+    c.guard_slack = config_value['h03c/4][31:16];
     c.ratio[RES_INT] = config_value['h030/4][7:0];
     c.ratio[RES_FP] = config_value['h030/4][15:8];
     c.ratio[RES_ROB] = config_value['h030/4][23:16];
@@ -637,7 +638,7 @@ module gw_csr_tb;
     rst_n   = 1'b1;
     penable = 1'b1;
     #1;
-    check(pready === 1'b1 && prdata === 32'd65536, $sformatf(
+    check(pready === 1'b1 && prdata === 32'd4096, $sformatf(
           "first-cycle read of EPOCH: o_pready %b data %h", pready, prdata));
     cycle();
     idle_bus();
