@@ -203,7 +203,8 @@ module gw_capctl_tb;
     longint unsigned first;
     left = model.cycles_left(cfg);
     if (left == 0) return 0;
-    first = (model.counter > longint'(cfg.settle)) ? model.counter : longint'(cfg.settle);
+    first = model.settle_in_force(cfg);
+    if (model.counter > first) first = model.counter;
     if (first >= model.counter + left) return 0;
     return model.counter + left - first;
   endfunction
@@ -221,7 +222,7 @@ module gw_capctl_tb;
     if (model.cycles_left(cfg) == 0 || longint'(sum) > COMMIT_WIDTH * left)
       $fatal(1, "run_counts: %0d commits in %0d counted cycles", sum, left);
     forever begin
-      if (model.counter < longint'(cfg.settle)) begin
+      if (model.counter < model.settle_in_force(cfg)) begin
         if (noise) random_commits(rng.range(0, COMMIT_WIDTH));
         else no_commits();
       end else begin
@@ -323,7 +324,8 @@ module gw_capctl_tb;
     c.threshold = 0;
     c.grace = 8'd2;
     c.settle = 0;
-    c.guard = 0;
+    c.guard_shift = 0;
+    c.guard_slack = 0;
     c.ratio[RES_INT] = 8'd8;
     c.ratio[RES_FP] = 8'd4;
     c.ratio[RES_ROB] = 8'd12;
@@ -350,7 +352,8 @@ module gw_capctl_tb;
     c.epoch = 64;
     c.settle = 8;
     c.threshold = 10;
-    c.guard = 3;
+    c.guard_shift = 3;
+    c.guard_slack = 0;
     c.grace = 2;
     return c;
   endfunction
@@ -483,6 +486,7 @@ module gw_capctl_tb;
           for (int r = 0; r < NUM_RES; r++) begin
             int want;
             want = (levels[i] < expected[r]) ? levels[i] : expected[r];
+            if (want < 1) want = 1;
             check(int'(cap[0][r]) == want, $sformatf(
                   "ratio 8 level %0d res %0d: expected %0d seen %0d", levels[i], r, want, cap[0][r]
                   ));
@@ -490,6 +494,23 @@ module gw_capctl_tb;
         end
       end
     end
+
+    // every cap and miss cap is at least 1
+    cfg = default_cfg();
+    cfg.mode = CAP_MODE_FIXED;
+    cfg.fixed_level[0] = 0;
+    cfg.fixed_level[1] = 7;
+    cfg.miss_level = 0;
+    idle(2);
+    for (int r = 0; r < NUM_RES; r++) begin
+      check(int'(cap[0][r]) == 1, $sformatf("level 0 res %0d: cap %0d", r, cap[0][r]));
+      check(int'(miss_cap[r]) == 1, $sformatf("MISS_LEVEL 0 res %0d: cap %0d", r, miss_cap[r]));
+    end
+    check(int'(cap[1][RES_CKPT]) == 1, $sformatf("level 7 checkpoint cap %0d", cap[1][RES_CKPT]));
+    cfg.fixed_level[1] = 100;
+    cfg.ratio[RES_SQ]  = 0;
+    idle(2);
+    check(int'(cap[1][RES_SQ]) == 1, $sformatf("ratio 0 cap %0d", cap[1][RES_SQ]));
 
     // a fixed level change reaches the outputs one cycle later
     cfg = default_cfg();
@@ -715,83 +736,95 @@ module gw_capctl_tb;
       expect_same(32, "refused in both directions");
       check(!model.joint_phase && !model.joint_up && model.refusals == 0, "thread phase");
 
-      // thread phase from thread 0, the joint trials left the thread directions up
+      // thread phase from thread 0, every direction down as the joint direction
+      for (int t = 0; t < 4; t++)
+      check(!model.up[t] && !model.reversed[t], "thread directions taken from the joint phase");
       run_even(100);
-      expect_levels(40, 32, 32, 32, "thread 0 upward");
+      expect_levels(24, 32, 32, 32, "thread 0 downward");
       run4(130, 100, 100, 100);
-      expect_levels(40, 32, 32, 32, "kept upward");
+      expect_levels(24, 32, 32, 32, "kept downward");
       run_even(100);
-      expect_levels(40, 40, 32, 32, "thread 1 upward");
-      run_even(100);
-      expect_levels(40, 32, 32, 32, "refused upward");
-      check(!model.up[1] && model.reversed[1] && model.refusals == 1, "thread 1 turned");
-      run_even(100);
-      expect_levels(40, 32, 40, 32, "thread 2 upward");
-      run4(60, 100, 200, 100);
-      expect_levels(40, 32, 32, 32, "thread 0 below its floor refuses a total of 460");
-      check(model.guard_refusals == 2 && model.refusals == 2, "guard refusal of a thread trial");
-      run_even(100);
-      expect_levels(40, 32, 32, 40, "thread 3 upward");
-      run_even(100);
-      expect_levels(40, 32, 32, 32, "refused");
-      run_even(100);
-      expect_levels(48, 32, 32, 32, "thread 0 upward again");
-      run_even(100);
-      expect_levels(40, 32, 32, 32, "refused");
-      run_even(100);
-      expect_levels(40, 24, 32, 32, "thread 1 downward");
+      expect_levels(24, 24, 32, 32, "thread 1 downward");
       run4(100, 130, 100, 100);
-      expect_levels(40, 24, 32, 32, "kept downward");
-      check(!model.reversed[1] && model.refusals == 0, "acceptance clears the flag and the count");
+      expect_levels(24, 24, 32, 32, "kept downward");
       run_even(100);
-      expect_levels(40, 24, 24, 32, "thread 2 downward");
+      expect_levels(24, 24, 24, 32, "thread 2 downward");
+      run4(100, 100, 130, 100);
+      expect_levels(24, 24, 24, 32, "kept downward");
       run_even(100);
-      expect_levels(40, 24, 32, 32, "refused in both directions");
-      check(model.grace[2] == 2 && !model.reversed[2] && model.up[2], "thread 2 rests");
+      expect_levels(24, 24, 24, 24, "thread 3 downward");
+      run4(100, 100, 100, 130);
+      expect_levels(24, 24, 24, 24, "kept downward");
+      check(model.run == 4 && !model.run_up && !model.joint_phase, "four kept downward in a row");
+
+      // joint phase again after the run, in its direction
       run_even(100);
-      expect_levels(40, 24, 32, 24, "thread 3 downward");
+      expect_same(16, "joint trial downward after the run");
+      check(model.joint_phase && model.to_joint_on_run == 1 && model.run == 0, "joint re-entry");
+      run4(150, 100, 100, 87);
+      expect_same(24, "thread 3 below its floor refuses a total of 437");
+      check(model.guard_refusals == 2 && model.joint_up && model.joint_reversed, "guard refusal");
       run_even(100);
-      expect_levels(40, 24, 32, 32, "thread 3 rests");
+      expect_same(32, "joint trial upward");
       run_even(100);
-      expect_levels(32, 24, 32, 32, "thread 0 downward");
+      expect_same(24, "refused in both directions");
+      check(!model.joint_phase && !model.up[0] && !model.up[3], "thread phase downward");
+
+      // the thread on trial is guarded as well
       run_even(100);
-      expect_levels(40, 24, 32, 32, "thread 0 rests");
-      check(model.refusals == 3 && model.turn == 1, "three refusals, turn at thread 1");
+      expect_levels(16, 24, 24, 24, "thread 0 downward");
+      run4(60, 130, 130, 130);
+      expect_levels(24, 24, 24, 24, "thread 0 below its own floor refuses a total of 450");
+      check(model.guard_refusals == 3 && model.up[0] && model.reversed[0] && model.refusals == 1,
+            "guard refusal of the thread on trial");
       run_even(100);
-      expect_levels(40, 16, 32, 32, "thread 1 downward");
+      expect_levels(24, 16, 24, 24, "thread 1 downward");
       run_even(100);
-      expect_levels(40, 24, 32, 32, "refused");
+      expect_levels(24, 24, 24, 24, "refused");
       run_even(100);
-      expect_levels(40, 32, 32, 32, "threads 2, 3 and 0 passed over, thread 1 upward");
-      check(model.grace[2] == 1 && model.grace[3] == 1 && model.grace[0] == 1 && model.turn == 2,
-            "passed-over threads counted one turn");
+      expect_levels(24, 24, 16, 24, "thread 2 downward");
       run_even(100);
-      expect_levels(40, 24, 32, 32, "thread 1 rests");
+      expect_levels(24, 24, 24, 24, "refused");
       run_even(100);
-      expect_levels(40, 24, 32, 32, "every thread passed over, no trial");
-      check(!model.trial_epoch && model.turn == 2 && model.grace[1] == 1, "turn pointer stays");
+      expect_levels(24, 24, 24, 16, "thread 3 downward");
       run_even(100);
-      expect_levels(40, 24, 40, 32, "thread 2 upward after its rest");
+      expect_levels(24, 24, 24, 24, "refused");
+      check(model.refusals == 4 && model.turn == 0, "four refusals, every thread turned upward");
+
+      // a thread blocked in its direction after a refusal is not tried again
+      cfg.high = 24;
       run_even(100);
-      expect_levels(40, 24, 32, 32, "refused");
-      run_even(100);
-      expect_levels(40, 24, 32, 40, "thread 3 upward after its rest");
-      run_even(100);
-      expect_levels(40, 24, 32, 32, "refused");
-      run_even(100);
-      expect_levels(48, 24, 32, 32, "thread 0 upward after its rest");
-      run_even(100);
-      expect_levels(40, 24, 32, 32, "eighth refusal in a row");
-      check(model.refusals == 8 && !model.joint_phase, "refusal count at twice the threads");
-      run_even(100);
-      expect_levels(32, 16, 24, 24, "joint phase again, downward");
-      check(model.joint_phase && model.refusals == 0 && model.to_joint_phase == 1, "joint phase");
-      run_even(105);
-      expect_levels(32, 16, 24, 24, "kept downward");
+      expect_levels(24, 24, 24, 24, "every thread blocked at HIGH after a refusal, no trial");
       check(
-          model.kept_up == 1 && model.kept_down == 3 && model.refused_up > 0 &&
-            model.refused_down > 0,
-          "kept and refused both ways");
+          model.skipped_repeats == 4 && model.refusals == 8 && !model.trial_epoch &&
+              model.turn == 0,
+          "four skipped trials counted as refused");
+      for (int t = 0; t < 4; t++)
+      check(model.grace[t] == 2 && !model.reversed[t] && model.up[t], "skipped thread rests");
+      run_even(100);
+      expect_same(16, "joint phase after eight refusals, downward");
+      check(model.joint_phase && model.to_joint_phase == 2, "joint phase");
+      run_even(100);
+      expect_same(24, "refused");
+      check(model.joint_up && model.joint_reversed, "joint turned upward");
+
+      // a forced joint trial after a refusal is not run, the thread phase starts at once
+      run_even(100);
+      expect_same(24, "every thread blocked upward, no joint trial");
+      check(
+          !model.joint_phase && model.joint_skipped == 1 && model.refusals == 0 &&
+              !model.trial_epoch,
+          "thread phase without a trial");
+      for (int t = 0; t < 4; t++)
+      check(model.grace[t] == 1 && model.up[t], "threads in grace passed over");
+      run_even(100);
+      expect_same(24, "every thread passed over");
+      run_even(100);
+      expect_levels(16, 24, 24, 24, "thread 0 blocked at HIGH, forced downward");
+      check(model.reversed[0] && !model.up[0] && model.turn == 1, "forced trial");
+      run_even(100);
+      expect_levels(24, 24, 24, 24, "refused forced trial");
+      check(model.grace[0] == 2 && !model.reversed[0] && model.up[0], "thread 0 rests at once");
     end else begin
       for (int e = 0; e < 40; e++) run_even(20 + ((e * 7) % 5));
       check(model.thread_trials > 0 && model.joint_trials > 0, "both trial kinds ran");
@@ -846,22 +879,12 @@ module gw_capctl_tb;
       run_even(100);
       expect_same(8, "refused");
       run_even(100);
-      expect_same(16, "every thread blocked at LOW, forced upward");
-      check(model.forced_trials == 1 && model.joint_up && model.joint_reversed,
-            "forced joint trial");
-      run_even(100);
-      expect_same(8, "a refused forced trial ends the joint phase");
-      check(!model.joint_phase && !model.joint_up, "thread phase");
-      for (int t = 0; t < 4; t++) begin
-        run_even(100);
-        idle(3);
-        check(int'(level[t]) == 16, $sformatf("thread %0d upward: o_level %0d", t, level[t]));
-        run_even(100);
-      end
-      check(model.refusals == 4 && !model.up[0] && model.reversed[0], "four refusals");
-      run_even(100);
-      expect_levels(16, 8, 8, 8, "thread 0 at LOW on its way down, forced upward");
-      check(model.up[0] && model.reversed[0] && model.forced_trials == 2, "thread 0 forced");
+      expect_levels(16, 8, 8, 8, "joint trial not run, thread 0 forced upward");
+      check(
+          model.joint_skipped == 1 && !model.joint_phase && model.forced_trials == 1 &&
+              model.up[0] && model.reversed[0] && model.turn == 1,
+          "thread phase, thread 0 forced");
+      for (int t = 1; t < 4; t++) check(!model.up[t] && !model.reversed[t], "directions downward");
       run_even(100);
       expect_levels(8, 8, 8, 8, "refused, thread 0 rests at once");
       check(model.grace[0] == 2 && !model.reversed[0] && !model.up[0], "thread 0 in grace");
@@ -901,7 +924,7 @@ module gw_capctl_tb;
     begin_test("window and guard");
     c = thread_cfg();
     c.epoch = 160;
-    c.guard = 0;
+    c.guard_shift = 0;
     fresh(c, MODE_THREAD);
     if (NUM_THREADS == 4) begin
       run_even(100);
@@ -910,24 +933,24 @@ module gw_capctl_tb;
       expect_same(48, "GUARD 0 keeps a trial that stops three threads");
 
       // the guard and the bar are taken at the end of the reference epoch
-      cfg.guard = 31;
+      cfg.guard_shift = 31;
       run_even(100);
       expect_same(56, "joint upward");
-      cfg.guard = 0;
-      cfg.threshold = 0;
+      cfg.guard_shift = 0;
+      cfg.threshold   = 0;
       run4(112, 100, 100, 99);
       expect_same(48, "GUARD 31 taken at the reference refuses one commit less");
       check(model.guard_refusals == 1, "guard refusal");
-      cfg.guard = 3;
-      cfg.threshold = 10;
+      cfg.guard_shift = 3;
+      cfg.threshold   = 10;
       run_even(100);
       expect_same(40, "joint downward");
-      cfg.threshold = 1000;
-      cfg.guard = 0;
+      cfg.threshold   = 1000;
+      cfg.guard_shift = 0;
       run4(150, 100, 100, 88);
       expect_same(40, "floor 88 and bar 410 of the reference");
-      cfg.threshold = 10;
-      cfg.guard = 3;
+      cfg.threshold   = 10;
+      cfg.guard_shift = 3;
       run_even(100);
       expect_same(32, "joint downward again");
       run4(150, 100, 100, 87);
@@ -962,7 +985,61 @@ module gw_capctl_tb;
     cfg.settle = 39;
     run_window(30, 0, 2);
     check(model.last_total == 2, "only the last cycle counted");
+
+    // SLACK lowers every floor, and a floor below zero is zero
+    c = thread_cfg();
+    c.epoch = 160;
+    c.guard_slack = 20;
+    fresh(c, MODE_THREAD);
+    if (NUM_THREADS == 4) begin
+      run_even(100);
+      expect_same(48, "joint upward");
+      run4(200, 100, 100, 68);
+      expect_same(48, "68 is the floor of 100 with SLACK 20");
+      run_even(100);
+      expect_same(56, "joint upward");
+      run4(200, 100, 100, 67);
+      expect_same(48, "67 is below the floor");
+      check(model.guard_refusals == 1, "guard refusal with SLACK");
+      cfg.guard_slack = 16'hffff;
+      cfg.guard_shift = 1;
+      run_even(100);
+      expect_same(40, "joint downward");
+      run4(411, 0, 0, 0);
+      expect_same(40, "floors below zero are zero");
+    end
+
+    // per-thread SETTLE below 3 acts as 3
+    c = thread_cfg();
+    c.epoch = 40;
+    c.settle = 0;
+    c.threshold = 0;
+    c.guard_shift = 0;
+    fresh(c, MODE_THREAD);
+    run_start(COMMIT_WIDTH, 0);
+    check(model.last_total == 0, "cycles 0 to 2 not counted with SETTLE 0");
+    expect_same(48, "joint upward");
+    run_start(0, 1);
+    check(model.last_total == 1, "cycle 3 counted");
+    expect_same(48, "one commit in cycle 3 is above a bar of 0");
+    cfg.settle = 2;
+    run_start(0, 1);
+    run_start(COMMIT_WIDTH, 0);
+    check(model.last_total == 0, "cycles 0 to 2 not counted with SETTLE 2");
+    expect_same(48, "commits of cycles 0 to 2 do not pass a bar of 1");
     end_test();
+  endtask
+
+  // commits per cycle in cycles 0 to 2 of the epoch and one at cycle 3
+  task automatic run_start(int early, int at_three);
+    forever begin
+      no_commits();
+      if (model.counter < 3) commits[0] = early;
+      else if (model.counter == 3) commits[1] = at_three;
+      cycle();
+      if (model.epoch_ended) break;
+    end
+    no_commits();
   endtask
 
   // early commits per cycle ahead of SETTLE, window commits after it, last in the last cycle
@@ -973,8 +1050,8 @@ module gw_capctl_tb;
       no_commits();
       if (model.cycles_left(cfg) == 1) begin
         commits[0] = last;
-      end else if (model.counter < longint'(cfg.settle)) begin
-        if (model.counter + 1 == longint'(cfg.settle)) commits[0] = early % COMMIT_WIDTH;
+      end else if (model.counter < model.settle_in_force(cfg)) begin
+        if (model.counter + 1 == model.settle_in_force(cfg)) commits[0] = early % COMMIT_WIDTH;
         else commits[0] = (early >= COMMIT_WIDTH) ? COMMIT_WIDTH : early;
       end else if (placed < window) begin
         commits[NUM_THREADS-1] = (window - placed > COMMIT_WIDTH) ? COMMIT_WIDTH : window - placed;
@@ -1005,51 +1082,68 @@ module gw_capctl_tb;
     check(model.idle_references == choices + 4 && model.joint_phase, "references only");
     park = '0;
     if (NUM_THREADS == 4) begin
+      // park changes in the reference and in the trial epoch
       park[3] = 1'b1;
       run_even(100);
       expect_levels(48, 48, 48, 40, "thread 3 parked at the choice keeps its level");
       park[3] = 1'b0;
       run4(140, 140, 140, 0);
-      expect_levels(48, 48, 48, 40, "kept, thread 3 parked in the reference is not guarded");
+      expect_levels(40, 40, 40, 40, "void trial, the accepted levels return");
+      check(
+          model.void_trials == 1 && model.joint_phase && model.joint_up &&
+              !model.joint_reversed && model.kept_up == 0 && model.refused_up == 0,
+          "a void trial changes no state");
 
-      // every thread but one parks during the trial, which is still judged
+      // a park of two cycles in the trial epoch
       run_even(100);
-      expect_levels(56, 56, 56, 48, "joint upward");
-      idle(20);
-      park = 4'b1110;
-      run4(411, 0, 0, 0);
-      expect_levels(56, 56, 56, 48, "kept, the parked threads are not guarded");
-      run_even(100);
-      expect_levels(56, 56, 56, 48, "no trial with one unparked thread");
-      check(!model.trial_epoch, "reference epoch");
-
-      // parks of two cycles in the trial and in the reference epoch drop that thread's guard
-      park = '0;
-      run_even(100);
-      expect_levels(64, 64, 64, 56, "joint upward to HIGH");
+      expect_same(48, "joint upward");
       idle(30);
       park[2] = 1'b1;
       idle(2);
       park[2] = 1'b0;
       run4(220, 100, 0, 100);
-      expect_levels(64, 64, 64, 56, "kept, thread 2 parked for two cycles of the trial");
+      expect_same(40, "void, thread 2 parked for two cycles of the trial");
+      check(model.void_trials == 2, "second void trial");
+      run_even(100);
+      expect_same(48, "joint upward");
+      run_even(105);
+      expect_same(48, "kept");
+
+      // a park of two cycles in the reference epoch
       idle(30);
       park[1] = 1'b1;
       idle(2);
       park[1] = 1'b0;
       run_even(100);
-      expect_same(64, "joint upward, threads at HIGH keep their level");
-      run4(150, 0, 150, 150);
-      expect_same(64, "kept, thread 1 parked for two cycles of the reference");
+      expect_same(56, "joint upward");
+      run_even(110);
+      expect_same(48, "void, thread 1 parked for two cycles of the reference");
+      check(model.void_trials == 3 && model.kept_up == 1, "third void trial");
+
+      // a thread parked through both epochs is not guarded
+      park[3] = 1'b1;
+      run_even(100);
+      expect_levels(56, 56, 56, 48, "thread 3 parked at the choice keeps its level");
+      run4(140, 140, 140, 0);
+      expect_levels(48, 48, 48, 48, "void, thread 3 parked in the reference epoch");
+      run_even(100);
+      expect_levels(56, 56, 56, 48, "thread 3 parked at the choice");
+      run4(140, 140, 140, 0);
+      expect_levels(56, 56, 56, 48, "kept, thread 3 parked at the choice is not guarded");
+      check(model.void_trials == 4 && model.kept_up == 2, "kept with thread 3 parked");
 
       // parked threads are passed over in the thread phase
       cfg.threshold = 32'hffff_ffff;
       run_even(100);
+      expect_levels(64, 64, 64, 48, "joint upward");
       run_even(100);
-      check(!model.joint_phase, "thread phase");
+      run_even(100);
+      expect_levels(48, 48, 48, 48, "joint downward");
+      run_even(100);
+      check(!model.joint_phase && model.up[0], "thread phase upward");
       park = 4'b0011;
       run_even(100);
-      expect_levels(64, 64, 56, 64, "threads 0 and 1 passed over");
+      expect_levels(56, 56, 64, 48, "threads 0 and 1 passed over");
       check(model.turn == 3 && model.grace[0] == 0, "parked threads keep their turns");
     end
     park = '0;
@@ -1097,14 +1191,29 @@ module gw_capctl_tb;
             "o_level in cycle %0d of the reference epoch: %0d", k, level[0]));
     end
 
-    // EPOCH 0 in the evaluation lets it finish, and the epoch runs on from cycle 0
+    // EPOCH 0 drops an evaluation in flight, and the epoch after it is a reference epoch
     run_even(100);
     cfg.epoch = 0;
     idle(10);
-    check(int'(level[0]) == 32 && model.trial_epoch, "trial in force with EPOCH 0");
+    check(int'(level[0]) == 40 && !model.trial_epoch && model.dropped == 1,
+          "accepted levels with EPOCH 0");
     cfg.epoch = 160;
+    run_even(100);
+    expect_same(32, "the dropped choice is made again");
+
+    // EPOCH 0 in a running trial drops it unjudged
+    idle(20);
+    cfg.epoch = 0;
+    idle(1);
+    check(int'(level[0]) == 32, "trial level in the cycle EPOCH is 0");
+    idle(1);
+    check(int'(level[0]) == 40, "accepted levels one cycle later");
+    idle(10);
+    cfg.epoch = 160;
+    run_even(100);
+    expect_same(32, "reference epoch first, then the same trial");
     run_even(106);
-    expect_same(32, "the held trial judged and kept");
+    expect_same(32, "kept");
 
     // a mode change in the evaluation cancels it
     run_even(100);
@@ -1209,6 +1318,18 @@ module gw_capctl_tb;
     for (int e = 0; e < 8; e++) begin
       run_epoch(10 + 10 * e);
       expect_all(40, "STEP 0 holds every thread level");
+    end
+    c.init_level = 200;
+    fresh(c, MODE_GLOBAL);
+    for (int e = 0; e < 3; e++) begin
+      run_epoch(10 + 10 * e);
+      expect_all(200, "STEP 0 holds a global level above HIGH");
+    end
+    c.init_level = 3;
+    fresh(c, MODE_THREAD);
+    for (int e = 0; e < 8; e++) begin
+      run_epoch(10 + 10 * e);
+      expect_all(3, "STEP 0 holds thread levels below LOW");
     end
 
     // LEVEL_INIT above HIGH
@@ -1356,7 +1477,7 @@ module gw_capctl_tb;
     $display(
         "[capctl]   mode %0d (CTRL %0d) LOW %0d HIGH %0d STEP %0d INIT %0d EPOCH %0d SETTLE %0d THRESHOLD %0d GUARD %0d GRACE %0d park %b commits %p",
         m.mode, c.mode, c.low, c.high, c.step, c.init_level, c.epoch, c.settle, c.threshold,
-        c.guard, c.grace, p, n);
+        c.guard_shift, c.grace, p, n);
     $display(
         "[capctl]   counter %0d counts %p total %0d global %0d up %0d grace %0d first %0d stored %0d",
         m.counter, m.count, m.total, m.global_level, m.global_up, m.global_grace, m.first,
@@ -1395,8 +1516,6 @@ module gw_capctl_tb;
     int divergences;
     int outside_divergences;
     int rate[NUM_THREADS];
-    bit held_epoch;
-    bit parked_epoch;
     begin_test(name);
     outside_divergences = 0;
     model.clear_stats();
@@ -1407,7 +1526,8 @@ module gw_capctl_tb;
       cfg.epoch = rng.range(8, 64);
       cfg.settle = rng.range(0, 6);
       cfg.threshold = rng.range(0, 6);
-      cfg.guard = rng.range(0, 4);
+      cfg.guard_shift = rng.range(0, 4);
+      cfg.guard_slack = rng.chance(2) ? 0 : rng.range(0, 40);
       // the bounds hold 40, the level every reset starts from
       if (bounded) begin
         int low;
@@ -1425,15 +1545,11 @@ module gw_capctl_tb;
       park = '0;
       do_reset(rng.range(1, 3));
       for (int t = 0; t < NUM_THREADS; t++) rate[t] = 2;
-      held_epoch   = 1'b0;
-      parked_epoch = 1'b0;
       for (int i = 0; i < cycles; i++) begin
         int room;
         if (model.epoch_ended) begin
           // rates mostly hold from a reference to its trial, so trials are kept as well as refused
           for (int t = 0; t < NUM_THREADS; t++) if (rng.chance(6)) rate[t] = rng.range(0, 8);
-          held_epoch   = 1'b0;
-          parked_epoch = 1'b0;
         end
         // rates are in eighths of a commit slot per cycle
         no_commits();
@@ -1446,15 +1562,8 @@ module gw_capctl_tb;
             end
           end
         end
-        // The description leaves open what EPOCH 0 does to the park record of the epoch, so
-        // an epoch has a park change or EPOCH 0, never both.
         if (rng.chance(30)) randomize_field(bounded);
-        if (cfg.epoch == 0 && parked_epoch) cfg.epoch = rng.range(8, 64);
-        held_epoch |= cfg.epoch == 0;
-        if (rng.chance(300) && !held_epoch) begin
-          park[rng.below(NUM_THREADS)] ^= 1'b1;
-          parked_epoch = 1'b1;
-        end
+        if (rng.chance(300)) park[rng.below(NUM_THREADS)] ^= 1'b1;
         if (rng.chance(40000)) do_reset(rng.range(1, 3));
         errors_before = test_errors;
         cycle();
@@ -1481,12 +1590,17 @@ module gw_capctl_tb;
         "[capctl] random: %0d joint kept, %0d joint refused, %0d graces, %0d turns passed in grace, %0d to thread phase, %0d to joint phase, %0d references without a trial",
         model.joint_kept, model.joint_refused, model.graces, model.grace_skips,
         model.to_thread_phase, model.to_joint_phase, model.idle_references);
+    $display(
+        "[capctl] random: %0d void trials, %0d dropped evaluations, %0d skipped repeats, %0d joint trials not run, %0d joint phases after a run",
+        model.void_trials, model.dropped, model.skipped_repeats, model.joint_skipped,
+        model.to_joint_on_run);
     check(
         model.kept_up > 50 && model.kept_down > 50 && model.refused_up > 50 &&
           model.refused_down > 50 && model.guard_refusals > 10 && model.forced_trials > 10 &&
           model.joint_kept > 10 && model.graces > 10 && model.grace_skips > 10 &&
           model.to_thread_phase > 10 && model.to_joint_phase > 0 && model.idle_references > 10 &&
-          model.restarts > 10 && model.global_steps > 50 && model.global_graces > 10,
+          model.restarts > 10 && model.global_steps > 50 && model.global_graces > 10 &&
+          model.void_trials > 10 && model.dropped > 0,
         "random run reached every outcome");
     end_test();
   endtask
@@ -1517,7 +1631,10 @@ module gw_capctl_tb;
         if (rng.chance(8)) cfg.settle = rng.next();
         else cfg.settle = rng.range(0, 70);
       end
-      12: cfg.guard = 5'(rng.chance(4) ? rng.below(32) : rng.range(0, 6));
+      12: begin
+        cfg.guard_shift = 5'(rng.chance(4) ? rng.below(32) : rng.range(0, 6));
+        cfg.guard_slack = 16'(rng.chance(4) ? rng.next() : rng.range(0, 60));
+      end
       default: begin
         cfg.gate_miss_en = rng.below(2);
         cfg.miss_hold = 16'(rng.next());
