@@ -4,6 +4,7 @@ module gw_capctl_cover
     input logic                       i_clk,
     input logic                       i_rst_n,
     input csr_cfg_t                   i_cfg,
+    input logic     [NUM_THREADS-1:0] i_park_active,
     input level_t   [NUM_THREADS-1:0] o_level
 );
 
@@ -130,6 +131,37 @@ module gw_capctl_cover
     end
   end
 
+  // per-thread special cases
+  logic [NUM_THREADS-1:0] park_r;
+  logic                   cap_floor;
+  logic                   level_outside;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) park_r <= '0;
+    else park_r <= i_park_active;
+  end
+
+  always_comb begin
+    cap_floor = 1'b0;
+    level_outside = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++)
+      if (int'(o_level[t]) * int'(i_cfg.ratio[r]) < 8) cap_floor = 1'b1;
+      if (o_level[t] < bound_low || o_level[t] > bound_high) level_outside = 1'b1;
+    end
+  end
+
+  c_cap_floor :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cap_floor);
+  c_park_change_thread_epoch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_r == CAP_MODE_THREAD && i_cfg.epoch != '0 && i_park_active != park_r);
+  c_settle_raised :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) thread_sample && i_cfg.settle < 3);
+  c_step_zero_outside :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    epoch_end && mode_r != CAP_MODE_FIXED && i_cfg.step == '0 && level_outside);
+
   c_trial_accepted :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) thread_sample && trial_kept);
   c_trial_refused :
@@ -144,8 +176,9 @@ module gw_capctl_cover
 endmodule
 
 bind gw_capctl gw_capctl_cover u_capctl_cover (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_cfg  (i_cfg),
-    .o_level(o_level)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_cfg        (i_cfg),
+    .i_park_active(i_park_active),
+    .o_level      (o_level)
 );
