@@ -193,8 +193,7 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
      - lost epochs
      - A trial forced at a bound sets the reversed flag, so its refusal ends
        the joint phase or starts the thread's grace at once.
-     - ``make test-capctl``, once its per-thread model follows
-       :doc:`units/gw_capctl`.
+     - ``make test-capctl`` (forced trials, kept up to the bounds)
    * - R3-5
      - A thread parks in the reference epoch or the trial epoch. Its count
        drops to zero in one of them, so the guard refuses or passes the trial
@@ -202,8 +201,7 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
      - wrong decision
      - A trial during whose reference or trial epoch the park state of any
        thread changed is void (R4-3).
-     - ``make test-capctl``, once its per-thread model follows
-       :doc:`units/gw_capctl`.
+     - ``make test-capctl`` (parked threads)
    * - R3-6
      - The joint phase is entered again after a round of thread trials with
        none accepted. While threads rest in grace or are parked a round can
@@ -211,8 +209,7 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
      - undefined behavior
      - The joint phase is entered again after twice as many refused thread
        trials in a row as there are unparked threads.
-     - ``make test-capctl``, once its per-thread model follows
-       :doc:`units/gw_capctl`.
+     - ``make test-capctl`` (per-thread rules)
    * - R3-7
      - With EPOCH 1 or 2 the next epoch ends before the three-cycle
        per-thread evaluation of the last one is applied.
@@ -220,15 +217,13 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
      - In per-thread mode EPOCH 1 and 2 act as 3. An assertion in
        ``gw_capctl`` checks that the evaluation pipeline is empty at every
        per-thread epoch end.
-     - ``make test-capctl``, once its per-thread model follows
-       :doc:`units/gw_capctl`.
+     - ``make test-capctl`` (per-thread timing)
    * - R3-8
      - With one thread unparked the caps do not apply, so per-thread trials
        measure nothing and the levels walk on noise.
      - wrong levels on unpark
      - No trial is chosen while fewer than two threads are unparked.
-     - ``make test-capctl``, once its per-thread model follows
-       :doc:`units/gw_capctl`.
+     - ``make test-capctl`` (parked threads)
    * - R4-1
      - Threads 1 to 3 are FP-bound and feed one another. A thread trial lowers
        thread 2, which loses 25% while threads 1 and 3 gain, and the total
@@ -237,7 +232,7 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
      - high
      - Every thread unparked at the choice is guarded in every trial, the
        thread on trial included.
-     - ``make test-capctl`` (case to be named from the verifier's list)
+     - ``make test-capctl`` (per-thread rules)
    * - R4-2
      - Each accepted trial may cost a neighbor just under its guard margin,
        so its losses compound over successive trials.
@@ -251,7 +246,7 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
      - medium
      - Such a trial is void. The accepted levels return and no direction,
        flag, grace count, phase or count of the controller changes.
-     - ``make test-capctl`` (case to be named from the verifier's list)
+     - ``make test-capctl`` (parked threads, random)
    * - R4-4
      - A rising program phase does not cancel in the difference of adjacent
        epochs, so null trials are kept while it lasts. The rules claimed that
@@ -269,7 +264,7 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
      - The thread phase starts with every direction set to the joint
        direction and every reversed flag clear. The joint phase is entered
        again after u thread trials in a row are accepted in one direction.
-     - ``make test-capctl`` (case to be named from the verifier's list)
+     - ``make test-capctl`` (per-thread rules)
    * - R4-6
      - A thread with a reference count of 14 gets a floor of 13 at
        SHIFT 3, so one micro-op of noise refuses the trial.
@@ -277,14 +272,14 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
      - GUARD holds SHIFT and SLACK, and the floor is
        ``R - (R >> SHIFT) - SLACK`` saturating at 0. The reset values are
        provisional until the spread is measured.
-     - ``make test-capctl`` (case to be named from the verifier's list), ``make test-csr``
+     - ``make test-capctl`` (window and guard), ``make test-csr``
    * - R4-7
      - A level below 8 gives a checkpoint cap of 0, and level 0 gives every
        cap 0, so the thread stops at its next branch for good at a legal
        setting, in every mode.
      - high
      - Every cap and miss cap is ``max(1, min(level * ratio / 8, size))``.
-     - ``make test-capctl`` (case to be named from the verifier's list), ``make test-top-caps`` (caps-trace)
+     - ``make test-capctl`` (fixed mode and caps), ``make test-top-caps`` (caps-trace)
    * - R4-8
      - With SETTLE below 3 in per-thread mode the first counted cycles run
        the caps of the previous configuration, because the levels of a new
@@ -292,7 +287,7 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
      - low
      - In per-thread mode a SETTLE below 3 acts as 3, which is exactly the
        cycle in which the new caps are in force.
-     - ``make test-capctl`` (case to be named from the verifier's list)
+     - ``make test-capctl`` (window and guard)
    * - R4-9
      - EPOCH is written to 0 during a trial, and the trial levels stay in
        force unjudged for as long as EPOCH is 0.
@@ -300,21 +295,21 @@ R3-1 to R3-8 and, on the rules that fixed those, R4-1 to R4-13.
      - While EPOCH is 0 the accepted levels are in force, an evaluation in
        flight is dropped, and the first epoch after it is a reference
        epoch.
-     - ``make test-capctl`` (case to be named from the verifier's list)
+     - ``make test-capctl`` (per-thread timing)
    * - R4-10
      - With STEP 0 the rules both held a level and clamped a level outside
        the bounds onto a bound.
      - low
      - STEP 0 leaves every level unchanged in both modes, also outside the
        bounds. The global bounds assertion covers non-zero steps only.
-     - ``make test-capctl`` (case to be named from the verifier's list)
+     - ``make test-capctl`` (invalid settings)
    * - R4-11
      - A trial forced at a bound while the candidate's reversed flag is set
        repeats the move that was just refused.
      - low
      - Such a trial is not run. It counts as refused in both directions, and
        the next candidate is chosen in the same choice.
-     - ``make test-capctl`` (case to be named from the verifier's list)
+     - ``make test-capctl`` (per-thread rules, forced trials)
    * - R4-12
      - A count wraps in a very long window, so a large count compares as a
        small one.
