@@ -621,7 +621,7 @@ package gw_caps_ref_pkg;
         pending_delay--;
         if (pending_delay == 0) in_force = pending;
       end
-      next_mode = ref_mode(cfg.mode);
+      next_mode   = ref_mode(cfg.mode);
       park_change = park != park_before;
       park_before = park;
 
