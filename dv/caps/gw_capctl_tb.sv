@@ -692,7 +692,8 @@ module gw_capctl_tb;
     end
     check(highest <= 32, $sformatf("level stays at or below HIGH, highest %0d", highest));
 
-    // the same case in per-thread mode
+    // the same case in per-thread mode, whose window starts at cycle 3 at the earliest
+    c.epoch = 40;
     fresh(c, MODE_THREAD);
     highest = 0;
     for (int e = 0; e < 60; e++) begin
