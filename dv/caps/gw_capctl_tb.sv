@@ -1595,13 +1595,14 @@ module gw_capctl_tb;
         "[capctl] random: %0d void trials, %0d dropped evaluations, %0d skipped repeats, %0d joint trials not run, %0d joint phases after a run",
         model.void_trials, model.dropped, model.skipped_repeats, model.joint_skipped,
         model.to_joint_on_run);
+    // guard refusals and dropped evaluations are too rare on some seeds of the two-thread build,
+    // so the directed window and guard and EPOCH 0 cases require them instead
     check(
         model.kept_up > 0 && model.kept_down > 0 && model.refused_up > 0 &&
-          model.refused_down > 0 && model.guard_refusals > 0 && model.forced_trials > 0 &&
-          model.joint_kept > 0 && model.graces > 0 && model.grace_skips > 0 &&
-          model.to_thread_phase > 0 && model.to_joint_phase > 0 && model.idle_references > 0 &&
-          model.restarts > 0 && model.global_steps > 0 && model.global_graces > 0 &&
-          model.void_trials > 0 && model.dropped > 0,
+          model.refused_down > 0 && model.forced_trials > 0 && model.joint_kept > 0 &&
+          model.graces > 0 && model.grace_skips > 0 && model.to_thread_phase > 0 &&
+          model.to_joint_phase > 0 && model.idle_references > 0 && model.restarts > 0 &&
+          model.global_steps > 0 && model.global_graces > 0 && model.void_trials > 0,
         "random run reached every outcome");
     end_test();
   endtask
