@@ -108,11 +108,17 @@ Tests and checks
        integer out-of-range terms of ``a_cmt_range``, ``a_spec_range`` and
        ``a_pre_range`` cannot fail there. They were seen to fire on the small
        build only (``make sva-faults``).
-   * - Cap controller reference model and top-level cap monitor
-     - Both model the per-thread rules of commit c976330, and the monitor of
-       ``dv/harness/tb_caps.cc`` does not model SETTLE and GUARD. The results
-       of ``test-capctl`` and ``test-top-caps`` are of commit 9c3aac1 on those
-       rules.
+   * - Per-thread rules at the top level
+     - Weakness. ``caps-trace`` does not reach a joint phase entered after a
+       run of accepted thread trials, a skipped repeat trial, STEP 0, SETTLE
+       below 3 or an evaluation dropped by EPOCH 0. The unit testbench
+       covers them, and the harness climber's code for them was not seen
+       against the RTL. Top-level runs shorter than one epoch of 4,096 cycles
+       check the climber at its reset levels only.
+   * - Random cap tests (``make test-capctl``)
+     - Weakness. Each random test requires every outcome at least once, except
+       guard refusals and evaluations dropped by EPOCH 0, which some seeds of
+       the two-thread build never reach. The directed cases require them.
    * - Mutants M38 and M39 (``make mutants-ci``)
      - Not yet run. They were drawn on commit 0c46b58 for lines of the present
        per-thread rules.
@@ -133,10 +139,6 @@ Tests and checks
    * - Scheduler cap
      - Weakness. It is checked against the engine's own ``OCC_SCHED``, held
        only to a lower bound.
-   * - Miss hold and mode change timing
-     - The specification does not give the cycles of the miss hold, of a
-       ``MODE`` write with ``EPOCH`` 0, or which ``OCC_SCHED`` the scheduler
-       cap reads, so the testbench takes them from the unit descriptions.
    * - Caps in the small build (``make test-top-small``)
      - Weakness. At the reset level every cap equals the structure size, so
        only the two ``caps-low`` runs hold a thread at a cap.

@@ -118,9 +118,9 @@ reset check and top-level runs use the synthesized small-build netlist.
 | Formal proofs, small build | pass in 184 s: ownership bounded to 6 steps at the proof sizes (2 threads, 24 registers per file, 2 checkpoints, a window of 6), short of the 9 steps of a whole register lifetime (reached in step 8 by the cover traces of `make formal-owner-deep`), picker progress and checkpoint holding unbounded (k-induction, k = 1), reorder buffer chains to 5 steps, live poison to 6 | `make formal` | 79dfcf4 |
 | Unbounded ownership at the proof sizes | not closed, old-register and snapshot rows close per entry, ids 5, 13 and 14 undecided at 144 to 400 s, 35 ids not run | `make formal-owner-steps` | 8db2dc4, 174b3b1 |
 | Top-level random runs | 22 runs, 1,055,584 cycles over 22 seeds, all pass | `make test-top-random` | 8a5dd54 |
-| Directed top-level tests | 17 of 17 pass | `make test-top-directed` | ce16fa1 |
-| Cap controller at the top | pass, on the earlier per-thread rules | `make test-top-caps` | 9c3aac1 |
-| Top-level runs on the small build | 12 of 12 pass | `make test-top-small` | not recorded |
+| Directed top-level tests | 17 of 17 pass | `make test-top-directed` | d063c96 |
+| Cap controller at the top | 6 of 6 pass with no level error (caps-trace, caps-hold, caps-uncapped, caps-floor, caps-park, caps-thread-bounds), and the isolation check of seed 1 in per-thread mode gives 0.998 (ALU), 0.993 (L2), 0.996 (FP), 0.999 (two neighbors) | `make test-top-caps` | d063c96 |
+| Top-level runs on the small build | 12 of 12 pass | `make test-top-small` | 05602ef |
 | Mutants | 30 rows: 24 killed on ce16fa1, M36 and M37 killed on 5ed02fd, M19 and M31 equivalent by eqy, M01 waived by reasoning, M38 and M39 not yet run | `make mutants-ci` | ce16fa1, 5ed02fd |
 | Assertions on planted faults | baseline passes, 5 of 5 faults fire their assertion (reorder buffer chains, map and pre-selection ranges) | `make sva-faults` | 07b3beb |
 | Soak, 100 seeds of a million cycles | 100 runs, 100,029,399 cycles, 0 failures | `make soak` | 8a5dd54, 665b9e4 |
