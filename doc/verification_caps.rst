@@ -36,46 +36,56 @@ of each epoch exactly, and their levels, worked out by hand from
 a mismatch in a random test the model state of the two cycles before it is
 printed and both sides are reset, so each divergence is counted once.
 
-======================  ================================================================
-Test                    Cases
-======================  ================================================================
-structure sizes         ``RES_SIZE`` of ``gw_pkg`` against :doc:`design` and
-                        :doc:`interface`
-reset                   levels in the first cycle after reset, reset in mid-epoch during
-                        a trial
-fixed mode and caps     levels 0 to 511 against ratios 0, 8, 255, default and random,
-                        saturation at every size, miss caps, one-cycle delay of a
-                        ``FIXED_LEVEL`` write
-global bounce           steps to HIGH and LOW, steps past a bound, LOW equal to HIGH,
-                        9-bit sums that would wrap
-threshold               a count equal to the stored count plus THRESHOLD and one more,
-                        THRESHOLD 0 and all ones
-grace                   GRACE epochs held whatever the count, then a first epoch, GRACE
-                        0
-DR-15                   a level at HIGH that went into grace and then improved steps
-                        down, in both adaptive modes
-per-thread trials       first epoch without a trial, acceptance, a first rejection
-                        (turn) and a second (grace), the reversed flag cleared by an
-                        acceptance, grace counted per passed-over candidate, parked
-                        threads skipped, epochs without a trial
-joint trials            acceptance with every thread moved in its own direction, one and
-                        two rejections, grace of the joint candidate, the joint
-                        direction turned at HIGH and at LOW, a parked thread left out,
-                        joint trials in two epochs in a row
-per-thread mode change  flags, grace counts and directions cleared by a change to global
-                        mode and back, round-robin position kept
-invalid settings        LOW above HIGH, STEP 0, LEVEL_INIT 0, 2, 200 and 511, MODE 3,
-                        EPOCH 0 with a mode write
-mode and EPOCH changes  mode writes in mid-epoch taking effect at its end, a trial
-                        dropped by a mode change, a mode written back, EPOCH lowered
-                        below the counter
-random inside bounds    four runs of 50,000 cycles per seed with random commit rates,
-                        parks, resets and register writes inside fixed LOW and HIGH,
-                        failing unless accepts, turns, graces, joint acceptances, a
-                        joint turn at a bound and a joint candidate passed over were
-                        reached
-random                  the same with LOW, HIGH and LEVEL_INIT written at random
-======================  ================================================================
+=========================  ==============================================================
+Test                       Cases
+=========================  ==============================================================
+structure sizes            ``RES_SIZE`` of ``gw_pkg`` against :doc:`design` and
+                           :doc:`interface`
+reset                      levels in the first cycle after reset, reset in mid-epoch
+                           during a trial
+fixed mode and caps        levels 0 to 511 against ratios 0, 8, 255, default and random,
+                           the floor of 1 below level 8, saturation at every size, miss
+                           caps, one-cycle delay of a ``FIXED_LEVEL`` write
+global bounce              steps to HIGH and LOW, steps past a bound, LOW equal to HIGH,
+                           sums that would wrap in 9 bits
+threshold                  a total equal to the stored total plus THRESHOLD and one more,
+                           THRESHOLD 0 and all ones
+grace                      GRACE epochs held whatever the count, then a first epoch,
+                           GRACE 0
+DR-15                      a level at HIGH that went into grace and then improved steps
+                           down, in both adaptive modes
+per-thread rules           reference and trial epochs, the joint phase first, kept and
+                           refused trials in both directions, the guard on every thread
+                           including the one on trial, SLACK, the thread phase and its
+                           return to the joint phase
+forced trials              trials at LOW and HIGH turned, a repeat of a refused forced
+                           trial skipped
+kept up to the bounds      joint and thread trials kept until a bound
+window and guard           commits before and after SETTLE, SETTLE below 3 and at EPOCH or
+                           more, guard refusals at SHIFT 0 to 31 with and without SLACK
+parked threads             threads parked at the choice, void trials on a park change in
+                           the reference or trial epoch, one thread unparked
+THRESHOLD above counts     every trial refused, phases and grace going on
+per-thread timing          trial levels in force from cycle 3 of the epoch, caps one
+                           cycle later
+per-thread mode change     state cleared by a change to global mode and back
+invalid settings           LOW above HIGH, STEP 0 inside and outside the bounds,
+                           LEVEL_INIT 0, 2, 200 and 511, MODE 3, EPOCH 0 with a mode
+                           write
+mode and EPOCH changes     mode writes in mid-epoch, a trial dropped by a mode change,
+                           EPOCH 0 dropping an evaluation in flight, EPOCH lowered below
+                           the counter
+random inside bounds       four runs of 50,000 cycles per seed with random commit rates,
+                           parks, resets and register writes inside fixed LOW and HIGH
+random                     the same with LOW, HIGH and LEVEL_INIT written at random
+=========================  ==============================================================
+
+Each random test fails unless the model reached every outcome at least once:
+kept and refused trials in both directions, forced trials, joint trials kept,
+graces, turns passed in grace, both phase changes, references without a trial,
+restarts, global steps and graces, and void trials. Guard refusals and
+evaluations dropped by EPOCH 0 are too rare on some seeds of the two-thread
+build, so the directed cases require them.
 
 The small build has two threads, so its per-thread mode has three candidates.
 The per-thread tests with levels worked out by hand are for four threads, and
@@ -138,17 +148,23 @@ check of every cycle is the caps invariant of :doc:`verification_top`.
 ======================  ====================================================  ==================================
 Test                    Setting                                               Passes when
 ======================  ====================================================  ==================================
-``caps-trace``          mix ``fp_alu_split``, LOW 16, HIGH 64, STEP 12,       every ``LEVEL`` read agrees with
-                        LEVEL_INIT 28, EPOCH 1,500, THRESHOLD 30, GRACE 2,    the model, the global level turned
-                        MODE written to global in epoch 0, to per-thread in   at a bound twice and went into
-                        epoch 14 and back to global in epoch 22, 40 epochs    grace, a joint trial ran, every
-                                                                              cap check holds
+``caps-trace``          thread 0 a chain of 300-cycle misses, threads 1 and   every ``LEVEL`` read agrees with
+                        2 FP, thread 3 on eight registers, LOW 16, HIGH 64,   the model, trials were kept and
+                        STEP 12, LEVEL_INIT 28, EPOCH 1,000, SETTLE 250,      refused in both directions, the
+                        THRESHOLD 0, GUARD 3, GRACE 2, global mode in epoch   guard refused a trial, a lowered
+                        0, per-thread mode in epoch 20, global mode in        thread still drained at SETTLE,
+                        epoch 62, 72 epochs                                   the global level turned at both
+                                                                              bounds and went into grace
 ``caps-hold``           fixed level 64, EPOCH 512, reset miss settings,       thread 0 allocated past the miss
                         thread 0 with a 300-cycle miss every 256 micro-ops,   caps before MISS_DELAY and never
                         40,000 cycles                                         while surely held
 ``caps-uncapped``       fixed level 16, EPOCH 512, threads 1 to 3 on          thread 0 allocated past its own
                         300-cycle miss chains, 30,000 cycles                  caps while every other thread was
                                                                               surely held
+``caps-floor``          fixed levels 0, 3, 7 and 40, groups of one micro-op   every thread commits at least 100
+                        below level 8, 20,000 cycles                          micro-ops within its caps
+``caps-park``           per-thread mode, EPOCH 512, SETTLE 64, THRESHOLD 0,   at least one trial was void on a
+                        GRACE 1, a park every 6,000 cycles, 40,000 cycles     park change
 ``caps-thread-bounds``  per-thread mode, LOW 32, HIGH 48, GRACE 0, EPOCH      every thread's level in force
                         256, THRESHOLD 2^20, 16 epochs                        reached HIGH and LOW, with the
                                                                               level checked every cycle
