@@ -119,6 +119,7 @@ reset check and top-level runs use the synthesized small-build netlist.
 | Unbounded ownership at the proof sizes | not closed, old-register and snapshot rows close per entry, ids 5, 13 and 14 undecided at 144 to 400 s, 35 ids not run | `make formal-owner-steps` | 8db2dc4, 174b3b1 |
 | Top-level random runs | 22 runs, 1,055,584 cycles over 22 seeds, all pass | `make test-top-random` | 8a5dd54 |
 | Directed top-level tests | 17 of 17 pass | `make test-top-directed` | d063c96 |
+| Cap controller and register block unit tests | test-capctl 19 of 19 on the full build, seeds 1 to 3, and on the small build, seed 7, 0 divergences from the reference package; test-csr 9 of 9 on seeds 1 to 3, register header 124 checks | `make test-capctl`, `make test-csr` | 56ee0ec, d063c96 |
 | Cap controller at the top | 6 of 6 pass with no level error (caps-trace, caps-hold, caps-uncapped, caps-floor, caps-park, caps-thread-bounds), and the isolation check of seed 1 in per-thread mode gives 0.998 (ALU), 0.993 (L2), 0.996 (FP), 0.999 (two neighbors) | `make test-top-caps` | d063c96 |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` | 05602ef |
 | Mutants | 30 rows: 24 killed on ce16fa1, M36 and M37 killed on 5ed02fd, M19 and M31 equivalent by eqy, M01 waived by reasoning, M38 and M39 not yet run | `make mutants-ci` | ce16fa1, 5ed02fd |
