@@ -119,9 +119,6 @@ Tests and checks
      - Weakness. Each random test requires every outcome at least once, except
        guard refusals and evaluations dropped by EPOCH 0, which some seeds of
        the two-thread build never reach. The directed cases require them.
-   * - Mutants M38 and M39 (``make mutants-ci``)
-     - Not yet run. They were drawn on commit 0c46b58 for lines of the present
-       per-thread rules.
    * - Lost slots during a mispredict
      - Weakness. With four threads the group is almost always full, so only the
        12 to 14 open cycles per seed of the two-thread runs can show a lost

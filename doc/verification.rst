@@ -148,8 +148,8 @@ M34  ``gw_acct_share.sv``     data      ``test-top-small``    killed
 M36  ``gw_freelist_file.sv``  data      ``test-rename``       killed
      213
 M37  ``gw_busy.sv`` 183       control   ``test-sched``        killed
-M38  ``gw_capctl.sv`` 237     control   ``test-capctl``       not yet run
-M39  ``gw_capctl.sv`` 560     data      ``test-capctl``       not yet run
+M38  ``gw_capctl.sv`` 237     control   ``test-capctl``       killed
+M39  ``gw_capctl.sv`` 560     data      ``test-capctl``       killed
 ===  =======================  ========  ====================  ====================================
 
 Line numbers are those of the draw. M31 to M36 were added by a later draw,
@@ -166,11 +166,9 @@ stops at its first failing run.
 ===============================  ==============================================  ================  ============
 Check                            Result                                          Make target       Commit
 ===============================  ==============================================  ================  ============
-the 27 rows up to M36            24 killed, M19 and M31 equivalent, M01 waived,  ``mutants-ci``    ce16fa1
-                                 3,459 s for the table of that commit
-M36                              killed by ``dr02_ckpt_order``                   ``test-rename``   5ed02fd
-M37                              killed by ``dr04_lookup``                       ``test-sched``    5ed02fd
-M38, M39                         not yet run                                     ``mutants-ci``    not yet run
+the 30 rows                      27 killed, M01, M19 and M31 survived (M19 and   ``mutants-ci``    56ee0ec
+                                 M31 equivalent by eqy, M01 waived), 2,099 s
+                                 within ``bash .ci/run``
 M01 on ``gw_tsel``, small        counterexample only from a queue count of 10    ``mutant-eqy``    not recorded
                                  with a take of 4, which the queue of 8 cannot
                                  hold, 982 of 990 partitions proved
