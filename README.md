@@ -105,9 +105,9 @@ reset check and top-level runs use the synthesized small-build netlist.
 | The same with the controller acting | at least 85% | not yet measured on the present per-thread rules | `make measure-isolation` | not yet run |
 | Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes | not yet measured on the present per-thread rules | `make measure-caps` | not yet run |
 | Both cap targets with the earlier per-thread rules | as above | 5 of 10 mixes within 3% on the worst seed (missed), isolation lowest 0.804 in per-thread mode (missed) and 0.982 in global mode | `make measure-caps`, `make measure-isolation` | 7b66bc8 |
-| Line coverage of `rtl/` | 90% | 100.0% of 2,320 | `make coverage` | 3530338 |
-| Branch coverage of `rtl/` | 90% | 100.0% of 486 | `make coverage` | 3530338 |
-| Test-plan cover points | every point | 132 of 135, 3 listed in `dv/coverage/known_missed.txt` | `make coverage` | ce16fa1 |
+| Line coverage of `rtl/` | 90% | 99.8% | `make coverage` | 56ee0ec, exclusions of the next commit |
+| Branch coverage of `rtl/` | 90% | 99.1% | `make coverage` | 56ee0ec, exclusions of the next commit |
+| Test-plan cover points | every point | 147 of 150, 3 listed in `dv/coverage/known_missed.txt` | `make coverage` | 56ee0ec |
 
 ## Checks
 
@@ -131,8 +131,7 @@ reset check and top-level runs use the synthesized small-build netlist.
 | Unit layouts to detailed route | 5 of 11 pass every check with the logic of the present RTL (gw_freelist, gw_acct, gw_capctl, gw_flush, gw_replay), gw_csr on an earlier RTL, gw_tsel, gw_rat, gw_rob, gw_busy and gw_sched not finished | `make pnr-units`, `make pnr-check` | 65d21ae to aecee5a, see `doc/implementation.rst` |
 | Top-level runs on the synthesized small netlist | 12 of 12 pass, 93,779 cycles | `make gate-top` | df9fdb6 |
 | Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | c2c65c1 |
-| CI wall time | 75 minutes (4,507 s) on commit ce16fa1, 19 of 19 parts pass, on a clean clone | `bash .ci/run` | ce16fa1 |
-| CI wall time | 4,441 s | `bash .ci/run` | fd66d05 |
+| CI wall time | 56 minutes (3,363 s) on a clean clone with an empty cache, eight cores, four parts at once: 18 of 19 parts passed, coverage failed on stale exclusion lines, fixed in the next commit and passed when rerun on that run's coverage files (lines 99.8%, branches 99.1%, 147 of 150 cover points) | `bash .ci/run` | 56ee0ec |
 
 Missed targets, unfinished checks and their reasons are listed in
 `doc/known_issues.rst`. Details of every figure are in `doc/`.
