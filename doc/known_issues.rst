@@ -72,13 +72,11 @@ Tests and checks
      - Not done. The soak of 100 seeds ran on commits 8a5dd54 and 665b9e4, and
        on commit 1624bea seeds 1001 to 1008 passed before the soak was stopped
        to free the machine. It has not been run on the present RTL.
-   * - CI time 75 minutes (4,507 s) on commit ce16fa1 (``bash .ci/run``)
-     - Above the half hour aimed at. There the full coverage model took
-       2,759 s to build, the mutants 3,459 s and ``test-sched`` 1,744 s. The
-       coverage models now compile their run-once slow files at ``-O0``, and
-       the mutant copies build at ``-O0`` with ``gw_sched`` rows on the small
-       configuration only. A full CI time on the present tree is not yet
-       measured.
+   * - CI time 56 minutes (3,363 s) on commit 56ee0ec (``bash .ci/run``)
+     - Above the half hour aimed at. The longest parts are ``test-sched``
+       (2,403 s, its two coverage builds), the mutants (2,099 s) and the full
+       coverage model (1,653 s), even with run-once files at ``-O0``, mutant
+       copies at ``-O0`` and ``gw_sched`` rows on the small testbench.
    * - Register ownership (``make formal``, ``make formal-owner-prove``)
      - Bounded to 6 steps at the proof sizes (2 threads, 24 registers per
        file, 2 checkpoints, a window of 6), while a whole register lifetime
