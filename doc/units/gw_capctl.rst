@@ -130,30 +130,30 @@ it at the accepted levels.
 Rules
 ~~~~~
 
-The rules answer four faults seen with the earlier per-thread rules:
+The rules answer four problems of a per-thread search:
 
-* Noise. A count over one epoch varied by 7% to 30% while one step of every
-  thread changed the total by 10.6% at most. A trial is decided on the
+* Noise. A count over one epoch varies by 7% to 30%, while one step of every
+  thread changes the total by 10.6% at most. A trial is therefore decided on the
   difference between its epoch and the adjacent reference epoch. That
-  difference still holds the drift of the program from one epoch to the
-  next, so THRESHOLD must cover the drift as well as the noise. THRESHOLD is
-  chosen from the measured spread of the difference of adjacent epochs run at
-  the same levels, which includes the drift, and EPOCH and SETTLE set how much
-  signal a decision rests on.
-* Drain. A lowered level showed its cost inside its own epoch and its gain
-  only later. The counting window starts SETTLE cycles into every epoch, so
-  a lowered level is counted after its drain when the drain is shorter than
+  difference still holds the drift of the program from one epoch to the next,
+  so THRESHOLD must cover the drift as well as the noise. THRESHOLD is chosen
+  from the measured spread of the difference of adjacent epochs run at the same
+  levels, which includes the drift, and EPOCH and SETTLE set how much signal a
+  decision rests on.
+* Drain. A lowered level shows its cost inside its own epoch and its gain only
+  later. The counting window starts SETTLE cycles into every epoch, so a
+  lowered level is counted after its drain when the drain is shorter than
   SETTLE.
-* Speed. With five round-robin candidates a joint step came at most every
-  fifth epoch. After reset and after every mode change, trials are joint
+* Speed. With five round-robin candidates a joint step would come at most
+  every fifth epoch. After reset and after every mode change, trials are joint
   steps until a joint step has been refused in both directions. An accepted
   joint step takes two epochs, so the levels leave LEVEL_INIT at one step per
-  two epochs. The joint phase returns when thread trials keep being accepted
-  in one direction, or keep being refused.
-* Trading. The total counted a gain of one thread against the loss of
-  another, and a trial that took from one thread to give to another was kept
-  on noise. A trial is now kept only if no unparked thread, the thread on
-  trial included, falls below a floor derived from its reference count.
+  two epochs. The joint phase returns when thread trials keep being accepted in
+  one direction, or keep being refused.
+* Trading. The total counts a gain of one thread against the loss of another,
+  so a trial that takes from one thread to give to another could be kept on
+  noise. A trial is kept only if no unparked thread, the thread on trial
+  included, falls below a floor derived from its reference count.
 
 The reference epoch after the trial is not used. For noise that is
 independent from epoch to epoch, averaging the references on both sides of a
@@ -164,54 +164,30 @@ configuration. That would make a joint step take three epochs instead of two.
 State
 ~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - State
-     - Reset and mode change
-     - Meaning
-   * - accepted level, per thread
-     - LEVEL_INIT
-     - level in force outside the thread's trials
-   * - direction, per thread
-     - up
-     - direction of the thread's next thread trial
-   * - reversed flag, per thread
-     - clear
-     - the thread's last thread trial was refused (or forced at a bound)
-   * - grace count, per thread
-     - 0
-     - turns the thread still rests in the thread phase
-   * - phase
-     - joint
-     - joint phase or thread phase
-   * - joint direction
-     - up
-     - direction of the next joint trial
-   * - joint reversed flag
-     - clear
-     - the last joint trial was refused (or forced at a bound)
-   * - refusal count
-     - 0
-     - thread trials refused in a row, saturating at ``2 * NUM_THREADS``
-   * - accepted run count and direction
-     - 0, up
-     - thread trials accepted in a row, all in the run's direction,
-       saturating at ``NUM_THREADS``
-   * - turn pointer
-     - thread 0
-     - first thread considered for the next thread trial
-   * - epoch kind
-     - reference
-     - whether the running epoch is a reference or a trial epoch
-   * - trial
-     - none
-     - kind of the trial in the running or last epoch, its thread, the set of
-       threads it moved and their trial levels
-   * - stored bar and floors
-     - not set
-     - bar and per-thread floors of the last reference epoch, always set
-       before a trial is judged
+==================================  ======================  ========================================================
+State                               Reset and mode change   Meaning
+==================================  ======================  ========================================================
+accepted level, per thread          LEVEL_INIT              level in force outside the thread's trials
+direction, per thread               up                      direction of the thread's next thread trial
+reversed flag, per thread           clear                   the thread's last thread trial was refused (or forced at
+                                                            a bound)
+grace count, per thread             0                       turns the thread still rests in the thread phase
+phase                               joint                   joint phase or thread phase
+joint direction                     up                      direction of the next joint trial
+joint reversed flag                 clear                   the last joint trial was refused (or forced at a bound)
+refusal count                       0                       thread trials refused in a row, saturating at ``2 *
+                                                            NUM_THREADS``
+accepted run count and direction    0, up                   thread trials accepted in a row, all in the run's
+                                                            direction, saturating at ``NUM_THREADS``
+turn pointer                        thread 0                first thread considered for the next thread trial
+epoch kind                          reference               whether the running epoch is a reference or a trial
+                                                            epoch
+trial                               none                    kind of the trial in the running or last epoch, its
+                                                            thread, the set of threads it moved and their trial
+                                                            levels
+stored bar and floors               not set                 bar and per-thread floors of the last reference epoch,
+                                                            always set before a trial is judged
+==================================  ======================  ========================================================
 
 End of a reference epoch
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -286,28 +262,21 @@ includes the thread of a thread trial. The trial is accepted when both hold:
 
 The outcome is applied as follows, and the next epoch is a reference epoch.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Trial
-     - Accepted
-     - Refused
-   * - joint
-     - Every moved thread takes its trial level as its accepted level. The
-       joint reversed flag is cleared. The joint direction is kept, so the
-       next joint trial goes the same way.
-     - The joint direction turns. If the joint reversed flag was clear it is
-       set. If it was set, both directions have been refused and the thread
-       phase starts.
-   * - thread
-     - The thread takes its trial level as its accepted level, its reversed
-       flag is cleared and the refusal count becomes 0. If the accepted run
-       count is above 0 and the run's direction is the trial's direction, the
-       count is incremented. Otherwise the count becomes 1 and the run takes
-       the trial's direction.
-     - The thread's direction turns. If its reversed flag was clear it is set.
-       If it was set, it is cleared and the grace count becomes GRACE. The
-       refusal count is incremented and the accepted run count becomes 0.
+======  ==================================================  ==================================================
+Trial   Accepted                                            Refused
+======  ==================================================  ==================================================
+joint   Every moved thread takes its trial level as its     The joint direction turns. If the joint reversed
+        accepted level. The joint reversed flag is          flag was clear it is set. If it was set, both
+        cleared. The joint direction is kept, so the next   directions have been refused and the thread phase
+        joint trial goes the same way.                      starts.
+thread  The thread takes its trial level as its accepted    The thread's direction turns. If its reversed flag
+        level, its reversed flag is cleared and the         was clear it is set. If it was set, it is cleared
+        refusal count becomes 0. If the accepted run count  and the grace count becomes GRACE. The refusal
+        is above 0 and the run's direction is the trial's   count is incremented and the accepted run count
+        direction, the count is incremented. Otherwise the  becomes 0.
+        count becomes 1 and the run takes the trial's
+        direction.
+======  ==================================================  ==================================================
 
 When the thread phase starts, every thread's direction is set to the joint
 direction as it stands after the refusal (after two plain refusals, this is
@@ -336,26 +305,20 @@ cycles E+1 and E+2 the levels in force of the ended epoch still apply.
 ``o_level`` and the caps follow one cycle later, from E+4, which is cycle 3 of
 the epoch.
 
-.. list-table:: Per-thread evaluation pipeline
-   :header-rows: 1
+.. table:: Per-thread evaluation pipeline
 
-   * - Cycle
-     - End of a reference epoch
-     - End of a trial epoch
-   * - E
-     - final counts, park record and settings registered
-     - final counts, park record and settings registered
-   * - E+1
-     - bar and ``R >> SHIFT`` registered, steps of every level in both
-       directions registered
-     - total compared with the bar and every count with its floor, compare
-       results and void flag registered
-   * - E+2
-     - floors registered, next trial chosen and trial levels registered
-     - trial accepted or refused, outcome applied
-   * - E+3
-     - trial levels in force
-     - accepted levels in force
+   =====  ============================================  ============================================
+   Cycle  End of a reference epoch                      End of a trial epoch
+   =====  ============================================  ============================================
+   E      final counts, park record and settings        final counts, park record and settings
+          registered                                    registered
+   E+1    bar and ``R >> SHIFT`` registered, steps of   total compared with the bar and every count
+          every level in both directions registered     with its floor, compare results and void
+                                                        flag registered
+   E+2    floors registered, next trial chosen and      trial accepted or refused, outcome applied
+          trial levels registered
+   E+3    trial levels in force                         accepted levels in force
+   =====  ============================================  ============================================
 
 An evaluation is dropped without effect when EPOCH is 0 in E+1 or E+2, or
 when the mode changes in one of those cycles.
@@ -407,67 +370,26 @@ the cycle after its access phase.
 Registers
 ---------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Use
-   * - EPOCH
-     - epoch length in cycles
-   * - SETTLE
-     - first counted cycle of every epoch
-   * - THRESHOLD
-     - margin by which a total must exceed its reference, in micro-ops per
-       counted window of EPOCH - SETTLE cycles
-   * - GUARD
-     - SHIFT and SLACK of the per-thread floor (SHIFT 0 turns the guard off)
-   * - GRACE
-     - epochs of rest in global mode, turns of rest in per-thread mode
-   * - LOW, HIGH, STEP, LEVEL_INIT
-     - bounds, step and starting level of both adaptive modes
+============================  ====================================================================
+Register                      Use
+============================  ====================================================================
+EPOCH                         epoch length in cycles
+SETTLE                        first counted cycle of every epoch
+THRESHOLD                     margin by which a total must exceed its reference, in micro-ops per
+                              counted window of EPOCH - SETTLE cycles
+GUARD                         SHIFT and SLACK of the per-thread floor (SHIFT 0 turns the guard
+                              off)
+GRACE                         epochs of rest in global mode, turns of rest in per-thread mode
+LOW, HIGH, STEP, LEVEL_INIT   bounds, step and starting level of both adaptive modes
+============================  ====================================================================
 
 Reset values
 ~~~~~~~~~~~~
 
-The reset values of EPOCH, SETTLE, THRESHOLD and GUARD were chosen from the
-spread of the fixed-level runs of ``make measure-caps-fixed`` (every level
-from 8 to 128 in STEP 8 on the ten cap mixes, commits per thread printed in
-blocks of 128 cycles, seeds 1 and 2, seed 1 alone for four mixes), before any
-adaptive run. The spread is the RMS
-difference of the counts of two adjacent windows at one fixed level.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Reset
-     - Reason
-   * - EPOCH
-     - 4096
-     - With 3,072 counted cycles the spread of the total is 0.7% to 4% of the
-       window on the mixes whose best level stands clearly above its
-       neighbors, where one STEP moves the total by 11% to 35%. At 1,024
-       counted cycles two standard deviations are 3% to 17%.
-   * - SETTLE
-     - 1024
-     - After a one-STEP move the total settles within 128 cycles in most
-       mixes. The slowest measured case stays low for about 900 cycles.
-   * - THRESHOLD
-     - 300
-     - Above two standard deviations of the total's spread (31 to 142
-       micro-ops) on five of the ten mixes, and well below the 1,000 to
-       1,600 micro-ops of one STEP on the mixes with a clear best level.
-   * - GUARD
-     - SHIFT 3, SLACK 256
-     - One eighth is the largest power-of-two fraction within the 15% that
-       the isolation target lets a neighbor lose. SLACK covers two standard
-       deviations (up to 264 micro-ops) of every thread that commits fewer
-       than 1,000 micro-ops per window, where one eighth is below its noise.
-
-With these values every thread of the ten mixes has a floor at least two
-standard deviations below its reference count, except thread 3 of
-``chain_mixed`` (673 micro-ops RMS of 3,995), where the guard can refuse a
-trial on noise.
+The reset values of EPOCH, SETTLE, THRESHOLD and GUARD are chosen from the
+spread of the fixed-level runs of ``make measure-caps-fixed``, before any
+adaptive run, as given in :doc:`../verification_caps` (Level sweep and adaptive
+settings).
 
 Assertions
 ----------

@@ -1,63 +1,60 @@
 gw_flush
 ========
 
-``gw_flush`` is the recovery sequencer. It registers every recovery event in
-the cycle it arrives, and in the next cycle, the flush cycle, it applies at
-most one event per thread. Events of different threads are applied in the same
-cycle. All work on the engine's state is done by the other units at the end of
-the flush cycle, as ``o_flush`` and ``o_restore`` command.
+``gw_flush`` is the recovery sequencer. It registers every recovery event in the
+cycle it arrives, and in the next cycle, the flush cycle, it applies at most one
+event per thread. Events of different threads are applied in the same cycle.
+The other units do all work on the engine's state at the end of the flush
+cycle, as ``o_flush`` and ``o_restore`` command.
 
-State
------
+===========================  ===============  ==========================================================
+Register                     Per              Content
+===========================  ===============  ==========================================================
+``mispredict_r``             resolution port  a mispredicted resolution, with thread, sequence number,
+                                              checkpoint and target (valid reset to 0)
+``match_r``                  resolution port  the checkpoint named by the resolution was owned by its
+                                              thread and held its sequence number in the registration
+                                              cycle (reset to 0)
+``beaten_r``                 pair of          the other resolution of the pair is of the same thread and
+                             resolution       older, or of the same sequence number on a lower port
+                             ports            (reset to 0)
+``trap_r``                   thread           ``i_trap_req`` of the previous cycle (reset to 0)
+``park_r``, ``park_seen_r``  thread           ``i_park`` delayed by one and by two cycles (reset to 0)
+``park_defer_r``             thread           a park flush that lost to a trap and is applied in the
+                                              next cycle (reset to 0)
+``parking_r``, ``parked_r``  thread           the thread has been flushed for a park and is draining, or
+                                              has drained (reset to 0)
+===========================  ===============  ==========================================================
 
-===========================  ==========  ==========================================================
-Register                     Per         Content
-===========================  ==========  ==========================================================
-``mispredict_r``             resolution  a mispredicted resolution: thread, sequence number,
-                             port        checkpoint and target (valid reset to 0)
-``match_r``                  resolution  the checkpoint named by the resolution was owned by its
-                             port        thread and held its sequence number in the registration
-                                         cycle (reset to 0)
-``beaten_r``                 pair of     the other resolution of the pair is of the same thread and
-                             resolution  older, or of the same sequence number on a lower port
-                             ports       (reset to 0)
-``trap_r``                   thread      ``i_trap_req`` of the previous cycle (reset to 0)
-``park_r``, ``park_seen_r``  thread      ``i_park`` delayed by one and by two cycles (reset to 0)
-``park_defer_r``             thread      a park flush that lost to a trap and is applied in the
-                                         next cycle (reset to 0)
-``parking_r``, ``parked_r``  thread      the thread has been flushed for a park and is draining, or
-                                         has drained (reset to 0)
-===========================  ==========  ==========================================================
-
-Correct resolutions are not registered. ``gw_acct`` frees their checkpoints.
+Correct resolutions are not registered, because ``gw_acct`` frees their
+checkpoints.
 
 Flush cycle
 -----------
 
-An event of thread t is pending in the flush cycle when a mispredict of t is
-registered, a trap request of t is registered, or a park of t is due.
-``o_flush_pend[t]`` is set in that cycle whether or not the event is then
-applied, and it blocks rename and commit decisions of t. Of the pending events
-of a thread one is applied in this order:
+An event of thread t is pending in the flush cycle when a mispredict or a trap
+request of t is registered, or a park of t is due. ``o_flush_pend[t]`` is set in
+that cycle whether or not the event is then applied, and it blocks rename and
+commit decisions of t. Of the pending events of a thread one is applied in this
+order:
 
 1. A trap.
 2. A park. It is due in the cycle after ``i_park`` is first seen high
-   (``park_r`` set and ``park_seen_r`` clear), or in the cycle after a park
-   lost to a trap while ``i_park`` is still high.
+   (``park_r`` set and ``park_seen_r`` clear), or in the cycle after a park lost
+   to a trap while ``i_park`` is still high.
 3. A mispredict. It is live only if its checkpoint is valid, owned by the
-   thread and holds the branch's sequence number. Otherwise it is dropped. Of
+   thread and holds the branch's sequence number, and is dropped otherwise. Of
    two live mispredicts of one thread the older wins, by ``seq_younger``.
 
 The owner and sequence number of the checkpoint, and the order of the two
 resolutions, are compared in the registration cycle and kept in ``match_r`` and
-``beaten_r``. The flush cycle reads only the valid bit of the checkpoint, so
-the flush decision, which fans out to every entry of the window, is a few gates
-deep. A checkpoint freed in the registration cycle by a restore, a full flush
-or a correct resolution is invalid in the flush cycle and drops the event. Its
-owner and sequence number cannot change in between, because a checkpoint is
-written again only after a free, and a free reaches the checkpoint
-pre-selection one cycle later. The outcome is therefore the same as a check of
-the whole table in the flush cycle, which ``a_live_as_table`` asserts.
+``beaten_r``. The flush cycle reads only the valid bit of the checkpoint, so the
+flush decision, which fans out to every entry of the window, is a few gates
+deep. A checkpoint freed in the registration cycle is invalid in the flush cycle
+and drops the event. Its owner and sequence number cannot change in between,
+because a checkpoint is written again only after a free, and a free reaches the
+checkpoint pre-selection one cycle later. The outcome is therefore the same as
+a check of the whole table in the flush cycle (``a_live_as_table``).
 
 .. table:: Outputs in the flush cycle
 
@@ -72,21 +69,21 @@ the whole table in the flush cycle, which ``a_live_as_table`` asserts.
                branch, ``ckpt``             ``i_ckpt_ftag[ckpt]``, redirect 1, the resolved target
    ==========  ===========================  ==========================================================
 
-The oldest uncommitted micro-op is ``i_rob_head_seq`` when
-``i_rob_head_valid`` is set, and ``i_seq_next`` otherwise. Because commit
-decisions of the thread are blocked in the flush cycle, the reorder buffer head
-is also the oldest micro-op not committed. A park takes the fetch tag of the
-reorder buffer head if there is one, else the fetch tag of the rename queue
-head if there is one. With neither the flush goes out with redirect 0 and
-fetch tag 0, so the front end keeps its own fetch point.
+The oldest uncommitted micro-op is ``i_rob_head_seq`` when ``i_rob_head_valid``
+is set, and ``i_seq_next`` otherwise. Commit decisions of the thread are blocked
+in the flush cycle, so the reorder buffer head is also the oldest micro-op not
+committed. A park takes the fetch tag of the reorder buffer head if there is
+one, else that of the rename queue head if there is one. With neither the flush
+goes out with redirect 0 and fetch tag 0, so the front end keeps its own fetch
+point.
 
-A trap also drives ``o_trap_valid[t]`` and ``o_trap[t]`` (fetch tag and cause)
-in the flush cycle. Each applied mispredict drives one ``o_restore`` port with
-its thread and checkpoint. Resolution port r always uses restore port r, so
-there are ``RESTORES_PER_CYCLE`` (two) restore ports, one per branch port and
-independent of the four checkpoints a group can take. At most one mispredict
-per thread is applied, so the two restores never name the same thread. Fields
-of an output whose valid is low are zero or stale and must be ignored.
+A trap also drives ``o_trap_valid[t]`` and ``o_trap[t]`` in the flush cycle.
+Each applied mispredict drives one ``o_restore`` port with its thread and
+checkpoint. Resolution port r always uses restore port r, so there are
+``RESTORES_PER_CYCLE`` (two) restore ports, independent of the four checkpoints
+a group can take. At most one mispredict per thread is applied, so the two
+restores never name the same thread. Fields of an output whose valid is low are
+zero or stale and must be ignored.
 
 Park
 ----
@@ -97,19 +94,15 @@ thread selection. After its park flush the thread is parking until
 which ``i_park[t]`` is sampled low, so ``o_parked[t]`` falls in the cycle after
 ``i_park[t]`` falls. A new rise of ``i_park`` gives a new park flush.
 
-Because a trap beats a park, a park due in the cycle of a trap flush is held in
-``park_defer_r`` and applied in the next cycle. By then the thread holds no
-uncommitted micro-op and its rename queue is empty, so the park goes out with
-redirect 0 and the front end stays at the trap handler.
+A park due in the cycle of a trap flush is held in ``park_defer_r`` and applied
+in the next cycle. By then the thread holds no uncommitted micro-op and its
+rename queue is empty, so the park goes out with redirect 0 and the front end
+stays at the trap handler.
 
-Reset
------
-
-Reset is synchronous, and events that arrive while it is asserted are not
-registered. Every valid output (``o_flush[t].valid``, ``o_restore[r].valid``,
-``o_flush_pend``, ``o_flush_valid``, ``o_trap_valid``) and ``o_parked`` are
-gated with ``i_rst_n``, so they are low in every cycle of reset, including the
-first.
+Events that arrive while reset is asserted are not registered. Every valid
+output (``o_flush[t].valid``, ``o_restore[r].valid``, ``o_flush_pend``,
+``o_flush_valid``, ``o_trap_valid``) and ``o_parked`` are gated with
+``i_rst_n``, so they are low in every cycle of reset, including the first.
 
 Assertions
 ----------

@@ -5,14 +5,11 @@ gw_replay
 status into the engine's clear and cancel masks, the release or reissue of the
 load's scheduler entry and the miss mark of its reorder buffer entry. There are
 ``NUM_SLOTS`` slots, ``SHADOW_DEPTH`` (5) per load port. A load selected in
-cycle S on load port p (0 for P3, 1 for P4) takes slot ``SHADOW_DEPTH * p +
-phase(S)`` from S to S+4, where the phase is a free-running count from 0 to
-``SHADOW_DEPTH - 1`` driven on ``o_phase``. The slot is given back by the
-engine's own count in S+4, whatever the LSU reports, so a flushed load never
-keeps a slot.
-
-State
------
+cycle S on load port p (0 for P3, 1 for P4) takes slot
+``SHADOW_DEPTH * p + phase(S)`` from S to S+4, where the phase is a
+free-running count from 0 to ``SHADOW_DEPTH - 1`` driven on ``o_phase``. The
+engine's own count gives the slot back in S+4, whatever the LSU reports, so a
+flushed load never keeps a slot.
 
 ===================================  ========  ==========================================================
 Register                             Per       Content
@@ -23,17 +20,14 @@ Register                             Per       Content
 ``live_r``                           slot      the load has been neither cancelled nor killed (reset to
                                                0)
 ``shadow_r``                         slot      thread, sequence number, ROB entry, scheduler entry and
-                                               the poison bits the load was selected with
+                                               the poison bits the load was selected with (not reset,
+                                               every output taken from it is gated by ``live_r``)
 ``spec_cancel_r``, ``spec_clear_r``  unit      the cycle's cancel and clear masks, driven on
                                                ``o_spec_cancel`` and ``o_spec_clear`` (reset to 0)
 ===================================  ========  ==========================================================
 
-``shadow_r`` is not reset. Every output taken from it is gated by ``live_r``.
 ``o_slot_live`` is ``held_r & live_r``. It feeds only the poison assertions of
 ``gw_sched`` and ``gw_busy``.
-
-Timing
-------
 
 ==========  ========================================================================================
 Cycle       Event
@@ -45,16 +39,16 @@ S+4         ``i_lsu_valid[p]`` reports the status, the outcome is driven in the 
 S+5         the outcome masks appear on ``o_spec_cancel`` and ``o_spec_clear``
 ==========  ========================================================================================
 
-The slot that reports on port p in a cycle is ``SHADOW_DEPTH * p + ((o_phase +
-1) mod 5)``. ``o_clear_mask`` and ``o_cancel_mask`` are combinational from
-``i_lsu_valid``, ``i_lsu_status`` and ``i_flush`` and are used in the same
-cycle by ``gw_sched`` and ``gw_busy``.
+The slot that reports on port p in a cycle is
+``SHADOW_DEPTH * p + ((o_phase + 1) mod 5)``. ``o_clear_mask`` and
+``o_cancel_mask`` are combinational from ``i_lsu_valid``, ``i_lsu_status`` and
+``i_flush`` and are used in the same cycle by ``gw_sched`` and ``gw_busy``.
 
 Status outcome
 --------------
 
-A status acts only if its slot is live at the time it arrives. Otherwise it is
-ignored and drives nothing.
+A status acts only if its slot is live when it arrives, and drives nothing
+otherwise.
 
 ========  ==================  =================================  =================================
 Status    Mask                Scheduler entry                    Reorder buffer
@@ -68,31 +62,31 @@ conflict  slot bit on         ``o_load_retry_valid`` and
 ========  ==================  =================================  =================================
 
 An encoding other than hit or miss is handled as a conflict, so the load is
-issued again. The entry, ROB and sequence fields of these outputs are zero
-when their valid is low.
+issued again. The entry, ROB and sequence fields of these outputs are zero when
+their valid is low.
 
 Dead loads
 ----------
 
-A slot is written live unless the load's thread is killed by ``i_flush`` in
-the selection cycle or the load's poison has a bit in that cycle's cancel mask.
-The second case is a load selected in the cycle its producer load misses or
+A slot is written live unless the load's thread is killed by ``i_flush`` in the
+selection cycle or the load's poison has a bit in that cycle's cancel mask. The
+second case is a load selected in the cycle its producer load misses or
 conflicts. The scheduler applies that cancel to the entry at the same edge, so
 the issue is dropped and the entry waits again.
 
 A held slot becomes dead at the end of any cycle in which its poison has a bit
-in the cancel mask or its thread is flushed with ``full`` set or with a
-boundary older than the load. A flush in the status cycle itself also makes
-the status drive nothing.
+in the cancel mask or its thread is flushed with ``full`` set or with a boundary
+older than the load. A flush in the status cycle itself also makes the status
+drive nothing.
 
-In the status cycle the load is also dead if its poison names the slot of
-another port whose status is a miss or conflict in the same cycle. That slot's
+In the status cycle the load is also dead if its poison names the slot of the
+other port whose status is a miss or conflict in the same cycle. That slot's
 cancel is taken before the dead-load filtering, from its ``live_r``, its flush
-and its status only, so no combinational loop runs between the ports. This
-case does not arise from ``gw_sched``. The other port's slot was written in
-the same cycle as the load, so the bit would name a slot that was not held
-when the load was selected, which ``a_poison_names_live_slot`` flags. The
-outcome is still defined for any input.
+and its status only, so no combinational loop runs between the ports. This case
+does not arise from ``gw_sched``, because the other port's slot was written in
+the same cycle as the load and the bit would name a slot not held when the load
+was selected (``a_poison_names_live_slot``). The outcome is still defined for
+any input.
 
 The poison held in a slot is not cleared by later hits. A slot that is cleared
 while another is held reports again five cycles after its previous status,
