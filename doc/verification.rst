@@ -4,12 +4,12 @@ Verification
 The engine is verified from the specification alone at two levels. The top
 level runs ``gw_top`` against models of every neighbor and one
 transaction-level reference model (:doc:`verification_top`). Unit testbenches
-are kept for the hardest units: ``gw_rat`` with ``gw_freelist``
+are kept for the hardest units, ``gw_rat`` with ``gw_freelist``
 (:doc:`verification_rename`), ``gw_sched`` with ``gw_busy`` and ``gw_replay``
 (:doc:`verification_sched`), and the cap controller and register block
-(:doc:`verification_caps`). The load replay protocol is model-checked in
-Murphi (:doc:`replay_protocol`), and the bookkeeping invariants are proved with
-SymbiYosys (:doc:`verification_formal`). Every testbench was written without
+(:doc:`verification_caps`). The load replay protocol is model-checked in Murphi
+(:doc:`replay_protocol`), and the bookkeeping invariants are proved with
+SymbiYosys (:doc:`verification_formal`). Every testbench is written without
 reading the RTL of the units it tests, and its expected values come from its
 own model.
 
@@ -48,120 +48,76 @@ test parts leave, so no test runs twice. Every assumption of a formal harness
 and every proved property is also a concurrent assertion in ``dv/sva``, bound
 into both top-level builds, so every top-level test checks them.
 
-Equivalence checks
-------------------
-
-``syn/eqy_rev.sh`` proves with eqy that one unit of the tree is equivalent to
-a gold version of it. Both sides are read through slang with ``SYNTHESIS``
-defined, which leaves the assertions out.
-
-===============  ========================================  ====================================
-Option           Gold                                      Gate
-===============  ========================================  ====================================
-``-r REV UNIT``  ``rtl/UNIT.sv`` of commit REV with the    the tree, one partition, ports and
-                 other files of the tree                   ``_r`` registers matched
-``-l REV UNIT``  ``gw_pkg.sv`` and every ``UNIT*.sv`` of   the same files of the tree (``make
-                 REV, flattened                            sched-eqy``)
-``-m ID``        the unit file of mutant row ID            a copy with the row applied (``make
-                                                           mutant-eqy``)
-===============  ========================================  ====================================
-
-``-b`` selects the build (``small`` by default), ``-j`` the eqy jobs and
-``EQY_TIMEOUT`` the limit (1800 s). Every partition is tried with SAT to depth
-5 and then with SymbiYosys (smtbmc, yices) to depth 10. The script prints
-``equivalent`` and exits with 0 only when eqy reports the designs equivalent.
-A failed or unfinished proof or a time-out exits with 1.
-
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` lists one-line faults, each with its line, kind,
-old and new text and the make target that must catch it. ``dv/mutants/draw.py``
-drew the lines from the unit files with ``shuf`` and a fixed random source, 15
-from control logic and 15 from data paths, and picked each fault from the fixed
-operator list of the script. A line is control logic when it holds an ``if``,
-a ``case``, a ``?:``, a logical operator or an equality test, or a name
-containing ``valid``, ``ready``, ``state``, ``pend``, ``flush``, ``kill`` or
-``release``. The table was committed before any row ran. A row leaves it only
-when its fault does not build or its text is gone, and moves to
-``dv/mutants/left.tsv`` with its reason. ``draw.py --append`` adds rows from
-the same pool for the rows that left, numbered after the highest id used.
+``dv/mutants/mutants.tsv`` lists one-line faults, each with its line, kind, old
+and new text and the make target that must catch it. ``dv/mutants/draw.py``
+draws the lines from the unit files with ``shuf`` and a fixed random source, 15
+from control logic and 15 from data paths, and picks each fault from the fixed
+operator list of the script. A line is control logic when it holds an ``if``, a
+``case``, a ``?:``, a logical operator or an equality test, or a name containing
+``valid``, ``ready``, ``state``, ``pend``, ``flush``, ``kill`` or ``release``.
+The table is committed before any row runs. A row leaves it only when its fault
+does not build or its text is gone, and moves to ``dv/mutants/left.tsv`` with
+its reason. ``draw.py --append`` adds rows from the same pool for the rows that
+left, numbered after the highest id used.
 
 ``dv/mutants/run.sh`` applies each row to its own copy of the tree, follows the
-text when later edits have moved the line, builds the row's test and runs it.
-A failing test, or a top-level run ending on its own watchdog, is a kill. A
-build error or the time limit (``MUTANT_TIMEOUT``, 30 minutes) is not. Rows of
-units without a unit testbench name ``make test-top-small``. ``make mutants``
-runs ``MUTANT_JOBS`` (4) rows at once and fails on any row that is not killed,
-except a survivor in ``dv/mutants/waived.tsv``, and on a row whose text is
-gone. A survivor gets a new test or is shown equivalent by ``make mutant-eqy
-MUTANT=ID``, which cuts the unit at its registers and leaves its inputs free.
-A fault masked only by unreachable states gets a counterexample there and may
-be waived by reasoning. At most two rows are waived.
+text when later edits have moved the line, builds the row's test at ``-O0`` and
+runs it. A failing test, or a top-level run ending on its own watchdog, is a
+kill. A build error or the time limit (``MUTANT_TIMEOUT``, 30 minutes) is not.
+Rows of units without a unit testbench name ``make test-top-small``, which stops
+at its first failing run, and rows of ``gw_sched`` build and run only the small
+configuration of the ``gw_sched`` testbench. ``make mutants`` runs
+``MUTANT_JOBS`` (4) rows at once and fails on any row that is not killed, except
+a survivor in ``dv/mutants/waived.tsv``, and on a row whose text is gone. A
+survivor gets a new test or is shown equivalent by ``make mutant-eqy
+MUTANT=ID``, which cuts the unit at its registers and leaves its inputs free. A
+fault masked only by unreachable states gets a counterexample there and may be
+waived by reasoning. At most two rows are waived, and the reason of every
+accepted survivor is in ``dv/mutants/waived.tsv``.
 
-===  =======================  ========  ====================  ====================================
-Id   Line                     Kind      Test                  Result
-===  =======================  ========  ====================  ====================================
-M01  ``gw_tsel.sv``           control   ``test-top-small``    survived, waived by reasoning
-     89
-M02  ``gw_rob.sv``            control   ``test-top-small``    killed
-     283
-M04  ``gw_rob.sv``            control   ``test-top-small``    killed
-     200
-M05  ``gw_acct.sv``           control   ``test-top-small``    killed
-     290
-M06  ``gw_acct.sv``           control   ``test-top-small``    killed
-     355
-M07  ``gw_acct.sv``           control   ``test-top-small``    killed
-     422
-M09  ``gw_sched.sv``          control   ``test-sched``        killed
-     728
-M11  ``gw_acct_share.sv``     control   ``test-top-small``    killed
-     121
-M12  ``gw_capctl.sv`` 48      control   ``test-capctl``       killed
-M13  ``gw_sched_wakeup.sv``   control   ``test-sched``        killed
-     83
-M14  ``gw_acct_ckpt.sv``      control   ``test-top-small``    killed
-     227
-M17  ``gw_acct_share.sv``     data      ``test-top-small``    killed
-     137
-M18  ``gw_acct.sv`` 371       data      ``test-top-small``    killed
-M19  ``gw_acct_share.sv``     data      ``test-top-small``    survived, proved equivalent by eqy
-     407
-M20  ``gw_freelist_file.sv``  data      ``test-rename``       killed
-     38
-M21  ``gw_flush.sv`` 98       data      ``test-top-small``    killed
-M23  ``gw_acct.sv`` 314       data      ``test-top-small``    killed
-M24  ``gw_acct_share.sv``     data      ``test-top-small``    killed
-     139
-M25  ``gw_sched_wakeup.sv``   data      ``test-sched``        killed
-     99
-M26  ``gw_acct_share.sv``     data      ``test-top-small``    killed
-     212
-M27  ``gw_acct.sv`` 345       data      ``test-top-small``    killed
-M28  ``gw_acct.sv`` 348       data      ``test-top-small``    killed
-M29  ``gw_acct.sv`` 158       data      ``test-top-small``    killed
-M31  ``gw_acct_ckpt.sv`` 204  control   ``test-top-small``    survived, proved equivalent by eqy
-M32  ``gw_busy.sv`` 169       control   ``test-sched``        killed
-M34  ``gw_acct_share.sv``     data      ``test-top-small``    killed
-     216
-M36  ``gw_freelist_file.sv``  data      ``test-rename``       killed
-     213
-M37  ``gw_busy.sv`` 183       control   ``test-sched``        killed
-M38  ``gw_capctl.sv`` 237     control   ``test-capctl``       killed
-M39  ``gw_capctl.sv`` 560     data      ``test-capctl``       killed
-===  =======================  ========  ====================  ====================================
+===  ==============================  =======  ==================  ==================================
+Id   Line                            Kind     Test                Result
+===  ==============================  =======  ==================  ==================================
+M01  ``gw_tsel.sv`` 89               control  ``test-top-small``  survived, waived by reasoning
+M02  ``gw_rob.sv`` 283               control  ``test-top-small``  killed
+M04  ``gw_rob.sv`` 200               control  ``test-top-small``  killed
+M05  ``gw_acct.sv`` 290              control  ``test-top-small``  killed
+M06  ``gw_acct.sv`` 355              control  ``test-top-small``  killed
+M07  ``gw_acct.sv`` 422              control  ``test-top-small``  killed
+M09  ``gw_sched.sv`` 728             control  ``test-sched``      killed
+M11  ``gw_acct_share.sv`` 121        control  ``test-top-small``  killed
+M12  ``gw_capctl.sv`` 48             control  ``test-capctl``     killed
+M13  ``gw_sched_wakeup.sv`` 83       control  ``test-sched``      killed
+M14  ``gw_acct_ckpt.sv`` 227         control  ``test-top-small``  killed
+M17  ``gw_acct_share.sv`` 137        data     ``test-top-small``  killed
+M18  ``gw_acct.sv`` 371              data     ``test-top-small``  killed
+M19  ``gw_acct_share.sv`` 407        data     ``test-top-small``  survived, proved equivalent by eqy
+M20  ``gw_freelist_file.sv`` 38      data     ``test-rename``     killed
+M21  ``gw_flush.sv`` 98              data     ``test-top-small``  killed
+M23  ``gw_acct.sv`` 314              data     ``test-top-small``  killed
+M24  ``gw_acct_share.sv`` 139        data     ``test-top-small``  killed
+M25  ``gw_sched_wakeup.sv`` 99       data     ``test-sched``      killed
+M26  ``gw_acct_share.sv`` 212        data     ``test-top-small``  killed
+M27  ``gw_acct.sv`` 345              data     ``test-top-small``  killed
+M28  ``gw_acct.sv`` 348              data     ``test-top-small``  killed
+M29  ``gw_acct.sv`` 158              data     ``test-top-small``  killed
+M31  ``gw_acct_ckpt.sv`` 204         control  ``test-top-small``  survived, proved equivalent by eqy
+M32  ``gw_busy.sv`` 169              control  ``test-sched``      killed
+M34  ``gw_acct_share.sv`` 216        data     ``test-top-small``  killed
+M36  ``gw_freelist_file.sv`` 213     data     ``test-rename``     killed
+M37  ``gw_busy.sv`` 183              control  ``test-sched``      killed
+M38  ``gw_capctl.sv`` 237            control  ``test-capctl``     killed
+M39  ``gw_capctl.sv`` 560            data     ``test-capctl``     killed
+===  ==============================  =======  ==================  ==================================
 
-Line numbers are those of the draw. M31 to M36 were added by a later draw,
-because M03, M08, M15, M16 and M30 lost their lines and M22 did not build.
-M37 to M39 were drawn on commit 0c46b58, because the lines of M10, M33 and M35
-left ``gw_capctl`` with the per-thread rules of :doc:`units/gw_capctl`. Every
-row that left is in ``dv/mutants/left.tsv`` with its reason.
-
-Every copy builds at ``-O0``, because a mutant copy is built once and its
-runs are short. Rows of ``gw_sched`` build and run only the small
-configuration of the ``gw_sched`` testbench, and a row of ``test-top-small``
-stops at its first failing run.
+Line numbers are those of the draw. M31 to M36 come from a second draw, for
+M03, M08, M15, M16 and M30, whose lines are gone, and M22, which does not build.
+M37 to M39 are drawn on commit 0c46b58 for M10, M33 and M35, whose lines left
+``gw_capctl`` with the per-thread rules of :doc:`units/gw_capctl`. Every row
+that left is in ``dv/mutants/left.tsv`` with its reason.
 
 ===============================  ==============================================  ================  ============
 Check                            Result                                          Make target       Commit
@@ -178,20 +134,44 @@ M31 on ``gw_acct_ckpt``, full    stopped after 48 of 715 partitions, none       
                                  failed
 ===============================  ==============================================  ================  ============
 
-The reason of every accepted survivor is in ``dv/mutants/waived.tsv``.
+Equivalence checks
+------------------
+
+``syn/eqy_rev.sh`` proves with eqy that one unit of the tree is equivalent to a
+gold version of it. Both sides are read through slang with ``SYNTHESIS``
+defined, which leaves the assertions out. Every partition is tried with SAT to
+depth 5 and then with SymbiYosys (smtbmc, yices) to depth 10. The script prints
+``equivalent`` and exits with 0 only when eqy reports the designs equivalent,
+and a failed or unfinished proof or a time-out exits with 1. ``-b`` selects the
+build (``small`` by default), ``-j`` the eqy jobs and ``EQY_TIMEOUT`` the limit
+(1800 s).
+
+===============  ========================================  ====================================
+Option           Gold                                      Gate
+===============  ========================================  ====================================
+``-r REV UNIT``  ``rtl/UNIT.sv`` of commit REV with the    the tree, one partition, ports and
+                 other files of the tree                   ``_r`` registers matched
+``-l REV UNIT``  ``gw_pkg.sv`` and every ``UNIT*.sv`` of   the same files of the tree (``make
+                 REV, flattened                            sched-eqy``)
+``-m ID``        the unit file of mutant row ID            a copy with the row applied (``make
+                                                           mutant-eqy``)
+===============  ========================================  ====================================
 
 Planted faults
 --------------
 
-The reorder buffer chain checks and the range checks of ``dv/sva`` are shown
-to fire on deliberate faults, because no test reaches the states they guard. ``make sva-faults`` first runs every run of
-the table on the unchanged small build, where it must pass. It then applies
-each row of ``dv/faults/faults.tsv`` to its own copy of the tree under
-``build/sva-faults`` with ``dv/mutants/apply.sh``, builds the small model at
-``-O0`` and runs the row's run. A row passes only when that run fails and its
-log holds the failure of the row's assertion. The logs of a copy are cleared
-before its run. The faults exist only in those copies, and ``make sva-faults
-FAULTS=F3`` runs one row. The target is not part of CI.
+No test reaches the states that the reorder buffer chain checks and the range
+checks of ``dv/sva`` guard, so they are shown to fire on deliberate faults.
+``make sva-faults``, outside CI, first runs every run of the table on the
+unchanged small build, where it must pass. It then applies each row of
+``dv/faults/faults.tsv`` to its own copy of the tree under ``build/sva-faults``
+with ``dv/mutants/apply.sh``, builds the small model at ``-O0`` and runs the
+row's run. A row passes only when that run fails and its log holds the failure
+of the row's assertion. ``make sva-faults FAULTS=F3`` runs one row. Every row
+runs ``smoke:1``. F3 runs with ``--skip-check=ownership``, because the harness
+ownership check otherwise fails the run one cycle before the assertion samples.
+The integer out-of-range terms cannot fail in the full build (see
+:doc:`known_issues`).
 
 ===  ========================  ==============================================  ================
 Row  Assertion                 Fault                                           Also fired
@@ -209,13 +189,6 @@ F5   ``a_pre_range``           ``gw_freelist_file.sv`` 356, ``pre_r`` reset    `
                                to ``'1`` instead of ``PRE_RESET``
 ===  ========================  ==============================================  ================
 
-Every row runs ``smoke:1``. F3 runs with ``--skip-check=ownership``, because
-the harness ownership check otherwise fails the run one cycle before the
-assertion samples. In the full build ``INT_PREGS`` is 256 and fills
-``preg_t``, so the integer out-of-range terms of ``a_cmt_range``,
-``a_spec_range`` and ``a_pre_range`` cannot fail there. They can fail in the
-small build and for the FP file of the full build.
-
 ==================================  ==========================  ===============  =======
 Check                               Result                      Make target      Commit
 ==================================  ==========================  ===============  =======
@@ -231,18 +204,17 @@ cover points of the test plan are cover properties in bind modules. ``make
 coverage`` builds the top-level models and unit testbenches with
 ``--coverage-line`` and ``--coverage-user`` (``COVERAGE=1`` selects these
 builds, which sit in their own ``-cov`` folders), runs every run of ``make
-test``, merges the files with ``verilator_coverage`` and checks the result with
-``dv/coverage/report.py``. Assertions and the every-cycle checks stay on.
+test`` with assertions and the every-cycle checks on, merges the files with
+``verilator_coverage`` and checks the result with ``dv/coverage/report.py``.
 Toggle coverage is not collected.
 
 Verilator 5.052 gives every block of statements and every arm of an ``if``,
-``else`` or ``case`` a line point, and an ``if`` without ``else`` and each
-side of ``?:`` a branch point per outcome. The report counts as lines the
-source lines that these points name, covered when any of their points was
-reached, and as branches every arm and branch point. Points are merged over
-instances and both builds. A unit is ``gw_X`` with its ``gw_X_*.sv`` files.
-Verilator 5.052 never counts an arm whose statement is a ``return``, so such
-arms are excluded.
+``else`` or ``case`` a line point, and an ``if`` without ``else`` and each side
+of ``?:`` a branch point per outcome. The report counts as lines the source
+lines that these points name, covered when any of their points was reached, and
+as branches every arm and branch point. Points are merged over instances and
+both builds. A unit is ``gw_X`` with its ``gw_X_*.sv`` files. Verilator 5.052
+never counts an arm whose statement is a ``return``, so such arms are excluded.
 
 The report fails when a run left no coverage file, a line of a file is not a
 coverage record, its own counts differ from the summary of
@@ -250,16 +222,16 @@ coverage record, its own counts differ from the summary of
 matches its text or any point, a cover point is unhit and not listed in
 ``dv/coverage/known_missed.txt``, or lines or branches fall below 90%. The
 merged file, the annotated sources and ``uncovered.txt`` are left in
-``build/coverage``.
+``build/coverage``, and ``make coverage-report`` prints the hits of every point.
 
 Every exclusion is a line of ``dv/coverage/exclusions.txt`` with the file, the
 lines, the text of the first line and the reason. It holds the ``ifndef
 SYNTHESIS`` blocks of assertions and the logic only they read, constant
 functions that run at elaboration, the ``return`` arms, ``gw_freelist.sv``
-(instances only) and three guards that no test can reach: the saturation of
-the miss run counter of ``gw_acct`` after 65,535 cycles, a completion index
-beyond ``ROB_ENTRIES`` in ``gw_rob``, and an FP source tag beyond ``FP_PREGS``
-in ``gw_busy``.
+(instances only) and three guards that no test can reach: the saturation of the
+miss run counter of ``gw_acct`` after 65,535 cycles, a completion index beyond
+``ROB_ENTRIES`` in ``gw_rob``, and an FP source tag beyond ``FP_PREGS`` in
+``gw_busy``.
 
 ===============  ==============  ==============  ==============
 Unit             Lines           Branches        Commit
@@ -281,11 +253,11 @@ all of ``rtl/``  2,320 of 2,320  486 of 486      3530338
                  (100.0%)        (100.0%)
 ===============  ==============  ==============  ==============
 
-The figures are from ``make coverage`` in the coverage part of ``bash
-.ci/run`` on commit 3530338. In the coverage part of commit ce16fa1, 132 of the
-135 cover points were hit. The three others are listed in
+The figures are from ``make coverage`` in the coverage part of ``bash .ci/run``
+on commit 3530338. In the coverage part of commit ce16fa1, 132 of the 135 cover
+points were hit, and the three others are listed in
 ``dv/coverage/known_missed.txt`` with the test that should hit each (see
-:doc:`known_issues`). ``make coverage-report`` prints the hits of every point.
+:doc:`known_issues`). The figures of commit 56ee0ec are in the README.
 
 The cover points are in ``dv/coverage/gw_top_cover.sv`` (bound to ``gw_top``),
 ``gw_sched_cover.sv`` and ``gw_unit_cover.sv``, and only the top-level coverage

@@ -2,31 +2,26 @@ Rename unit verification
 ========================
 
 The rename testbench ``dv/rename/gw_rename_tb.sv`` runs ``gw_rat`` and
-``gw_freelist`` in Verilator, connected as in ``gw_top``, and stands in for the
-neighbors that drive them. It plays ``gw_acct`` (R1 groups with sequence
-numbers, registers and checkpoints, and the checkpoint table behind
-``i_ckpt_valid`` and ``i_ckpt_owner``), ``gw_rob`` (commits decided one cycle
-before they are applied, in program order per thread) and ``gw_flush``
-(``flush_ctl_t`` per thread and the two restore ports). A second instance, of
-``gw_acct`` alone, is driven by its own stimulus for the checkpoint allocation
-tests against a checkpoint pool model. The reference model
-``gw_rename_ref_pkg.sv`` and the tests were written from :doc:`design` and
+``gw_freelist`` in Verilator, connected as in ``gw_top``. It plays ``gw_acct``
+(R1 groups with sequence numbers, registers and checkpoints, and the checkpoint
+table behind ``i_ckpt_valid`` and ``i_ckpt_owner``), ``gw_rob`` (commits decided
+one cycle before they are applied, in program order per thread) and
+``gw_flush`` (``flush_ctl_t`` per thread and the two restore ports). A second
+instance, of ``gw_acct`` alone, is driven by its own stimulus for the checkpoint
+allocation tests against a checkpoint pool model. The reference model
+``gw_rename_ref_pkg.sv`` and the tests are written from :doc:`design` and
 :doc:`interface`.
-
-Reference model
----------------
 
 The model renames every valid R1 slot in program order when the group is
 accepted. It keeps per thread a speculative and a committed map of both files
 and an in-flight set per file, and per checkpoint its owner, age, map snapshot
-and allocation masks. The free sets complete the partition. Renaming the slots
-one after another gives the intra-group and R2 bypasses without modelling
-them, and the expected ``ds_slot`` of a group is checked two cycles later. The
-end of a cycle applies commits, then full flushes and restores, then correct
-resolutions, so a full flush sees the maps and sets after the cycle's commits.
-The model checks its own partition every cycle. After reset thread t maps
-integer register i to ``1 + (ARCH_REGS - 1) t + i - 1`` and FP register i to
-``ARCH_REGS t + i``.
+and allocation masks. The free sets complete the partition, which the model
+checks every cycle. Renaming the slots one after another gives the intra-group
+and R2 bypasses without modelling them, and the expected ``ds_slot`` of a group
+is checked two cycles later. The end of a cycle applies commits, then full
+flushes and restores, then correct resolutions, so a full flush sees the maps
+and sets after the cycle's commits. After reset thread t maps integer register i
+to ``1 + (ARCH_REGS - 1) t + i - 1`` and FP register i to ``ARCH_REGS t + i``.
 
 ==================  ==============================================================
 Event               Rule of the testbench
@@ -49,34 +44,26 @@ Reset               one or two cycles, idle or random inputs, anywhere in the
                     traffic
 ==================  ==============================================================
 
-Fields without meaning in a cycle (invalid slots, ``preg`` and ``offer``
-without a destination, ``ckpt`` without a checkpoint, idle flush and restore
-ports) are driven with random values.
+Fields without meaning in a cycle (invalid slots, ``preg`` and ``offer`` without
+a destination, ``ckpt`` without a checkpoint, idle flush and restore ports) are
+driven with random values.
 
-Checks
-------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Check
-     - When
-   * - every ``o_ds`` slot equals the model's rename, field by field
-     - every cycle, except DS slots of a thread flushed in that cycle
-   * - ``o_ds_kill[t]`` equals the ``needs_sched`` slots of t in R2 and DS
-     - flush cycles, zero otherwise
-   * - ``o_int_free`` and ``o_fp_free`` equal the model's free sets
-     - every cycle
-   * - ``o_int_mapped`` and ``o_fp_mapped`` equal the union of the committed
-       maps
-     - every cycle
-   * - valid pre-selected registers are a prefix, distinct, free and never
-       integer 0
-     - every cycle
-   * - RTL assertions of both units
-     - every cycle (``--assert``)
-   * - every cover point is hit
-     - end of run
+=====================================================  ==============================================
+Check                                                  When
+=====================================================  ==============================================
+every ``o_ds`` slot equals the model's rename, field   every cycle, except DS slots of a thread
+by field                                               flushed in that cycle
+``o_ds_kill[t]`` equals the ``needs_sched`` slots of   flush cycles, zero otherwise
+t in R2 and DS
+``o_int_free`` and ``o_fp_free`` equal the model's     every cycle
+free sets
+``o_int_mapped`` and ``o_fp_mapped`` equal the union   every cycle
+of the committed maps
+valid pre-selected registers are a prefix, distinct,   every cycle
+free and never integer 0
+RTL assertions of both units                           every cycle (``--assert``)
+every cover point is hit                               end of run
+=====================================================  ==============================================
 
 Source tags are not checked for a slot with a decode exception. After a restore
 or a full flush the testbench often sends probes that read every architectural
@@ -121,21 +108,17 @@ The random phases at ``RENAME_SCALE`` 1 are ``random_mixed`` (6,000 cycles,
 two-thread groups and restores), ``random_ckpt_storm`` (3,000, checkpoints
 exhausted), ``random_dry_pool`` (4,000, slow commits), ``random_recovery``
 (6,000, nested restores, full flushes, traps) and ``random_reset`` (4,000, a
-reset about every 700 cycles). The cover points (``COV_*``) require a
-two-thread group, both bypasses, single, nested and dual restores, a restore
-after a younger checkpoint resolved, commits in a flush cycle, kills from R2
-and DS, rename in the cycle after a flush, exhausted and reused checkpoints, a
-register reused in the cycle after it was freed, dry and low pools, a pool race
-at eight free registers, a decode exception and a group in the first cycle
-after reset.
-
-Free-list testbench
--------------------
+reset about every 700 cycles). The cover points (``COV_*``) require a two-thread
+group, both bypasses, single, nested and dual restores, a restore after a
+younger checkpoint resolved, commits in a flush cycle, kills from R2 and DS,
+rename in the cycle after a flush, exhausted and reused checkpoints, a register
+reused in the cycle after it was freed, dry and low pools, a pool race at eight
+free registers, a decode exception and a group in the first cycle after reset.
 
 ``gw_freelist_tb.sv`` drives ``gw_freelist`` alone to load the pre-selection
 harder than the rename testbench can. Its model, written from :doc:`design` and
-:doc:`units/gw_freelist`, keeps the free sets, per thread a window of
-micro-ops, the maps and the live checkpoints, and the committed maps drive
+:doc:`units/gw_freelist`, keeps the free sets, per thread a window of micro-ops,
+the maps and the live checkpoints, and the committed maps drive
 ``i_int_mapped`` and ``i_fp_mapped``. A group can take the offers in any order
 and up to four checkpoints. Every cycle it checks the free vectors, that the
 number of valid offers is the smaller of four and the free count, that the
@@ -148,13 +131,13 @@ commits release others, and ``random`` runs three phases of 2,000 cycles times
 ``RENAME_SCALE``. The bank tests fail unless a cycle had four or more free
 registers in fewer than four banks, which the small build cannot reach.
 
-Running
+Results
 -------
 
 ``make test-rename-build`` builds both configurations into ``build/vrename``
 with ``--assert``, ``--x-initial unique`` and ``--x-assign unique``. ``make
-test-rename`` runs the rename testbench on seeds 1 to 4 of the full build and
-5 and 6 of the small build (``RENAME_SEEDS``, ``RENAME_SMALL_SEEDS``), and the
+test-rename`` runs the rename testbench on seeds 1 to 4 of the full build and 5
+and 6 of the small build (``RENAME_SEEDS``, ``RENAME_SMALL_SEEDS``), and the
 free-list testbench on seeds 1 to 3 and 4 and 5 (``FREELIST_SEEDS``,
 ``FREELIST_SMALL_SEEDS``), all with ``+verilator+rand+reset+2`` and
 ``RENAME_SCALE`` 3. A run fails on any failed check, missed cover point or RTL
@@ -169,19 +152,18 @@ small  5 and 6     151,158       2,553,235     0 errors                not recor
 
 The rows are rename testbench runs of ``make test-rename`` on the RTL with four
 checkpoints per cycle. The whole target also passed as a part of the CI run of
-commit ce16fa1 (``bash .ci/run``, 19 of 19 parts). Copies of the testbench with one fault each in the model
-or the expected kill count (a dropped map write, kills left out, a restored
-mask kept in other masks, commits ignored by a full flush, two FP registers
-swapped at reset, a snapshot taken before the branch's destination) each
-failed on seed 1 of the full build.
+commit ce16fa1 (``bash .ci/run``, 19 of 19 parts). Copies of the testbench with
+one fault each in the model or the expected kill count (a dropped map write,
+kills left out, a restored mask kept in other masks, commits ignored by a full
+flush, two FP registers swapped at reset, a snapshot taken before the branch's
+destination) each fail on seed 1 of the full build.
 
-Readings of the specification
------------------------------
+The testbench takes these readings of the specification.
 
 * A thread may have R1 slots in the cycle in which its event is registered,
-  because ``flush_pend`` blocks rename in the flush cycle only. At the top
-  level rename is also blocked in the registration cycle, so the testbench
-  covers more than ``gw_top`` produces.
+  because ``flush_pend`` blocks rename in the flush cycle only. At the top level
+  rename is also blocked in the registration cycle, so the testbench covers more
+  than ``gw_top`` produces.
 * R1 slots of a thread are allowed in the cycle right after its flush.
 * A DS slot of a thread flushed in the same cycle may show valid on ``o_ds``,
   because its consumers discard it.

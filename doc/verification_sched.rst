@@ -2,15 +2,13 @@ Scheduler unit verification
 ===========================
 
 The testbench ``dv/sched/gw_sched_tb.sv`` runs ``gw_sched``, ``gw_busy`` and
-``gw_replay`` connected as in ``gw_top`` and plays every unit around them. It
-was written from :doc:`interface`, :doc:`design` and :doc:`replay_protocol`,
-and its expected values come from the reference model
-``dv/sched/gw_sched_ref_pkg.sv``.
-
-The testbench works once per cycle at the falling clock edge. It takes the
-issue ports, ``o_spec_clear`` and ``o_spec_cancel``, which come from flops,
-then drives the cycle's inputs, and one time step later samples the release
-and kill counts and the miss marks. Cycle 0 is the first cycle after reset.
+``gw_replay`` connected as in ``gw_top`` and plays every unit around them. It is
+written from :doc:`interface`, :doc:`design` and :doc:`replay_protocol`, and its
+expected values come from the reference model ``dv/sched/gw_sched_ref_pkg.sv``.
+The testbench works once per cycle at the falling clock edge. It takes the issue
+ports, ``o_spec_clear`` and ``o_spec_cancel``, which come from flops, then
+drives the cycle's inputs, and one time step later samples the release and kill
+counts and the miss marks. Cycle 0 is the first cycle after reset.
 
 =========  ==============================================================
 Model      Behavior
@@ -35,12 +33,9 @@ Commit     program order per thread, up to four per cycle, old register
 Unit busy  random bursts of ``i_div_busy`` and ``i_fdiv_busy``
 =========  ==============================================================
 
-Each micro-op carries its identifier in ``payload``, and the value model
-records for every physical register its last writer and the cycle from which
-the value is readable.
-
-Checks
-------
+Each micro-op carries its identifier in ``payload``, and the value model records
+for every physical register its last writer and the cycle from which the value
+is readable.
 
 ================  ================================================================
 Check             Rule
@@ -77,11 +72,8 @@ Reset             ``o_iss_valid``, ``o_spec_cancel`` and ``o_spec_clear`` zero
                   while ``i_rst_n`` is low, with random inputs
 ================  ================================================================
 
-Directed cases
---------------
-
-Each case starts from reset with random initial state. S is the select cycle of
-the first load.
+Each directed case starts from reset with random initial state. S is the select
+cycle of the first load.
 
 ============================  ================================================================
 Case                          Stimulus and expectation
@@ -129,7 +121,7 @@ under busy. ``+fault=1`` (results readable one cycle late) and ``+fault=2``
 (cancels ignored) plant faults in the model and must make the operand check
 fail.
 
-Running
+Results
 -------
 
 ``make test-sched-build`` builds both configurations into ``build/vsched`` with
@@ -148,11 +140,12 @@ small  6           24 of 24      43,427        not recorded
 
 These runs include ``bind_balance`` and the poison assertions. The whole of
 ``make test-sched`` passed as a part of the CI run of commit ce16fa1 (``bash
-.ci/run``, 19 of 19 parts). The poison assertions were shown to fire on a copy of
-the RTL in which ``gw_busy`` keeps cleared bits (seed 5, small build).
+.ci/run``, 19 of 19 parts). The poison assertions are shown to fire on a copy of
+the RTL in which ``gw_busy`` keeps cleared bits (seed 5, small build). The
+oldest-first order of the pickers is not checked here, and the port binding only
+through ``bind_balance``.
 
-Readings of the specification
------------------------------
+The testbench takes these readings of the specification.
 
 * ``i_div_busy`` is registered, so a DIV must not appear two cycles after busy
   was high. One that appears in the cycle right after busy is not flagged.
@@ -160,6 +153,3 @@ Readings of the specification
   the status is a hit.
 * A micro-op selected in its thread's flush cycle may be suppressed instead of
   issued.
-
-The oldest-first order of the pickers is not checked here, and the port
-binding only through ``bind_balance``.

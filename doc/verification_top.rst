@@ -1,12 +1,11 @@
 Top-level verification
 ======================
 
-The top-level testbench runs ``gw_top`` in Verilator against C++ models of
-every neighbor and one transaction-level reference model. The wrapper
-``dv/tb/gw_tb_top.sv`` flattens the packed ports into plain vectors and brings
-out the few signals of ``gw_top`` below for the every-cycle checks. No other
-internal signal is read. The models and checks in ``dv/harness`` were written
-from :doc:`interface` alone.
+The top-level testbench runs ``gw_top`` in Verilator against C++ models of every
+neighbor and one transaction-level reference model, all in ``dv/harness`` and
+written from :doc:`interface` alone. The wrapper ``dv/tb/gw_tb_top.sv``
+flattens the packed ports into plain vectors and brings out the few signals of
+``gw_top`` below for the every-cycle checks. No other internal signal is read.
 
 ===================================  =====================================  ==========================
 Wrapper output                       Signal                                 Use
@@ -21,40 +20,29 @@ Wrapper output                       Signal                                 Use
 ===================================  =====================================  ==========================
 
 Every test is a random or program-driven run with a fixed seed. It ends with
-PASS once every thread has committed its whole program, all stores are
-released and the final register reads agree with the reference. A failed
-check, an RTL assertion, a hang or the cycle limit ends it with FAIL.
+PASS once every thread has committed its whole program, all stores are released
+and the final register reads agree with the reference. A failed check, an RTL
+assertion, a hang or the cycle limit ends it with FAIL.
 
-Structure
----------
-
-The harness in ``dv/harness`` has the port layout (``tb_ports``), the random
-and log programs (``tb_program``, ``tb_iss`` with ``rv_decode``), the neighbor
-and reference models (``tb_env``), the cycle loop, APB driver and measurements
-(``tb_run.cc``), the every-cycle checks (``tb_invariants``), the cap model
-(``tb_caps``), the directed tests (``tb_directed``), the stream length
-(``tb_length``) and the command line (``tb_main.cc``). ``top_runs.py`` and
-``runs.mk`` run the lists of runs.
-
-A cycle runs in a fixed order. The outputs are read first, because every
-output except ``o_prdata``, ``o_pslverr`` and ``o_pready`` comes from flops or
-from flops gated by ``i_rst_n``. The model is evaluated again after
-``i_rst_n`` rises, so the first cycle after reset reads the released outputs.
-Commits are checked, then flushes (so that a full flush sees the same cycle's
-commits), then issues, then ``o_spec_clear`` and ``o_spec_cancel``. The models
-then drive the inputs, the model is evaluated with the clock low so that an
-APB read can be sampled, and the rising edge is applied.
+A cycle runs in a fixed order. The outputs are read first, because every output
+except ``o_prdata``, ``o_pslverr`` and ``o_pready`` comes from flops or from
+flops gated by ``i_rst_n``. The model is evaluated again after ``i_rst_n``
+rises, so the first cycle after reset reads the released outputs. Commits are
+checked, then flushes (so that a full flush sees the same cycle's commits), then
+issues, then ``o_spec_clear`` and ``o_spec_cancel``. The models then drive the
+inputs, the model is evaluated with the clock low so that an APB read can be
+sampled, and the rising edge is applied.
 
 Stimulus
 --------
 
 Each micro-op presented by decode is a new instance with its own identifier in
 the opaque ``payload``, so an issue bundle names its instance without help from
-the engine. The fetch tag is a per-thread counter. A micro-op killed and fetched
-again is a new instance. The reference gives every transferred micro-op its
-position in the thread's sequence, rewinds it on recovery and expects ``seq``
-to be that position modulo 512, from a base learned at the first sequence
-number after reset.
+the engine. The fetch tag is a per-thread counter, and a micro-op killed and
+fetched again is a new instance. The reference gives every transferred micro-op
+its position in the thread's sequence, rewinds it on recovery and expects
+``seq`` to be that position modulo 512, from a base learned at the first
+sequence number after reset.
 
 A random program is a list of micro-ops whose values the reference computes in
 program order. ALU, branch, MUL, DIV, FPU and FDIV results are a 64-bit hash of
@@ -62,26 +50,27 @@ the thread, the index, the class and the source values. A load reads 1, 2, 4 or
 8 bytes at ``(src0 + imm) mod 256`` in the thread's own 256-byte memory, and a
 store writes the low bytes of ``src1``. Every register starts at a value of its
 thread and number and every free register at a marker, so a read of a wrong or
-unwritten register is seen. A branch requests a checkpoint with probability 0.9.
-A test can turn a share of the aligned quads of the program into groups of four
-(or three) checkpointed branches. A few micro-ops carry a decode or execution
-exception, which the reference treats as a trap that does not write its
-destination, and the next index is then the handler.
+unwritten register is seen. A branch requests a checkpoint with probability
+0.9. A test can turn a share of the aligned quads of the program into groups of
+four (or three) checkpointed branches. A few micro-ops carry a decode or
+execution exception, which the reference treats as a trap that does not write
+its destination, and the next index is then the handler.
 
 In ISS mode every thread runs the commit log of one test program
 (``build/iss/*.log``, written by the flow of ``dv/iss``). Expected source values
 and results come from the log's register writes, load values from the LSU
 model's memory (the ELF image plus released stores), and addresses from the
-log. A trap record becomes a decode exception when ``rv_decode`` raises one
-with the same cause, and an execution exception otherwise. The decoder and the
-log must agree on every destination, or the test fails at setup.
+log. A trap record becomes a decode exception when ``rv_decode`` raises one with
+the same cause, and an execution exception otherwise. The decoder and the log
+must agree on every destination, or the test fails at setup.
 
-Decode presents a prefix of up to four micro-ops per thread and keeps them
-until they transfer, withholding or shortening groups at random. A
-checkpointed branch is marked mispredicted at random. After a mispredicted
-branch or a micro-op that will trap, decode presents wrong-path micro-ops
-(with exceptions and mispredicts of their own) until the flush. Slots that
-transfer in a flush cycle are dropped with the queue.
+Decode presents a prefix of up to four micro-ops per thread and keeps them until
+they transfer, withholding or shortening groups at random. A checkpointed branch
+is marked mispredicted at random. After a mispredicted branch or a micro-op that
+will trap, decode presents wrong-path micro-ops (with exceptions and mispredicts
+of their own) until the flush. Slots that transfer in a flush cycle are dropped
+with the queue. Park requests are raised at random and held until the thread
+reports parked and for a random time after.
 
 ======================================  =======================================
 Flush                                   New path from the next cycle
@@ -93,9 +82,6 @@ PARK with ``redirect`` set              the micro-op named by ``ftag``
 PARK with ``redirect`` clear            decode's own fetch point
 ======================================  =======================================
 
-Park requests are raised at random and held until the thread reports parked
-and for a random time after.
-
 Neighbor models
 ---------------
 
@@ -103,9 +89,9 @@ An issued micro-op reads its sources through ``src_tag`` in its issue cycle I.
 Completion is reported in I+L-1, the earliest cycle that keeps each port's
 completion bus to one report per cycle under the result-bus reservation.
 
-============  ========  ==========================================  ==============
+============  ========  ==========================================  ===============
 Class         Port      Completion                                  Result readable
-============  ========  ==========================================  ==============
+============  ========  ==========================================  ===============
 ALU, BRANCH   P0 to P2  I on the port                               I+1
 MUL           P2        I+2 on the port                             I+3
 FPU           P5        I+3 on the port                             I+4
@@ -113,7 +99,7 @@ DIV, FDIV     P2, P5    late bus 1 after 6 to 24 cycles             report + 2
 LOAD hit      P3, P4    I+3 on the port                             I+4
 LOAD miss     P3, P4    late bus 0 after the miss latency           report + 2
 STORE         P4        I+3 on the port                             none
-============  ========  ==========================================  ==============
+============  ========  ==========================================  ===============
 
 A checkpointed branch resolves on resolution port 0 or 1 (its issue port) in
 its completion cycle. DIV and FDIV raise their busy input from issue to the
@@ -125,20 +111,19 @@ thread, but in the flush cycle a report that falls due for a killed micro-op is
 still sent with probability 0.5, because the engine must drop it.
 
 The LSU reports exactly one status per load issue in I+3, drawn at issue (miss,
-bank conflict, and a pair conflict of the P4 load when both ports issue). A
-miss is filled on late bus 0, one fill per cycle, after ``miss_min`` to
-``miss_max`` cycles. A load's value is merged byte by byte from the youngest
-older issued store of its thread and the memory. Committed stores are released
-in order, 1 to 4 at a time, after ``release_delay`` cycles, and only then
-written to memory.
+bank conflict, and a pair conflict of the P4 load when both ports issue). A miss
+is filled on late bus 0, one fill per cycle, after ``miss_min`` to ``miss_max``
+cycles. A load's value is merged byte by byte from the youngest older issued
+store of its thread and the memory. Committed stores are released in order, 1
+to 4 at a time, after ``release_delay`` cycles, and only then written to memory.
 
 Checks
 ------
 
 The reference keeps per thread the live micro-ops in program order, the
 speculative and committed maps from architectural register to producing
-micro-op, the store queue, and the owner of every physical register and
-reorder buffer entry.
+micro-op, the store queue, and the owner of every physical register and reorder
+buffer entry.
 
 ========================  ===========================================================
 Check                     Rule
@@ -193,18 +178,16 @@ Hang                      a commit, trap or park flush at least every ``watchdog
 
 Every 97 cycles the seven ``OCC_*`` registers and ``COMMITTED`` of one thread
 are read and compared with a lower bound (live micro-ops that have issued) and
-an upper bound (every live transferred micro-op) over the last five cycles.
-For the scheduler the bounds are zero and the live micro-ops not yet
-completed. At the end of a drained test every ``OCC_*`` reads zero and
-``COMMITTED`` equals the commits seen on the commit port.
-
-Every-cycle invariants
-~~~~~~~~~~~~~~~~~~~~~~
+an upper bound (every live transferred micro-op) over the last five cycles. For
+the scheduler the bounds are zero and the live micro-ops not yet completed. At
+the end of a drained test every ``OCC_*`` reads zero and ``COMMITTED`` equals
+the commits seen on the commit port.
 
 The reference sees every allocation through ``o_r1_slot`` and tracks a micro-op
 from its R1 cycle until it commits or is killed. A resource is counted as
 allocated at the end of its R1 cycle and as returned at the end of the cycle in
-which its commit, flush or store release is seen at the ports.
+which its commit, flush or store release is seen at the ports. These checks run
+in every cycle.
 
 ====================  ===================================================================
 Check                 Rule
@@ -242,41 +225,32 @@ The source tags and commit streams of the other threads after an event are
 compared exactly at every issue and commit, so the isolation check does not
 repeat them.
 
-The cap model (``Climber`` and ``CapRegs``) takes every APB write, with its
-strobes, at the end of its access phase. The epoch counter starts at zero in
-the first cycle after reset, an epoch ends in the cycle in which the counter
-reaches ``EPOCH`` less one, and its count is the micro-ops on the commit port
-in its cycles. With ``EPOCH`` 0 a ``MODE`` write restarts the climber at the end
-of the first cycle in which the register holds it. A thread is parked for the
-climber when its ``i_park`` was high in the previous cycle. The head of a
-thread is its oldest micro-op not yet on the commit port, and it is a missed
-load from its miss status until its fill. A thread is held in cycle c when
-``MISS_HOLD_EN`` is set and its head was a missed load for more than
-``MISS_DELAY`` consecutive cycles up to a cycle c' with c' < c <= c' +
-max(``MISS_HOLD``, 1). The caps in force in cycle c are ``min(level * ratio /
-8, size)`` from the level and registers of cycle c-1, or the same at
-``MISS_LEVEL`` for a held thread. A thread is capped when two or more threads
-had ``i_park`` low in the previous cycle, unless every other such thread is
-held and it is not.
+The cap model (``Climber`` and ``CapRegs``) follows :doc:`interface` (Cap
+levels, Cap timing) and :doc:`units/gw_capctl`. It takes every APB write, with
+its strobes, at the end of its access phase. Its epoch counter starts at zero in
+the first cycle after reset, and an epoch ends in the cycle in which the counter
+reaches ``EPOCH`` less one. A thread is parked for the climber when its
+``i_park`` was high in the previous cycle. The caps in force in cycle c come
+from the level and registers of cycle c-1.
 
 A thread stalls in a cycle in which it has queued micro-ops, no recovery event
-registered and takes fewer than ``min(4, queued)``. The testbench compares
-this with ``o_stall`` in every cycle except while parked and for three cycles
-after ``i_park`` was high, checks that at most one cause is given, that
+registered and takes fewer than ``min(4, queued)``. The testbench compares this
+with ``o_stall`` in every cycle except while parked and for three cycles after
+``i_park`` was high, checks that at most one cause is given, that
 ``STALL_SLOT`` is given only when the thread took nothing or the group was full
 and ``STALL_CKPT`` only at a checkpoint request, and compares the four
-``STALL_*`` registers with its counts at the end of every drained test. When
-the demand of the share (its R1 micro-ops plus the next one) on top of the
-holdings exceeds one of the six caps other than checkpoints, the cause must be
-``STALL_CAP`` or ``STALL_CKPT``. When the thread is uncapped, or the demand
-fits every cap, it must not be ``STALL_CAP``.
+``STALL_*`` registers with its counts at the end of every drained test. When the
+demand of the share (its R1 micro-ops plus the next one) on top of the holdings
+exceeds one of the six caps other than checkpoints, the cause must be
+``STALL_CAP`` or ``STALL_CKPT``. When the thread is uncapped, or the demand fits
+every cap, it must not be ``STALL_CAP``.
 
-The fetch gate in cycle c must be high when ``i_park`` was high in c-2 and
-c-1, and when ``GATE_MISS_EN`` is set and the oldest micro-op was a missed load
-in each of cycles c-3 to c. It must be low when in every cycle from c-3 to c+1
+The fetch gate in cycle c must be high when ``i_park`` was high in c-2 and c-1,
+and when ``GATE_MISS_EN`` is set and the oldest micro-op was a missed load in
+each of cycles c-3 to c. It must be low when in every cycle from c-3 to c+1
 ``i_park`` was low and the thread had no flush, no mispredicting resolution and
-no missed head, it was not parked in c, and it reported no stall in c-2 or
-c-1. A missed load counts as missed up to and including the cycle of its fill.
+no missed head, it was not parked in c, and it reported no stall in c-2 or c-1.
+A missed load counts as missed up to and including the cycle of its fill.
 
 Tests
 -----
@@ -301,7 +275,7 @@ Test                                      Stimulus
                                           conflicts
 ``measure-*``                             the measurements below
 ``caps-*``, ``isolation-*``               cap controller runs of :doc:`verification_caps`
-``corner-*``, ``dr*``, ``r2-*``            directed tests below, with ``branch4-1t``
+``corner-*``, ``dr*``, ``r2-*``           directed tests below, with ``branch4-1t``
 ========================================  ==========================================================
 
 A test name with ``@rand`` runs with ``+verilator+rand+reset+2``, so every flop
@@ -332,45 +306,26 @@ Make target                 Runs
 line with PASS, FAIL or MISSED, the test, the seed, the cycles and the run time,
 and for a failure the log and its first error. A run without its ``summary``
 line counts as failed. A target ends with the counts of passed and failed runs
-and their cycles and seeds, and fails if any run failed or missed. A run
-listed in ``dv/harness/known_failing.txt`` is reported as known failing and
-must have its line in :doc:`known_issues`. The binary is
-``build/top/obj/Vgw_tb_top`` and the logs are in ``build/top/logs``.
-
-=============================  ====================================================
-Option                         Effect
-=============================  ====================================================
-``--test=NAME``, ``--seed=N``  test and seed
-``--cycles=N``                 cycle limit
-``--length=N``                 micro-ops per thread
-``--run-cycles=N``             random stream of N cycles, then drain
-``--max-errors=N``             errors before the run stops (1)
-``--verbose``                  every transfer, issue, completion, commit, flush
-``--threads=MASK``             threads that run programs
-``--weights=A,B,...``          class weights in ``uop_class_e`` order
-``--branch-groups=P``          share of program quads that are branch quads
-``--max-group=N``              largest decode group
-``--withhold=P``               probability of a cycle with no valid slot
-``--unit-busy=P``              probability of a random DIV or FDIV busy cycle
-``--iss-dir=DIR``              commit logs and ELF files (``build/iss``)
-``--skip-check=NAME``          turns one every-cycle check off
-=============================  ====================================================
-
-Soak
-~~~~
+and their cycles and seeds, and fails if any run failed or missed. A run listed
+in ``dv/harness/known_failing.txt`` is reported as known failing and must have
+its line in :doc:`known_issues`. The binary is ``build/top/obj/Vgw_tb_top`` and
+the logs are in ``build/top/logs``. The binary takes ``--test=NAME``,
+``--seed=N``, ``--cycles=N`` (cycle limit), ``--length=N`` (micro-ops per
+thread), ``--run-cycles=N``, ``--max-errors=N`` (1), ``--verbose``,
+``--threads=MASK``, ``--weights=A,B,...`` (class weights in ``uop_class_e``
+order), ``--branch-groups=P``, ``--max-group=N``, ``--withhold=P``,
+``--unit-busy=P``, ``--iss-dir=DIR`` (``build/iss``) and ``--skip-check=NAME``,
+which turns one every-cycle check off.
 
 ``make soak`` runs ten kinds (``SOAK_KINDS``) in turn on seeds 1001 to 1100, so
 every kind runs on ten seeds, and ``smoke``, ``stress``, ``parks`` and ``caps``
 also with random initial state. ``SOAK_JOBS`` (4) runs go at a time under
-``nice``. It fails on a run not in the known-failing list and when the runs
-fall short of ``SOAK_RUNS`` times ``SOAK_CYCLES`` cycles, of ``SOAK_RUNS``
-seeds or of a kind. ``build/top/soak/summary.txt`` gives the commit (with
-``-dirty`` when tracked files differed, which does not count), runs, cycles,
-failures, seconds, each failed run and any shortfall. The soak is run once on
-the final RTL of every change that lands RTL.
-
-Small build
-~~~~~~~~~~~
+``nice``. It fails on a run not in the known-failing list and when the runs fall
+short of ``SOAK_RUNS`` times ``SOAK_CYCLES`` cycles, of ``SOAK_RUNS`` seeds or of
+a kind. ``build/top/soak/summary.txt`` gives the commit (with ``-dirty`` when
+tracked files differed, which does not count), runs, cycles, failures, seconds,
+each failed run and any shortfall. The soak is run once on the final RTL of
+every change that lands RTL.
 
 The same harness runs on the small build. Every size and width comes from the
 build's ``rtl/cfg/<build>/gw_cfg.svh``, turned into ``gw_cfg.h`` by
@@ -396,16 +351,15 @@ Directed tests
 A directed test writes its own program for each thread and steers the neighbor
 models through hooks (which branch mispredicts, which load misses or conflicts,
 when a held fill or DIV result is released, when decode presents, when
-``i_park`` rises and which registers are written). The reference and every
-check of the random tests run unchanged. Each test adds the checks of its own
-rule and fails if its case was never reached. Where a case needs events of
-several threads in one cycle, the test repeats it in rounds and sweeps the
-release times of held results over a few cycles, so it does not depend on the
-pipeline depth. Every directed test clears ``MISS_HOLD_EN``, and checks in
-every cycle that a micro-op is in R1 at most once and never in its transfer
-cycle, that no two unresolved branches carry the same ``ckpt``, and that a
-waiting checkpoint request renames in the cycle after a checkpoint is freed
-while all 16 were held.
+``i_park`` rises and which registers are written). The reference and every check
+of the random tests run unchanged. Each test adds the checks of its own rule and
+fails if its case was never reached. Where a case needs events of several
+threads in one cycle, the test repeats it in rounds and sweeps the release times
+of held results over a few cycles, so it does not depend on the pipeline depth.
+Every directed test clears ``MISS_HOLD_EN``, and checks in every cycle that a
+micro-op is in R1 at most once and never in its transfer cycle, that no two
+unresolved branches carry the same ``ckpt``, and that a waiting checkpoint
+request renames in the cycle after a checkpoint is freed while all 16 were held.
 
 ========================  =================================================================
 Test                      Case and checks
@@ -467,13 +421,13 @@ Test                      Case and checks
 Measurements
 ------------
 
-Each measurement prints ``MEASURE name=NAME value=V target=T unit=U
-result=R`` with R ``met``, ``missed``, or ``incomplete`` when the run failed
-before its window closed. A missed target makes an otherwise clean run exit
-with status 3 and MISSED. ``test-top-measure-known`` fails on any error, on an
-incomplete measurement and on a miss not listed in
-``dv/harness/known_missed.txt``. The rate tests clear the ``STALL_*`` counters
-at the start of the window and print them at its end.
+Each measurement prints ``MEASURE name=NAME value=V target=T unit=U result=R``
+with R ``met``, ``missed``, or ``incomplete`` when the run failed before its
+window closed. A missed target makes an otherwise clean run exit with status 3
+and MISSED. ``test-top-measure-known`` fails on any error, on an incomplete
+measurement and on a miss not listed in ``dv/harness/known_missed.txt``. The
+rate tests clear the ``STALL_*`` counters at the start of the window and print
+them at its end.
 
 =============================  ==========================================================  =============
 Name                           Setting                                                     Target
@@ -509,35 +463,36 @@ Name                           Setting                                          
                                to 5,000 with thread 0 parked, smallest ratio
 =============================  ==========================================================  =============
 
-The mix of ``rename_1t`` was chosen from the port table of :doc:`interface`
-before it was run, so that at four micro-ops per cycle each group of ports
+The mix of ``rename_1t`` is chosen from the port table of :doc:`interface`
+before it is run, so that at four micro-ops per cycle each group of ports
 carries about two thirds of its issue rate (P0 to P2 69%, P0 and P1 branches
 33%, P3 and P4 64%, P5 67%) and no pool comes near its size.
 
-A thread u other than the recovering one loses a slot in a window cycle when
-all of these hold:
+A thread u other than the recovering one loses a slot in a window cycle when all
+of these hold:
 
 * u has queued micro-ops and takes fewer than ``min(4, queued)``, while the
   group has fewer than four valid slots,
 * u has no recovery event registered and has had ``i_park`` low for two cycles,
 * u took a slot, or fewer than two threads are in the group,
-* the next micro-op of u fits with room to spare: u cannot be at the miss caps,
+* the next micro-op of u fits with room to spare. u cannot be at the miss caps,
   its holdings plus its share fit every cap, each bank of each register file it
-  writes has two free registers, the group takes at most three registers of
-  that file and one other checkpoint, its bank is used at most once by the
-  group, and the shared structures keep eight reorder buffer entries, two
-  scheduler entries and one load or store queue entry beyond the group.
+  writes has two free registers, the group takes at most three registers of that
+  file and one other checkpoint, its bank is used at most once by the group, and
+  the shared structures keep eight reorder buffer entries, two scheduler entries
+  and one load or store queue entry beyond the group.
 
-The margins stand in for the pre-selected registers, rows and checkpoints,
-which are not seen at the ports. Checkpoints are counted as held at the start
-of the cycle. The ``MEASURE`` line gives the window cycles with a free slot as
-``open_cycles``.
+The margins stand in for the pre-selected registers, rows and checkpoints, which
+are not seen at the ports. Checkpoints are counted as held at the start of the
+cycle. The ``MEASURE`` line gives the window cycles with a free slot as
+``open_cycles``. The rate runs also print ``rate`` lines with the window's
+groups by size and by checkpoints taken, checkpoint lifetimes split into the
+pipeline, operand and port waits, every ``STALL_POOL`` and ``STALL_CKPT`` cycle
+with the state behind it, the issues per port and cycle, and the mean and peak
+occupancies.
 
-The rate runs also print ``rate`` lines: the window's groups by size and by
-checkpoints taken, checkpoint lifetimes split into the pipeline, operand and
-port waits, every ``STALL_POOL`` cycle with the free pools and the scheduler's
-holders, every ``STALL_CKPT`` cycle with the state of the held branches, the
-issues per port and cycle, and the mean and peak occupancies.
+Results
+-------
 
 =============================  =========  ================================================  =======  ============
 Name                           Seeds      Value                                             Result   Commit
@@ -564,17 +519,10 @@ Name                           Seeds      Value                                 
 
 The rows of commit b1faceb are from ``make test-top-measure`` with the harness
 of commit 0616bce, the saturated rates from ``make measure-rate-saturated``.
-``rename_1t`` misses as a whole-run figure only. Every slot it lost fell in a
-cycle in which the scheduler or the checkpoints had no room for the waiting
-group, and ``rename_1t_free``, whose structures never fill, renames four per
-cycle. The scheduler fills when ready loads wait behind an older store that
-waits on its operands (see :doc:`known_issues`). In ``rename_1t_35`` P0 and P1
-issue 0.96 and 0.94 per cycle and the thread holds 8.9 checkpoints on
-average. With four threads the group is full in nearly every window cycle, so
-only the two-thread runs can see a lost slot.
-
-Results
--------
+``rename_1t`` misses as a whole-run figure only, and ``rename_1t_free``, whose
+structures never fill, renames four per cycle (see :doc:`known_issues`). In
+``rename_1t_35`` P0 and P1 issue 0.96 and 0.94 per cycle and the thread holds
+8.9 checkpoints on average.
 
 =======================  ================================================  ======================  ================
 Run                      Result                                            Make target             Commit
@@ -590,7 +538,7 @@ Soak on the present RTL  seeds 1001 to 1008 pass (8,002,419 cycles), the   ``soa
 =======================  ================================================  ======================  ================
 
 The soak of commits 8a5dd54 and 665b9e4 ran without the cap model in every run,
-the isolation check and the bound assertions of ``dv/sva``, which came later.
+the isolation check and the bound assertions of ``dv/sva``.
 
 ========================================  ==================================================
 Directed case                             Reached on seed 1
@@ -606,38 +554,8 @@ Directed case                             Reached on seed 1
 ``caps-thread-bounds``                    every thread on each bound twice in 4,227 cycles
 ========================================  ==================================================
 
-Readings of the specification
------------------------------
-
-The testbench takes these readings where :doc:`interface` leaves room.
-
-* ``o_parked``, ``o_fetch_gate``, ``o_spec_cancel`` and ``o_spec_clear`` are
-  checked from the second reset cycle, because they come from flops that are not
-  gated by ``i_rst_n``.
-* The shadow-slot phase counts the first cycle after reset as cycle 0.
-* A status for a load that survives a flush of its thread in its status cycle
-  is not checked for an announcement.
-* A thread reports parked within 64 cycles of holding nothing.
-* After reset in the small build thread t maps x1 to x7 to integer registers
-  ``1+7t`` to ``7+7t`` and f0 to f7 to FP registers ``8t`` to ``8t+7``.
-* Two issues on one port may share a result cycle when the earlier one is
-  killed or cancelled by the cycle of the later issue.
-* A missed load is still the missed head in the cycle of its fill and stops
-  gating fetch from the next cycle.
-* A thread that takes no slot still has a share that stops at its queue head,
-  so a cap that this micro-op would exceed is the cause of that cycle.
-* The miss hold follows :doc:`units/gw_acct`: the held flag is registered and
-  the caps in force follow the level and registers of the previous cycle.
-* A ``MODE`` write with ``EPOCH`` 0 restarts the controller at the end of the
-  first cycle in which the register holds the new mode.
-* The scheduler count compared with its cap is the ``OCC_SCHED`` of the same
-  cycle, and the checkpoint count the reference count at the start of the cycle.
-
-Requirements coverage
----------------------
-
-Each check below was also shown to fail by running a copy of the harness,
-outside the repository, with its expectation broken, on the run given.
+Each requirement below is also shown to fail on a copy of the harness, outside
+the repository, with its expectation broken, on the run given.
 
 ========================================  ==================================  ==================================
 Requirement                               Check or test                       Broken expectation and result
@@ -673,18 +591,38 @@ Four renames per cycle, no lost slots     ``measure-1t``,                     fu
                                           ``measure-mispredict-2t``
 ========================================  ==================================  ==================================
 
-Not checked
------------
+Readings of the specification
+-----------------------------
 
-These parts of :doc:`interface` are not checked by the testbench:
+The testbench takes these readings where :doc:`interface` leaves room.
 
-* a thread stopped below its cap, except through the stall split,
-* ``STALL_POOL`` against the pools themselves, and the split in cycles that the
-  caps do not decide,
-* the upper side of the scheduler and checkpoint caps,
-* the level algorithms outside the cap runs,
-* APB writes other than those of the cap runs and the ``caps`` test,
-  ``i_pstrb`` and writes to counters (covered by :doc:`verification_caps`),
-* the announcement for a load whose thread is flushed in its status cycle and
-  which survives the flush,
-* the ``ckpt`` field of an issue bundle.
+* ``o_parked``, ``o_fetch_gate``, ``o_spec_cancel`` and ``o_spec_clear`` are
+  checked from the second reset cycle, because they come from flops that are
+  not gated by ``i_rst_n``.
+* The shadow-slot phase counts the first cycle after reset as cycle 0.
+* A status for a load that survives a flush of its thread in its status cycle
+  is not checked for an announcement.
+* A thread reports parked within 64 cycles of holding nothing.
+* After reset in the small build thread t maps x1 to x7 to integer registers
+  ``1+7t`` to ``7+7t`` and f0 to f7 to FP registers ``8t`` to ``8t+7``.
+* Two issues on one port may share a result cycle when the earlier one is killed
+  or cancelled by the cycle of the later issue.
+* A missed load is still the missed head in the cycle of its fill and stops
+  gating fetch from the next cycle.
+* A thread that takes no slot still has a share that stops at its queue head, so
+  a cap that this micro-op would exceed is the cause of that cycle.
+* The miss hold follows :doc:`units/gw_acct`. The held flag is registered and
+  the caps in force follow the level and registers of the previous cycle.
+* A ``MODE`` write with ``EPOCH`` 0 restarts the controller at the end of the
+  first cycle in which the register holds the new mode.
+* The scheduler count compared with its cap is the ``OCC_SCHED`` of the same
+  cycle, and the checkpoint count the reference count at the start of the cycle.
+
+The testbench does not check a thread stopped below its cap except through the
+stall split, ``STALL_POOL`` against the pools themselves and the split in cycles
+that the caps do not decide, the upper side of the scheduler and checkpoint
+caps, the level algorithms outside the cap runs, APB writes other than those of
+the cap runs and the ``caps`` test, ``i_pstrb`` and writes to counters (covered
+by :doc:`verification_caps`), the announcement for a load whose thread is
+flushed in its status cycle and which survives the flush, and the ``ckpt`` field
+of an issue bundle.
