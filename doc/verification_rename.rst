@@ -23,47 +23,36 @@ flushes and restores, then correct resolutions, so a full flush sees the maps
 and sets after the cycle's commits. After reset thread t maps integer register i
 to ``1 + (ARCH_REGS - 1) t + i - 1`` and FP register i to ``ARCH_REGS t + i``.
 
-==================  ==============================================================
+==================  ============================================================================================
 Event               Rule of the testbench
-==================  ==============================================================
-R1 group            up to four slots from at most two threads, a prefix of each
-                    share, destinations limited to the valid pre-selected
-                    registers, at most four checkpoints not live in the cycle
-Commit              decided one cycle before it is applied, at least four cycles
-                    after R1, never for a branch with a live checkpoint or a
-                    decode exception
-Correct resolution  at least three cycles after R1, frees the checkpoint at the
-                    end of the cycle
-Mispredict          at least four cycles after R1, at most two per cycle on
-                    different threads
-Full flush          any cycle, always offered when the oldest micro-op has a
-                    decode exception
-Flushed thread      no R1 slot and no commit decided in the flush cycle, R1
-                    allowed from the next cycle
-Reset               one or two cycles, idle or random inputs, anywhere in the
-                    traffic
-==================  ==============================================================
+==================  ============================================================================================
+R1 group            up to four slots from at most two threads, a prefix of each share, destinations limited to
+                    the valid pre-selected registers, at most four checkpoints not live in the cycle
+Commit              decided one cycle before it is applied, at least four cycles after R1, never for a branch
+                    with a live checkpoint or a decode exception
+Correct resolution  at least three cycles after R1, frees the checkpoint at the end of the cycle
+Mispredict          at least four cycles after R1, at most two per cycle on different threads
+Full flush          any cycle, always offered when the oldest micro-op has a decode exception
+Flushed thread      no R1 slot and no commit decided in the flush cycle, R1 allowed from the next cycle
+Reset               one or two cycles, idle or random inputs, anywhere in the traffic
+==================  ============================================================================================
 
 Fields without meaning in a cycle (invalid slots, ``preg`` and ``offer`` without
 a destination, ``ckpt`` without a checkpoint, idle flush and restore ports) are
 driven with random values.
 
-=====================================================  ==============================================
-Check                                                  When
-=====================================================  ==============================================
-every ``o_ds`` slot equals the model's rename, field   every cycle, except DS slots of a thread
-by field                                               flushed in that cycle
-``o_ds_kill[t]`` equals the ``needs_sched`` slots of   flush cycles, zero otherwise
-t in R2 and DS
-``o_int_free`` and ``o_fp_free`` equal the model's     every cycle
-free sets
-``o_int_mapped`` and ``o_fp_mapped`` equal the union   every cycle
-of the committed maps
-valid pre-selected registers are a prefix, distinct,   every cycle
-free and never integer 0
-RTL assertions of both units                           every cycle (``--assert``)
-every cover point is hit                               end of run
-=====================================================  ==============================================
+================  ==============================================================================================
+Check             Rule
+================  ==============================================================================================
+``o_ds`` slots    equal the model's rename field by field in every cycle, except DS slots of a thread flushed in
+                  that cycle
+``o_ds_kill[t]``  equals the ``needs_sched`` slots of t in R2 and DS in flush cycles, zero otherwise
+Free vectors      ``o_int_free`` and ``o_fp_free`` equal the model's free sets in every cycle
+Mapped vectors    ``o_int_mapped`` and ``o_fp_mapped`` equal the union of the committed maps in every cycle
+Pre-selection     valid pre-selected registers are a prefix, distinct, free and never integer 0
+Assertions        the RTL assertions of both units in every cycle (``--assert``)
+Cover points      every cover point is hit by the end of the run
+================  ==============================================================================================
 
 Source tags are not checked for a slot with a decode exception. After a restore
 or a full flush the testbench often sends probes that read every architectural
@@ -75,34 +64,26 @@ Tests
 Each run starts with the directed tests, each from a reset, and continues with
 the random phases. Every test ends by committing or flushing all micro-ops.
 
-========================  ==============================================================
+========================  ==========================================================================================
 Test                      Case
-========================  ==============================================================
+========================  ==========================================================================================
 ``reset_mapping``         probes of every thread right after reset
-``dr02_ckpt_order``       checkpoints k1 and k2, k1 restored after k2 resolved and with
-                          k2 live, the free count equal in both orders
-``dr03_ds_kill``          groups in R2 and DS killed by a mispredict and a full flush,
-                          with a full flush of another thread in the same cycle
-``dr12_low_pool``         six free integer registers, groups taking every offer while
-                          four commits release others
-``dr13_flush_commit``     four commits in the cycle of a full flush and of a mispredict
-                          of the same thread
-``nested_restore``        three checkpoints per thread, two restores in one cycle, then
-                          an older restore
+``dr02_ckpt_order``       checkpoints k1 and k2, k1 restored after k2 resolved and with k2 live, the free count
+                          equal in both orders
+``dr03_ds_kill``          groups in R2 and DS killed by a mispredict and a full flush, with a full flush of another
+                          thread in the same cycle
+``dr12_low_pool``         six free integer registers, groups taking every offer while four commits release others
+``dr13_flush_commit``     four commits in the cycle of a full flush and of a mispredict of the same thread
+``nested_restore``        three checkpoints per thread, two restores in one cycle, then an older restore
 ``ckpt_exhaustion``       every checkpoint held, a branch refused, then restores
-``four_branch_groups``    groups of four dependent branches in back-to-back cycles until
-                          every checkpoint is held
-``four_branch_restores``  a restore of each slot of a group of four, and two such
-                          restores in one cycle
-``acct_ckpt_exhaustion``  ``gw_acct`` taking four checkpoints a cycle until all are
-                          held, resuming one cycle after frees, then 400 cycles of 60%
-                          branches
-``acct_ckpt_cap``         the same with a checkpoint cap of three eighths, lowered below
-                          the holdings halfway
-``reset_first_cycle``     reset in traffic, a two-thread group in the first cycle after
-                          reset
+``four_branch_groups``    groups of four dependent branches in back-to-back cycles until every checkpoint is held
+``four_branch_restores``  a restore of each slot of a group of four, and two such restores in one cycle
+``acct_ckpt_exhaustion``  ``gw_acct`` taking four checkpoints a cycle until all are held, resuming one cycle after
+                          frees, then 400 cycles of 60% branches
+``acct_ckpt_cap``         the same with a checkpoint cap of three eighths, lowered below the holdings halfway
+``reset_first_cycle``     reset in traffic, a two-thread group in the first cycle after reset
 ``reset_active_inputs``   the same with random valid inputs during reset
-========================  ==============================================================
+========================  ==========================================================================================
 
 The random phases at ``RENAME_SCALE`` 1 are ``random_mixed`` (6,000 cycles,
 two-thread groups and restores), ``random_ckpt_storm`` (3,000, checkpoints

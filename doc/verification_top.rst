@@ -7,17 +7,25 @@ written from :doc:`interface` alone. The wrapper ``dv/tb/gw_tb_top.sv``
 flattens the packed ports into plain vectors and brings out the few signals of
 ``gw_top`` below for the every-cycle checks. No other internal signal is read.
 
-===================================  =====================================  ==========================
-Wrapper output                       Signal                                 Use
-===================================  =====================================  ==========================
-``o_r1_slot``                        ``r1_slot``, the group in R1           allocation, mispredict
-                                                                            latency, lost slots
-``o_int_free``, ``o_fp_free``        free vectors of ``gw_freelist``        register ownership
-``o_int_mapped``, ``o_fp_mapped``    committed-map vectors of ``gw_rat``    register ownership
-``o_occ``                            occupancy behind ``OCC_*``             occupancy, isolation
-``o_level``                          level behind ``LEVEL``                 caps
-``o_stall``                          stall cause behind ``STALL_*``         stall counters, fetch gate
-===================================  =====================================  ==========================
+=================================  =====================================  ==========================
+Wrapper output                     Signal                                 Use
+=================================  =====================================  ==========================
+``o_r1_slot``                      ``r1_slot``, the group in R1           allocation, mispredict
+                                                                          latency, lost slots
+``o_int_free``, ``o_fp_free``      free vectors of ``gw_freelist``        register ownership
+``o_int_mapped``, ``o_fp_mapped``  committed-map vectors of ``gw_rat``    register ownership
+``o_occ``                          occupancy behind ``OCC_*``             occupancy, isolation
+``o_level``                        level behind ``LEVEL``                 caps
+``o_stall``                        stall cause behind ``STALL_*``         stall counters, fetch gate
+=================================  =====================================  ==========================
+
+The harness holds the port layout (``tb_ports``), the random and log programs
+(``tb_program``, ``tb_iss`` with ``rv_decode``), the neighbor and reference
+models (``tb_env``), the cycle loop, APB driver and measurements
+(``tb_run.cc``), the every-cycle checks (``tb_invariants``), the cap model
+(``tb_caps``), the directed tests (``tb_directed``), the stream length
+(``tb_length``) and the command line (``tb_main.cc``). ``top_runs.py`` and
+``runs.mk`` run the lists of runs.
 
 Every test is a random or program-driven run with a fixed seed. It ends with
 PASS once every thread has committed its whole program, all stores are released
@@ -125,56 +133,44 @@ speculative and committed maps from architectural register to producing
 micro-op, the store queue, and the owner of every physical register and reorder
 buffer entry.
 
-========================  ===========================================================
-Check                     Rule
-========================  ===========================================================
-Issue identity            the payload names a live instance, and thread, class,
-                          port, ``seq``, bank ``seq mod 4`` and row agree with it
-Killed micro-op           never issued after its flush cycle, never committed
-Double issue              none while the micro-op is in a unit or after completion
-Source tags               each valid source carries the destination tag of the
-                          youngest older producer of its thread or the reset mapping
-Source values             for a correct-path micro-op not cancelled in its issue
-                          cycle, the value read through the tag equals the reference
-Register ownership        a destination is neither mapped nor the destination of
-                          another live micro-op when first seen
-Reorder buffer            an entry is held by one live micro-op at a time
-Poison                    every bit names a slot whose load issued one to four
-                          cycles earlier, and a load never carries its own bit
-Load ordering             a load issues only after every older store of its thread
-                          issued in an earlier cycle and lost its poison
-DIV and FDIV              no issue two cycles after busy was high, none within two
-                          cycles of the unit's previous issue
-Result bus                no two issues on one port with the same I+L, at most one
-                          completion per port per cycle
-Slot announcement         in I+4 the slot bit ``5 l + ((I - 1) mod 5)`` is set in
-                          ``o_spec_clear`` for a hit, in ``o_spec_cancel`` for a
-                          miss or conflict, in neither for a cancelled or killed load
-Commit                    correct path, program order, at most two threads per
-                          cycle, no exception, fields and ``dst_preg`` as issued,
-                          and the value in ``dst_preg`` equal to the reference
-MISPREDICT flush          in the cycle after the resolution, for the oldest
-                          mispredict of that cycle, with the resolved target
-TRAP flush                the oldest uncommitted micro-op, with an exception and
-                          its cause, and ``o_trap`` in the same cycle
-PARK flush                in the cycle after ``i_park`` is first seen high (one
-                          later after a trap), naming the oldest uncommitted
-                          micro-op, or with ``redirect`` clear when the thread
-                          holds nothing
-Decode ready              a prefix, low in the cycle after ``i_park`` was high, all
-                          high in the first cycle after reset
-Parked                    rises only after the park flush with the thread empty, at
-                          most 64 cycles after it empties, falls in the cycle after
-                          ``i_park`` falls, and has the fetch gate high
-Reset                     every valid and ready output low in every reset cycle,
-                          ``o_parked``, ``o_fetch_gate``, ``o_spec_cancel`` and
-                          ``o_spec_clear`` zero from the second, with traffic
-                          presented
-Register block            reset values of ID, CTRL, RATIO0 and LEVEL, PSLVERR and
-                          zero data on an unmapped address, PREADY in every access
-Hang                      a commit, trap or park flush at least every ``watchdog``
-                          cycles while any thread holds work
-========================  ===========================================================
+==================  ================================================================================================
+Check               Rule
+==================  ================================================================================================
+Issue identity      the payload names a live instance, and thread, class, port, ``seq``, bank ``seq mod 4`` and row
+                    agree with it
+Killed micro-op     never issued after its flush cycle, never committed
+Double issue        none while the micro-op is in a unit or after completion
+Source tags         each valid source carries the destination tag of the youngest older producer of its thread or
+                    the reset mapping
+Source values       for a correct-path micro-op not cancelled in its issue cycle, the value read through the tag
+                    equals the reference
+Register ownership  a destination is neither mapped nor the destination of another live micro-op when first seen
+Reorder buffer      an entry is held by one live micro-op at a time
+Poison              every bit names a slot whose load issued one to four cycles earlier, and a load never carries
+                    its own bit
+Load ordering       a load issues only after every older store of its thread issued in an earlier cycle and lost its
+                    poison
+DIV and FDIV        no issue two cycles after busy was high, none within two cycles of the unit's previous issue
+Result bus          no two issues on one port with the same I+L, at most one completion per port per cycle
+Slot announcement   in I+4 the slot bit ``5 l + ((I - 1) mod 5)`` is set in ``o_spec_clear`` for a hit, in
+                    ``o_spec_cancel`` for a miss or conflict, in neither for a cancelled or killed load
+Commit              correct path, program order, at most two threads per cycle, no exception, fields and
+                    ``dst_preg`` as issued, and the value in ``dst_preg`` equal to the reference
+MISPREDICT flush    in the cycle after the resolution, for the oldest mispredict of that cycle, with the resolved
+                    target
+TRAP flush          the oldest uncommitted micro-op, with an exception and its cause, and ``o_trap`` in the same
+                    cycle
+PARK flush          in the cycle after ``i_park`` is first seen high (one later after a trap), naming the oldest
+                    uncommitted micro-op, or with ``redirect`` clear when the thread holds nothing
+Decode ready        a prefix, low in the cycle after ``i_park`` was high, all high in the first cycle after reset
+Parked              rises only after the park flush with the thread empty, at most 64 cycles after it empties, falls
+                    in the cycle after ``i_park`` falls, and has the fetch gate high
+Reset               every valid and ready output low in every reset cycle, ``o_parked``, ``o_fetch_gate``,
+                    ``o_spec_cancel`` and ``o_spec_clear`` zero from the second, with traffic presented
+Register block      reset values of ID, CTRL, RATIO0 and LEVEL, PSLVERR and zero data on an unmapped address, PREADY
+                    in every access
+Hang                a commit, trap or park flush at least every ``watchdog`` cycles while any thread holds work
+==================  ================================================================================================
 
 Every 97 cycles the seven ``OCC_*`` registers and ``COMMITTED`` of one thread
 are read and compared with a lower bound (live micro-ops that have issued) and
@@ -189,37 +185,30 @@ allocated at the end of its R1 cycle and as returned at the end of the cycle in
 which its commit, flush or store release is seen at the ports. These checks run
 in every cycle.
 
-====================  ===================================================================
-Check                 Rule
-====================  ===================================================================
-R1 group              every valid slot holds the next queued micro-op of its thread
-                      with the expected ``seq`` and resources, an entry in bank
-                      ``seq mod 4`` that no tracked micro-op holds, and a
-                      destination that is free in that cycle
-Register ownership    every register is exactly one of free, committed-mapped or the
-                      destination of a live micro-op, as both stood at the end of the
-                      previous cycle
-Occupancy             ``OCC_INT``, ``OCC_FP``, ``OCC_ROB``, ``OCC_LQ`` and
-                      ``OCC_SQ`` equal the reference (committed stores counted until
-                      released), ``OCC_CKPT`` lies within the checkpoints taken and
-                      freed in the previous cycle, and ``OCC_SCHED`` is at least the
-                      renamed micro-ops not yet issued
-Caps                  a thread that renames while capped holds at the start of the
-                      cycle no more of each structure than its cap in force less the
-                      demand of its share (checkpoints only at a request, the
-                      scheduler by ``o_occ``)
-Cap level             ``o_level`` equals the cap model's level of the previous cycle
-Isolation             in the cycle after a flush of one thread, every other thread not
-                      flushed shows the reference's ``OCC_INT``, ``OCC_FP``,
-                      ``OCC_ROB``, ``OCC_LQ`` and ``OCC_SQ``, its live destinations
-                      neither free nor mapped and its committed maps mapped, and its
-                      ``OCC_CKPT`` and ``OCC_SCHED`` within the bounds of its own
-                      recent renames and issues
-Completion count      a committed micro-op completed exactly once, from exactly one
-                      issue that was neither cancelled nor lost to a bank conflict
-Stall cause           see below
-Fetch gate            see below
-====================  ===================================================================
+==================  ================================================================================================
+Check               Rule
+==================  ================================================================================================
+R1 group            every valid slot holds the next queued micro-op of its thread with the expected ``seq`` and
+                    resources, an entry in bank ``seq mod 4`` that no tracked micro-op holds, and a destination that
+                    is free in that cycle
+Register ownership  every register is exactly one of free, committed-mapped or the destination of a live micro-op,
+                    as both stood at the end of the previous cycle
+Occupancy           ``OCC_INT``, ``OCC_FP``, ``OCC_ROB``, ``OCC_LQ`` and ``OCC_SQ`` equal the reference (committed
+                    stores counted until released), ``OCC_CKPT`` lies within the checkpoints taken and freed in the
+                    previous cycle, and ``OCC_SCHED`` is at least the renamed micro-ops not yet issued
+Caps                a thread that renames while capped holds at the start of the cycle no more of each structure
+                    than its cap in force less the demand of its share (checkpoints only at a request, the scheduler
+                    by ``o_occ``)
+Cap level           ``o_level`` equals the cap model's level of the previous cycle
+Isolation           in the cycle after a flush of one thread, every other thread not flushed shows the reference's
+                    ``OCC_INT``, ``OCC_FP``, ``OCC_ROB``, ``OCC_LQ`` and ``OCC_SQ``, its live destinations neither
+                    free nor mapped and its committed maps mapped, and its ``OCC_CKPT`` and ``OCC_SCHED`` within the
+                    bounds of its own recent renames and issues
+Completion count    a committed micro-op completed exactly once, from exactly one issue that was neither cancelled
+                    nor lost to a bank conflict
+Stall cause         see below
+Fetch gate          see below
+==================  ================================================================================================
 
 The source tags and commit streams of the other threads after an event are
 compared exactly at every issue and commit, so the isolation check does not
@@ -255,52 +244,45 @@ A missed load counts as missed up to and including the cycle of its fill.
 Tests
 -----
 
-========================================  ==========================================================
-Test                                      Stimulus
-========================================  ==========================================================
-``idle``                                  reset, register block checks, no traffic
-``smoke``                                 four threads of 1,500 micro-ops, 10% mispredicts, 5%
-                                          misses and conflicts
-``single``                                thread 0 alone with 15% mispredicts, traps, park and
-                                          unpark
-``stress``                                four threads, 15% mispredicts, 10% misses and
-                                          conflicts, pair conflicts, parks, 12 architectural
-                                          registers
-``reset``                                 reset in mid-traffic, three reset cycles, every lane
-                                          presenting in the first cycle after it
-``caps``                                  four threads with 100 to 300 cycle misses, the lower
-                                          occupancy bounds checked against the caps each cycle
-``parks``                                 four threads, each parked every 300 cycles on average
-``iss``                                   four log programs with mispredicts, misses and
-                                          conflicts
-``measure-*``                             the measurements below
-``caps-*``, ``isolation-*``               cap controller runs of :doc:`verification_caps`
-``corner-*``, ``dr*``, ``r2-*``           directed tests below, with ``branch4-1t``
-========================================  ==========================================================
+==================================  ================================================================================
+Test                                Stimulus
+==================================  ================================================================================
+``idle``                            reset, register block checks, no traffic
+``smoke``                           four threads of 1,500 micro-ops, 10% mispredicts, 5% misses and conflicts
+``single``                          thread 0 alone with 15% mispredicts, traps, park and unpark
+``stress``                          four threads, 15% mispredicts, 10% misses and conflicts, pair conflicts, parks,
+                                    12 architectural registers
+``reset``                           reset in mid-traffic, three reset cycles, every lane presenting in the first
+                                    cycle after it
+``caps``                            four threads with 100 to 300 cycle misses, the lower occupancy bounds checked
+                                    against the caps each cycle
+``parks``                           four threads, each parked every 300 cycles on average
+``iss``                             four log programs with mispredicts, misses and conflicts
+``measure-*``                       the measurements below
+``caps-*``, ``isolation-*``         cap controller runs of :doc:`verification_caps`
+``corner-*``, ``dr*``, ``r2-*``     directed tests below, with ``branch4-1t``
+==================================  ================================================================================
 
 A test name with ``@rand`` runs with ``+verilator+rand+reset+2``, so every flop
 starts at a random value before reset. A run given ``--run-cycles`` ends each
 program where decode stands at that cycle, then drains and makes its end checks.
 
-==========================  ================================================================
+==========================  ==========================================================================================
 Make target                 Runs
-==========================  ================================================================
+==========================  ==========================================================================================
 ``test-top-smoke``          ``idle`` 1, ``smoke`` 1 and 2
-``test-top-random``         the 22 runs of ``TOP_RANDOM`` in ``runs.mk``, 40,000 or 50,000
-                            cycles each over every kind and 22 seeds, failing below a
-                            million cycles, twenty seeds or a kind
+``test-top-random``         the 22 runs of ``TOP_RANDOM`` in ``runs.mk``, 40,000 or 50,000 cycles each over every kind
+                            and 22 seeds, failing below a million cycles, twenty seeds or a kind
 ``test-top-iss``            ``iss`` 1 and 2, after building the logs
 ``test-top-small``          the twelve small-build runs below
-``test-top-measure``        rate and mispredict measurements on seeds 1 to 3, isolation on
-                            seed 1
+``test-top-measure``        rate and mispredict measurements on seeds 1 to 3, isolation on seed 1
 ``test-top-directed``       the directed tests on seed 1
 ``test-top-caps``           the cap runs of :doc:`verification_caps` on seed 1
-``measure-rate-saturated``  ``measure-1t-35`` and ``measure-1t-20`` on seeds 1 to 3, outside
-                            CI
+``measure-rate-saturated``  ``measure-1t-35`` and ``measure-1t-20`` on seeds 1 to 3, outside CI
 ``soak``                    100 runs of a million cycles, seeds 1001 to 1100, outside CI
-``top-speed``               ``stress`` 3, ``smoke`` 3 and ``parks`` 10 for 20,000 cycles one
-                            at a time, printing cycles per second
-==========================  ================================================================
+``top-speed``               ``stress`` 3, ``smoke`` 3 and ``parks`` 10 for 20,000 cycles one at a time, printing
+                            cycles per second
+==========================  ==========================================================================================
 
 ``top_runs.py`` starts the runs ``TOP_JOBS`` at a time (8). Each run prints one
 line with PASS, FAIL or MISSED, the test, the seed, the cycles and the run time,
@@ -361,62 +343,45 @@ micro-op is in R1 at most once and never in its transfer cycle, that no two
 unresolved branches carry the same ``ckpt``, and that a waiting checkpoint
 request renames in the cycle after a checkpoint is freed while all 16 were held.
 
-========================  =================================================================
-Test                      Case and checks
-========================  =================================================================
-``corner-meet``           Corner case 1. Thread A mispredicts on a held DIV behind a
-                          missed load, thread B traps on an FDIV, C and D run streams,
-                          with the releases swept over 40 rounds. In a cycle with A's
-                          flush, a commit of A and B's trap, the flush names the branch
-                          and target, A restarts after it, B's trap names the FDIV and B
-                          has committed exactly what precedes it. In every flush cycle
-                          of A or B and the next, no other thread loses a slot by the
-                          rule of ``mispredict_lost_slots``.
-``corner-ckpt-full``      Corner case 2. Every checkpoint is held (16 by one thread, then
-                          4 by each of four) at level 128. A thread with a branch at its
-                          queue head renames nothing, ``OCC_CKPT`` reads 16 and 4, and
-                          rename resumes after a correct resolution, a restore and a
-                          full flush.
-``corner-cap-lower``      Corner case 3. In 24 rounds ``FIXED_LEVEL`` of the thread is
-                          lowered from 40 to 24 at a swept cycle while it renames four
-                          checkpointed branches behind a held load. The level reaches
-                          ``o_level`` exactly three cycles after the write, the thread
-                          is never flushed, every group after the landing fits the caps
-                          of level 24 (checkpoint cap 3), and the thread renames within
-                          20 cycles of dropping below them. The test needs landings in
-                          an R1 cycle of the thread, below its holdings, and both.
-                          ``corner-cap-lower-t1`` to ``-t3`` run it on threads 1 to 3.
-``corner-replay-flush``   Corner case 4. Dependents of two missed loads wait in replay
-                          when their thread is flushed (mispredict or park) while
-                          another thread replays. Waiting dependents are killed, the
-                          other thread's replays commit, and 300 later loads use every
-                          shadow slot and carry every slot bit.
-``corner-park-release``   Corner case 5. Thread 0 fills its share behind a held missed
-                          load and is parked. It restarts at the load, other threads
-                          commit everything they held, thread 0 reads zero in every
-                          ``OCC_*``, and later alone reads ``OCC_INT`` 131 and
-                          ``OCC_FP`` 64, the whole free lists.
-``dr01-late-restore``     DR-01. A restore of thread A falls in cycles in which its
-                          older micro-ops commit and another thread takes a freed entry.
-``dr05-trap-park``        DR-05. A trap flush falls in the cycle after ``i_park`` rose,
-                          and the park flush follows with ``redirect`` clear. Parks of
-                          idle threads carry ``redirect`` clear. ``dr05-trap-park-t1``
-                          to ``-t3`` run it on threads 1 to 3.
-``dr13-park-commit``      DR-13. A park flush in a cycle with commits of the thread names
-                          the micro-op after the last one committed.
-``r2-2-park-queue``       R2-2. A park while the thread holds micro-ops only in its
-                          rename queue carries ``redirect`` and the fetch tag of a
-                          micro-op that never reached R1, and no micro-op of the thread
-                          enters R1 after ``i_park`` was high.
-``r2-4-div-bound``        R2-4. Each DIV and FDIV beside MUL and FPU streams reports at
-                          most 80 cycles after its R1 cycle, and P2 and P5 issue in at
-                          least 95% of the cycles.
-``branch4-1t``            4,000 checkpointed branches of one thread in aligned groups of
-                          four, half with a mispredict on a random slot, at least 20
-                          mispredicts per slot.
-``caps-thread-bounds``    Per-thread levels moved onto HIGH and LOW, see
-                          :doc:`verification_caps`.
-========================  =================================================================
+=======================  ==============================================================================================
+Test                     Case and checks
+=======================  ==============================================================================================
+``corner-meet``          Corner case 1. Thread A mispredicts on a held DIV behind a missed load, thread B traps on an
+                         FDIV, C and D run streams, with the releases swept over 40 rounds. In a cycle with A's flush,
+                         a commit of A and B's trap, the flush names the branch and target, A restarts after it, B's
+                         trap names the FDIV and B has committed exactly what precedes it. No other thread loses a slot
+                         (rule of ``mispredict_lost_slots``) in the flush cycles of A or B and the next.
+``corner-ckpt-full``     Corner case 2. Every checkpoint is held (16 by one thread, then 4 by each of four) at level
+                         128. A thread with a branch at its queue head renames nothing, ``OCC_CKPT`` reads 16 and 4,
+                         and rename resumes after a correct resolution, a restore and a full flush.
+``corner-cap-lower``     Corner case 3. In 24 rounds ``FIXED_LEVEL`` of the thread is lowered from 40 to 24 at a swept
+                         cycle while it renames four checkpointed branches behind a held load. The level reaches
+                         ``o_level`` exactly three cycles after the write, the thread is never flushed, every later
+                         group fits the caps of level 24 (checkpoint cap 3), and the thread renames within 20 cycles of
+                         dropping below them. Landings in an R1 cycle of the thread, below its holdings, and both are
+                         required. ``corner-cap-lower-t1`` to ``-t3`` run it on threads 1 to 3.
+``corner-replay-flush``  Corner case 4. Dependents of two missed loads wait in replay when their thread is flushed
+                         (mispredict or park) while another thread replays. Waiting dependents are killed, the other
+                         thread's replays commit, and 300 later loads use every shadow slot and carry every slot bit.
+``corner-park-release``  Corner case 5. Thread 0 fills its share behind a held missed load and is parked. It restarts
+                         at the load, other threads commit everything they held, thread 0 reads zero in every
+                         ``OCC_*``, and later alone reads ``OCC_INT`` 131 and ``OCC_FP`` 64, the whole free lists.
+``dr01-late-restore``    DR-01. A restore of thread A falls in cycles in which its older micro-ops commit and another
+                         thread takes a freed entry.
+``dr05-trap-park``       DR-05. A trap flush falls in the cycle after ``i_park`` rose, and the park flush follows with
+                         ``redirect`` clear, as do parks of idle threads. ``dr05-trap-park-t1`` to ``-t3`` run it on
+                         threads 1 to 3.
+``dr13-park-commit``     DR-13. A park flush in a cycle with commits of the thread names the micro-op after the last
+                         one committed.
+``r2-2-park-queue``      R2-2. A park while the thread holds micro-ops only in its rename queue carries ``redirect``
+                         and the fetch tag of a micro-op that never reached R1, and no micro-op of the thread enters R1
+                         after ``i_park`` was high.
+``r2-4-div-bound``       R2-4. Each DIV and FDIV beside MUL and FPU streams reports at most 80 cycles after its R1
+                         cycle, and P2 and P5 issue in at least 95% of the cycles.
+``branch4-1t``           4,000 checkpointed branches of one thread in aligned groups of four, half with a mispredict on
+                         a random slot, at least 20 mispredicts per slot.
+``caps-thread-bounds``   Per-thread levels moved onto HIGH and LOW, see :doc:`verification_caps`.
+=======================  ==============================================================================================
 
 Measurements
 ------------
@@ -540,56 +505,52 @@ Soak on the present RTL  seeds 1001 to 1008 pass (8,002,419 cycles), the   ``soa
 The soak of commits 8a5dd54 and 665b9e4 ran without the cap model in every run,
 the isolation check and the bound assertions of ``dv/sva``.
 
-========================================  ==================================================
+========================================  ======================================================================
 Directed case                             Reached on seed 1
-========================================  ==================================================
+========================================  ======================================================================
 ``corner-meet``                           the three events met in 3 cycles over 40 rounds
-``corner-ckpt-full``                      resumed after 4 resolutions, 1 restore and 1 full
-                                          flush
-``corner-cap-lower``, ``-t1`` to ``-t3``  of 24 landings, 8 (9 on thread 2) in an R1 cycle,
-                                          21 below the holdings, 6 (7) both (commit 9ed91b0)
-``corner-replay-flush``                   15 waiting dependents killed by 6 flushes, 19
-                                          replays of B in flight at them
+``corner-ckpt-full``                      resumed after 4 resolutions, 1 restore and 1 full flush
+``corner-cap-lower``, ``-t1`` to ``-t3``  of 24 landings, 8 (9 on thread 2) in an R1 cycle, 21 below the
+                                          holdings, 6 (7) both (commit 9ed91b0)
+``corner-replay-flush``                   15 waiting dependents killed by 6 flushes, 19 replays of B in flight
+                                          at them
 ``dr05-trap-park-t1`` to ``-t3``          3 trap and park meetings and 3 idle parks each
 ``caps-thread-bounds``                    every thread on each bound twice in 4,227 cycles
-========================================  ==================================================
+========================================  ======================================================================
 
 Each requirement below is also shown to fail on a copy of the harness, outside
 the repository, with its expectation broken, on the run given.
 
-========================================  ==================================  ==================================
-Requirement                               Check or test                       Broken expectation and result
-========================================  ==================================  ==================================
-Every register free, mapped or in flight  register ownership every cycle,     every live destination counted
-                                          and the bounded proof of ``make     twice, ``smoke`` 1 fails in cycle
-                                          formal``                            2
-No thread exceeds its cap                 caps and cap level every cycle,     caps at three quarters, ``caps`` 1
-                                          ``caps-trace``, ``caps-hold``,      fails, and a miss hold one cycle
-                                          ``caps-uncapped``, ``caps-low``     off, small ``stress`` 1 fails
-An event on one thread changes no other   isolation after every flush,        ``OCC_ROB`` one higher after
-                                          source tags, order and values at    another thread's flush, ``stress``
-                                          every issue and commit              1 fails in cycle 16
-Every issued micro-op completes once      completion count every cycle        cancelled issues not counted,
-                                                                              ``stress`` 1 fails
-Every poison bit names a live slot        ``a_poison_live`` and               not tried
-                                          ``a_lookup_poison_live`` in every
-                                          run, slot announcement checks
-Corner cases 1 to 5                       ``corner-meet``,                    a wrong restart, cause, slot,
-                                          ``corner-ckpt-full``,               ``OCC_CKPT`` or shadow slot each
-                                          ``corner-cap-lower``,               fails, cases 3 and 5 not tried
-                                          ``corner-replay-flush``,
+========================================  ======================================  ======================================
+Requirement                               Check or test                           Broken expectation and result
+========================================  ======================================  ======================================
+Every register free, mapped or in flight  register ownership every cycle, and     every live destination counted twice,
+                                          the bounded proof of ``make formal``    ``smoke`` 1 fails in cycle 2
+No thread exceeds its cap                 caps and cap level every cycle,         caps at three quarters, ``caps`` 1
+                                          ``caps-trace``, ``caps-hold``,          fails, and a miss hold one cycle off,
+                                          ``caps-uncapped``, ``caps-low``         small ``stress`` 1 fails
+An event on one thread changes no other   isolation after every flush, source     ``OCC_ROB`` one higher after another
+                                          tags, order and values at every issue   thread's flush, ``stress`` 1 fails in
+                                          and commit                              cycle 16
+Every issued micro-op completes once      completion count every cycle            cancelled issues not counted,
+                                                                                  ``stress`` 1 fails
+Every poison bit names a live slot        ``a_poison_live`` and                   not tried
+                                          ``a_lookup_poison_live`` in every run,
+                                          slot announcement checks
+Corner cases 1 to 5                       ``corner-meet``, ``corner-ckpt-full``,  a wrong restart, cause, slot,
+                                          ``corner-cap-lower``,                   ``OCC_CKPT`` or shadow slot each
+                                          ``corner-replay-flush``,                fails, cases 3 and 5 not tried
                                           ``corner-park-release``
-Stall counters and split                  stall cause every cycle,            a stall two short makes ``smoke``
-                                          ``STALL_*`` reads                   1 fail, a swapped split ``caps`` 1
-Fetch gate                                every cycle of every run            a failed cap check ignored,
-                                                                              ``stress`` 1 fails
-Cap levels and miss hold                  ``caps-trace``,                     STEP one larger, ``caps-trace`` 1
-                                          ``caps-thread-bounds``,             fails in epoch 2
-                                          ``caps-hold``
-Four renames per cycle, no lost slots     ``measure-1t``,                     full groups counted as lost,
-                                          ``measure-mispredict``,             ``measure-mispredict`` 1 gives 983
+Stall counters and split                  stall cause every cycle, ``STALL_*``    a stall two short makes ``smoke`` 1
+                                          reads                                   fail, a swapped split ``caps`` 1
+Fetch gate                                every cycle of every run                a failed cap check ignored, ``stress``
+                                                                                  1 fails
+Cap levels and miss hold                  ``caps-trace``,                         STEP one larger, ``caps-trace`` 1
+                                          ``caps-thread-bounds``, ``caps-hold``   fails in epoch 2
+Four renames per cycle, no lost slots     ``measure-1t``,                         full groups counted as lost,
+                                          ``measure-mispredict``,                 ``measure-mispredict`` 1 gives 983
                                           ``measure-mispredict-2t``
-========================================  ==================================  ==================================
+========================================  ======================================  ======================================
 
 Readings of the specification
 -----------------------------
