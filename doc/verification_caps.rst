@@ -2,179 +2,156 @@ Cap controller and register block verification
 ==============================================
 
 ``gw_capctl`` and ``gw_csr`` have unit testbenches in ``dv/caps``, and the cap
-controller is also run at the top level. The unit testbenches are
-SystemVerilog, built with ``verilator --binary --timing --assert`` from random
-initial state, so the assertions of both units run in every test. Expected
-values come from a reference model written from :doc:`interface` and
-:doc:`units/gw_capctl`.
-
-======================  ============================================================
-File                    Content
-======================  ============================================================
-``gw_caps_ref_pkg.sv``  model of the three cap modes and the cap derivation, random
-                        generator
-``gw_capctl_tb.sv``     ``gw_capctl`` testbench, directed and random
-``gw_csr_tb.sv``        ``gw_csr`` testbench with an APB4 master and a register
-                        model
-``gw_csr_wrap.cc``      C++ harness that counts ``COMMITTED`` across its 32-bit wrap
-``gw_regs_test.cc``     checks ``sw/include/gw_regs.h`` against the register tables
-``rules.mk``            ``test-capctl``, ``test-csr`` and ``test-csr-wrap``
-======================  ============================================================
+controller is also run at the top level. The unit testbenches are SystemVerilog,
+built with ``verilator --binary --timing --assert`` from random initial state,
+so the assertions of both units run in every test. Expected values come from the
+reference model ``gw_caps_ref_pkg.sv`` (the three cap modes, the cap derivation
+and a random generator), written from :doc:`interface` and
+:doc:`units/gw_capctl`. ``gw_capctl_tb.sv`` tests the cap controller and
+``gw_csr_tb.sv`` the register block with an APB4 master and a register model.
+``gw_csr_wrap.cc`` is a C++ harness that counts ``COMMITTED`` across its 32-bit
+wrap, and ``gw_regs_test.cc`` checks ``sw/include/gw_regs.h`` against the
+register tables. ``rules.mk`` gives ``test-capctl``, ``test-csr`` and
+``test-csr-wrap``.
 
 Cap controller testbench
 ------------------------
 
 The testbench drives ``i_cfg``, ``i_commit`` and ``i_park_active`` and compares
 ``o_level``, ``o_cap`` and ``o_miss_cap`` with the model in every cycle. The
-model registers its outputs from the level in force and the configuration of
-the previous cycle. Commits are placed in random slots, because only their
-number counts. Epochs of 8 to 64 cycles are used, so a run covers tens of
-thousands of epochs. During reset the testbench presents the reset values of
-``MODE`` and ``LEVEL_INIT``, as ``gw_top`` does. Directed tests set the commits
-of each epoch exactly, and their levels, worked out by hand from
-:doc:`units/gw_capctl`, are checked against both the unit and the model. After
-a mismatch in a random test the model state of the two cycles before it is
-printed and both sides are reset, so each divergence is counted once.
+model registers its outputs from the level in force and the configuration of the
+previous cycle. Commits are placed in random slots, because only their number
+counts. Epochs of 8 to 64 cycles are used, so a run covers tens of thousands of
+epochs. During reset the testbench presents the reset values of ``MODE`` and
+``LEVEL_INIT``, as ``gw_top`` does. Directed tests set the commits of each epoch
+exactly, and their levels, worked out by hand from :doc:`units/gw_capctl`, are
+checked against both the unit and the model. After a mismatch in a random test
+the model state of the two cycles before it is printed and both sides are reset,
+so each divergence is counted once.
 
-=========================  ==============================================================
-Test                       Cases
-=========================  ==============================================================
-structure sizes            ``RES_SIZE`` of ``gw_pkg`` against :doc:`design` and
-                           :doc:`interface`
-reset                      levels in the first cycle after reset, reset in mid-epoch
-                           during a trial
-fixed mode and caps        levels 0 to 511 against ratios 0, 8, 255, default and random,
-                           the floor of 1 below level 8, saturation at every size, miss
-                           caps, one-cycle delay of a ``FIXED_LEVEL`` write
-global bounce              steps to HIGH and LOW, steps past a bound, LOW equal to HIGH,
-                           sums that would wrap in 9 bits
-threshold                  a total equal to the stored total plus THRESHOLD and one more,
-                           THRESHOLD 0 and all ones
-grace                      GRACE epochs held whatever the count, then a first epoch,
-                           GRACE 0
-DR-15                      a level at HIGH that went into grace and then improved steps
-                           down, in both adaptive modes
-per-thread rules           reference and trial epochs, the joint phase first, kept and
-                           refused trials in both directions, the guard on every thread
-                           including the one on trial, SLACK, the thread phase and its
-                           return to the joint phase
-forced trials              trials at LOW and HIGH turned, a repeat of a refused forced
-                           trial skipped
-kept up to the bounds      joint and thread trials kept until a bound
-window and guard           commits before and after SETTLE, SETTLE below 3 and at EPOCH or
-                           more, guard refusals at SHIFT 0 to 31 with and without SLACK
-parked threads             threads parked at the choice, void trials on a park change in
-                           the reference or trial epoch, one thread unparked
-THRESHOLD above counts     every trial refused, phases and grace going on
-per-thread timing          trial levels in force from cycle 3 of the epoch, caps one
-                           cycle later
-per-thread mode change     state cleared by a change to global mode and back
-invalid settings           LOW above HIGH, STEP 0 inside and outside the bounds,
-                           LEVEL_INIT 0, 2, 200 and 511, MODE 3, EPOCH 0 with a mode
-                           write
-mode and EPOCH changes     mode writes in mid-epoch, a trial dropped by a mode change,
-                           EPOCH 0 dropping an evaluation in flight, EPOCH lowered below
-                           the counter
-random inside bounds       four runs of 50,000 cycles per seed with random commit rates,
-                           parks, resets and register writes inside fixed LOW and HIGH
-random                     the same with LOW, HIGH and LEVEL_INIT written at random
-=========================  ==============================================================
+======================  ============================================================================================
+Test                    Cases
+======================  ============================================================================================
+structure sizes         ``RES_SIZE`` of ``gw_pkg`` against :doc:`design` and :doc:`interface`
+reset                   levels in the first cycle after reset, reset in mid-epoch during a trial
+fixed mode and caps     levels 0 to 511 against ratios 0, 8, 255, default and random, the floor of 1 below level 8,
+                        saturation at every size, miss caps, one-cycle delay of a ``FIXED_LEVEL`` write
+global bounce           steps to HIGH and LOW, steps past a bound, LOW equal to HIGH, sums that would wrap in 9 bits
+threshold               a total equal to the stored total plus THRESHOLD and one more, THRESHOLD 0 and all ones
+grace                   GRACE epochs held whatever the count, then a first epoch, GRACE 0
+DR-15                   a level at HIGH that went into grace and then improved steps down, in both adaptive modes
+per-thread rules        reference and trial epochs, the joint phase first, kept and refused trials in both
+                        directions, the guard on every thread including the one on trial, SLACK, the thread phase
+                        and its return to the joint phase
+forced trials           trials at LOW and HIGH turned, a repeat of a refused forced trial skipped
+kept up to the bounds   joint and thread trials kept until a bound
+window and guard        commits before and after SETTLE, SETTLE below 3 and at EPOCH or more, guard refusals at
+                        SHIFT 0 to 31 with and without SLACK
+parked threads          threads parked at the choice, void trials on a park change in the reference or trial epoch,
+                        one thread unparked
+THRESHOLD above counts  every trial refused, phases and grace going on
+per-thread timing       trial levels in force from cycle 3 of the epoch, caps one cycle later
+per-thread mode change  state cleared by a change to global mode and back
+invalid settings        LOW above HIGH, STEP 0 inside and outside the bounds, LEVEL_INIT 0, 2, 200 and 511, MODE 3,
+                        EPOCH 0 with a mode write
+mode and EPOCH changes  mode writes in mid-epoch, a trial dropped by a mode change, EPOCH 0 dropping an evaluation
+                        in flight, EPOCH lowered below the counter
+random inside bounds    four runs of 50,000 cycles per seed with random commit rates, parks, resets and register
+                        writes inside fixed LOW and HIGH
+random                  the same with LOW, HIGH and LEVEL_INIT written at random
+======================  ============================================================================================
 
-Each random test fails unless the model reached every outcome at least once:
-kept and refused trials in both directions, forced trials, joint trials kept,
+Each random test fails unless the model reached every outcome at least once
+(kept and refused trials in both directions, forced trials, joint trials kept,
 graces, turns passed in grace, both phase changes, references without a trial,
-restarts, global steps and graces, and void trials. Guard refusals and
+restarts, global steps and graces, and void trials). Guard refusals and
 evaluations dropped by EPOCH 0 are too rare on some seeds of the two-thread
-build, so the directed cases require them.
-
-The small build has two threads, so its per-thread mode has three candidates.
-The per-thread tests with levels worked out by hand are for four threads, and
-in the small build they compare the unit with the model only.
+build, so the directed cases require them. The small build has two threads, so
+its per-thread mode has three candidates. The per-thread tests with levels
+worked out by hand are for four threads, and in the small build they compare the
+unit with the model only.
 
 Register block testbench
 ------------------------
 
-The APB4 master drives a setup and an access phase for every transfer, with
-idle gaps of zero to four cycles, and random address, data, strobes and
-``i_pprot`` while ``i_psel`` is low. ``o_prdata``, ``o_pready`` and
-``o_pslverr`` are checked in the access phase, and ``o_cfg`` against the
-register model in every cycle. ``i_commit`` and ``i_stall`` carry random
-traffic, with at most one stall cause per thread per cycle.
+The APB4 master drives a setup and an access phase for every transfer, with idle
+gaps of zero to four cycles, and random address, data, strobes and ``i_pprot``
+while ``i_psel`` is low. ``o_prdata``, ``o_pready`` and ``o_pslverr`` are
+checked in the access phase, and ``o_cfg`` against the register model in every
+cycle. ``i_commit`` and ``i_stall`` carry random traffic, with at most one stall
+cause per thread per cycle. The register block is tested in the full build only,
+because the specification gives its map for four threads.
 
-======================  ================================================================
+======================  ============================================================================================
 Test                    Cases
-======================  ================================================================
-reset values            every register after a reset under traffic, ``o_cfg`` against
-                        ``CFG_RESET``
-access types            all ones, zeros and random data to every configuration and
-                        status address, read back
+======================  ============================================================================================
+reset values            every register after a reset under traffic, ``o_cfg`` against ``CFG_RESET``
+access types            all ones, zeros and random data to every configuration and status address, read back
 byte strobes            all 16 PSTRB patterns on every configuration register
-unmapped and unaligned  gaps, addresses past the last thread, unaligned and 200 random
-                        addresses
+unmapped and unaligned  gaps, addresses past the last thread, unaligned and 200 random addresses
 o_cfg fields            400 random writes to the configuration page
-status registers        LEVEL and the seven occupancies of every thread while the inputs
-                        change
-counters                3,000 random reads and clears under traffic, a clear in a cycle
-                        in which the counter counts
-reset in traffic        40 resets in the setup or access phase of a write, an access in
-                        the first cycle after each
-random traffic          20,000 transfers with random strobes, gaps, back-to-back
-                        transfers and resets
-counter wrap            ``COMMITTED`` counted at four a cycle for 2^30 cycles and read
-                        across the wrap (``test-csr-wrap``)
-======================  ================================================================
+status registers        LEVEL and the seven occupancies of every thread while the inputs change
+counters                3,000 random reads and clears under traffic, a clear in a cycle in which the counter counts
+reset in traffic        40 resets in the setup or access phase of a write, an access in the first cycle after each
+random traffic          20,000 transfers with random strobes, gaps, back-to-back transfers and resets
+counter wrap            ``COMMITTED`` counted at four a cycle for 2^30 cycles and read across the wrap
+                        (``test-csr-wrap``)
+======================  ============================================================================================
+
+The wrap of the stall counters is not run, because 2^32 cycles take over an
+hour. ``+wrap=N`` on the register block testbench counts every counter for N
+cycles and was run for 20 million.
 
 Top level
 ---------
 
 The top-level cap runs use the harness of :doc:`verification_top` with the
-monitor of ``dv/harness/tb_caps.cc``. The monitor programs the registers
-through APB, counts micro-ops on the commit port and keeps its own climber of
-both adaptive modes, written from :doc:`units/gw_capctl`. It takes no value
-from inside the engine except ``r1_slot``. In the middle of every epoch it
-reads ``LEVEL`` of every thread and compares it with the model.
+monitor of ``dv/harness/tb_caps.cc``. The monitor programs the registers through
+APB, counts micro-ops on the commit port and keeps its own climber of both
+adaptive modes, written from :doc:`units/gw_capctl`. It takes no value from
+inside the engine except ``r1_slot``. In the middle of every epoch it reads
+``LEVEL`` of every thread and compares it with the model.
 
 For every allocated group the monitor checks that each thread's integer and FP
-registers, reorder buffer, load queue and store queue entries, counted after
-the commits and kills of the cycle, plus the demand of its share, stay within
-the cap in force. The miss hold is estimated from the ports. A thread is
-surely held once its head has waited on a miss for ``MISS_DELAY`` plus four
-cycles, and for ``MISS_HOLD`` minus four cycles after. It is surely not held
-when no wait came within four cycles of ``MISS_DELAY`` in the last
-``MISS_HOLD`` plus four cycles. In other cycles, and for four cycles after an
-epoch end or a register write, no cap is checked for the thread. The exact
-check of every cycle is the caps invariant of :doc:`verification_top`.
+registers, reorder buffer, load queue and store queue entries, counted after the
+commits and kills of the cycle, plus the demand of its share, stay within the
+cap in force. The miss hold is estimated from the ports. A thread is surely held
+once its head has waited on a miss for ``MISS_DELAY`` plus four cycles, and for
+``MISS_HOLD`` minus four cycles after. It is surely not held when no wait came
+within four cycles of ``MISS_DELAY`` in the last ``MISS_HOLD`` plus four cycles.
+In other cycles, and for four cycles after an epoch end or a register write, no
+cap is checked for the thread. The exact check of every cycle is the caps
+invariant of :doc:`verification_top`.
 
-======================  ====================================================  ==================================
-Test                    Setting                                               Passes when
-======================  ====================================================  ==================================
-``caps-trace``          thread 0 a chain of 300-cycle misses, threads 1 and   every ``LEVEL`` read agrees with
-                        2 FP, thread 3 on eight registers, LOW 16, HIGH 64,   the model, trials were kept and
-                        STEP 12, LEVEL_INIT 28, EPOCH 1,000, SETTLE 250,      refused in both directions, the
-                        THRESHOLD 0, GUARD 3, GRACE 2, global mode in epoch   guard refused a trial, a lowered
-                        0, per-thread mode in epoch 20, global mode in        thread still drained at SETTLE,
-                        epoch 62, 72 epochs                                   the global level turned at both
-                                                                              bounds and went into grace
-``caps-hold``           fixed level 64, EPOCH 512, reset miss settings,       thread 0 allocated past the miss
-                        thread 0 with a 300-cycle miss every 256 micro-ops,   caps before MISS_DELAY and never
-                        40,000 cycles                                         while surely held
-``caps-uncapped``       fixed level 16, EPOCH 512, threads 1 to 3 on          thread 0 allocated past its own
-                        300-cycle miss chains, 30,000 cycles                  caps while every other thread was
-                                                                              surely held
-``caps-floor``          fixed levels 0, 3, 7 and 40, groups of one micro-op   every thread commits at least 100
-                        below level 8, 20,000 cycles                          micro-ops within its caps
-``caps-park``           per-thread mode, EPOCH 512, SETTLE 64, THRESHOLD 0,   at least one trial was void on a
-                        GRACE 1, a park every 6,000 cycles, 40,000 cycles     park change
-``caps-thread-bounds``  per-thread mode, LOW 32, HIGH 48, GRACE 0, EPOCH      every thread's level in force
-                        256, THRESHOLD 2^20, 16 epochs                        reached HIGH and LOW, with the
-                                                                              level checked every cycle
-``isolation-*``         the four isolation variants below at reset settings   every neighbor at least 0.85
-======================  ====================================================  ==================================
+======================  ==================================================  ==============================================
+Test                    Setting                                             Passes when
+======================  ==================================================  ==============================================
+``caps-trace``          thread 0 a chain of 300-cycle misses, threads 1     every ``LEVEL`` read agrees with the model,
+                        and 2 FP, thread 3 on eight registers, LOW 16,      trials were kept and refused in both
+                        HIGH 64, STEP 12, LEVEL_INIT 28, EPOCH 1,000,       directions, the guard refused a trial, a
+                        SETTLE 250, THRESHOLD 0, GUARD 3, GRACE 2, global   lowered thread still drained at SETTLE, the
+                        mode in epoch 0, per-thread mode in epoch 20,       global level turned at both bounds and went
+                        global mode in epoch 62, 72 epochs                  into grace
+``caps-hold``           fixed level 64, EPOCH 512, reset miss settings,     thread 0 allocated past the miss caps before
+                        thread 0 with a 300-cycle miss every 256            MISS_DELAY and never while surely held
+                        micro-ops, 40,000 cycles
+``caps-uncapped``       fixed level 16, EPOCH 512, threads 1 to 3 on        thread 0 allocated past its own caps while
+                        300-cycle miss chains, 30,000 cycles                every other thread was surely held
+``caps-floor``          fixed levels 0, 3, 7 and 40, groups of one          every thread commits at least 100 micro-ops
+                        micro-op below level 8, 20,000 cycles               within its caps
+``caps-park``           per-thread mode, EPOCH 512, SETTLE 64, THRESHOLD    at least one trial was void on a park change
+                        0, GRACE 1, a park every 6,000 cycles, 40,000
+                        cycles
+``caps-thread-bounds``  per-thread mode, LOW 32, HIGH 48, GRACE 0, EPOCH    every thread's level in force reached HIGH and
+                        256, THRESHOLD 2^20, 16 epochs                      LOW, with the level checked every cycle
+``isolation-*``         the four isolation variants below at reset          every neighbor at least 0.85
+                        settings
+======================  ==================================================  ==============================================
 
 ``make test-top-caps`` runs these on seed 1 and is part of ``make test``. A
-failing run listed in ``dv/caps/known_failing.txt`` or a missed isolation
-target in ``dv/harness/known_missed.txt`` is reported as a known issue, and
-neither list has an entry of this target.
+failing run listed in ``dv/caps/known_failing.txt`` or a missed isolation target
+in ``dv/harness/known_missed.txt`` is reported as a known issue, and neither
+list has an entry of this target.
 
 Mixes
 ~~~~~
@@ -182,172 +159,136 @@ Mixes
 The ten mixes of ``dv/tests/cases/caps_mixes.txt`` set per thread the class
 weights, the share and fill time of missing loads, dependent load chains, the
 register window and decode backpressure. Other threads run the integer mix of
-the rename measurements, and no mix has exceptions. At the reset ratios the
-caps of four threads at level 32 add up to the size of every pool, so a thread
-that holds its caps while it waits takes room from the others above level 32.
-Divide threads queue in the one divider, which a low level keeps short.
-Memory-bound threads beside idle ones gain from high levels. Fills of 40
-cycles stay below the reset ``MISS_DELAY`` of 48.
+the rename measurements, and no mix has exceptions. At the reset ratios the caps
+of four threads at level 32 add up to the size of every pool, so a thread that
+holds its caps while it waits takes room from the others above level 32. Divide
+threads queue in the one divider, which a low level keeps short. Memory-bound
+threads beside idle ones gain from high levels. Fills of 40 cycles stay below
+the reset ``MISS_DELAY`` of 48.
 
-================  ==================================================================
+================  ==========================================================================================
 Mix               Threads
-================  ==================================================================
-``l2_chains``     three dependent chains of loads filled after 40 cycles, one
-                  integer thread
+================  ==========================================================================================
+``l2_chains``     three dependent chains of loads filled after 40 cycles, one integer thread
 ``chain_serial``  two 40-cycle load chains, two integer threads on x0 to x2
-``div_hogs``      three threads with 25% DIV and 10% FDIV on x0 to x6, one integer
-                  thread
-``div_queue``     three threads with 30% DIV and 5% FDIV, one integer thread with 3%
-                  DIV
+``div_hogs``      three threads with 25% DIV and 10% FDIV on x0 to x6, one integer thread
+``div_queue``     three threads with 30% DIV and 5% FDIV, one integer thread with 3% DIV
 ``div_pair``      two threads as in ``div_queue``, two integer threads with 3% DIV
 ``fdiv_queue``    three FP threads with 25% FDIV, one integer thread with 3% FDIV
-``l2_alone``      one loop with 40% loads, 80% of them filled after 40 cycles, three
-                  nearly idle threads
-``l2_pair``       two loops with 55% loads filled after 40 cycles, two nearly idle
-                  threads
+``l2_alone``      one loop with 40% loads, 80% of them filled after 40 cycles, three nearly idle threads
+``l2_pair``       two loops with 55% loads filled after 40 cycles, two nearly idle threads
 ``fp_alu_split``  two FP threads with 5% FDIV, two integer threads on x0 to x8
-``chain_mixed``   a 300-cycle miss chain, a 40-cycle load chain, an L2 loop and an
-                  integer thread
-================  ==================================================================
+``chain_mixed``   a 300-cycle miss chain, a 40-cycle load chain, an L2 loop and an integer thread
+================  ==========================================================================================
 
 Level sweep and adaptive settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make measure-caps-fixed`` runs ``dv/caps/measure_caps.py sweep`` outside CI
-on every mix in fixed mode at every level from LOW 8 to HIGH 128 in STEP 8, on
+``make measure-caps-fixed`` runs ``dv/caps/measure_caps.py sweep`` outside CI on
+every mix in fixed mode at every level from LOW 8 to HIGH 128 in STEP 8, on
 seeds 1 to 3, 480 runs in all with every harness check on. A fixed run spends
-epoch 0 of 1,024 cycles at LEVEL_INIT 40, because a ``MODE`` write takes
-effect at the end of an epoch, and lasts 12 epochs (12,288 cycles). The
-monitor prints every thread's commits in each 128-cycle block of the window.
-The first 1,024 cycles after the move to the fixed level are left out, so
-10,240 cycles (80 blocks) of every run are analysed. Epochs of any multiple of
-128 cycles are built from the blocks, so one set of runs gives the spread at
-every candidate EPOCH.
+epoch 0 of 1,024 cycles at LEVEL_INIT 40, because a ``MODE`` write takes effect
+at the end of an epoch, and lasts 12 epochs (12,288 cycles). The monitor prints
+every thread's commits in each 128-cycle block of the window. The first 1,024
+cycles after the move to the fixed level are left out, so 10,240 cycles (80
+blocks) of every run are analysed, and epochs of any multiple of 128 cycles are
+built from the blocks.
 
-``make measure-caps-spread`` computes from those logs, for every mix:
+``make measure-caps-spread`` computes from those logs, for every mix, the best
+level of each seed (highest commits per cycle) with its margin over the better
+neighbor and every thread's commits per cycle there, and the one-STEP change
+near the best, the mean of the change between adjacent levels within 2 STEP of
+the best, relative to the best. For every epoch length L, pooled over the runs
+within 2 STEP of the best level of each seed, it gives the standard deviation of
+the epoch total about its run mean and the RMS difference of adjacent epochs, as
+a whole and per thread. The adjacent-epoch difference is the quantity that
+per-thread mode decides on, because a trial epoch is judged against the
+reference epoch just before it (:doc:`units/gw_capctl`). A seed is used for a
+mix only when all 16 of its levels passed.
 
-* the best level of each seed (highest commits per cycle), its margin over the
-  better neighbor and every thread's commits per cycle there,
-* the one-STEP change near the best, the mean of the change between adjacent
-  levels within 2 STEP of the best, relative to the best,
-* for every epoch length L, pooled over the runs within 2 STEP of the best level
-  of each seed, the standard deviation of the epoch total about its run mean
-  and the RMS difference of adjacent epochs, as a whole and per thread.
+The reset values of EPOCH, SETTLE, THRESHOLD and GUARD (:doc:`interface`) are
+chosen from this spread, before any adaptive run.
 
-The adjacent-epoch difference is the quantity that per-thread mode decides on,
-because a trial epoch is judged against the reference epoch just before it
-(:doc:`units/gw_capctl`). A seed is used for a mix only when all 16 of its
-levels passed.
-
-The reset values of EPOCH, SETTLE, THRESHOLD and GUARD (:doc:`interface`) were
-chosen from this spread.
-
-=========  ==========  ===================================================================
-Register   Value       Reason
-=========  ==========  ===================================================================
-EPOCH      4,096       At 3,072 counted cycles the adjacent-epoch difference is 0.7% to
-                       4% of the total on the mixes whose best level stands clearly above
-                       its neighbors (``l2_chains``, ``chain_serial``, ``div_hogs``,
-                       ``chain_mixed``), where one STEP changes the total by 11% to 35%.
-                       At 1,024 cycles two standard deviations are 3% to 17%, as large as
-                       the 3% margin of the target or larger.
-SETTLE     1,024       After a one-STEP move the total settles within one 128-cycle block
-                       in most mixes. The slowest, ``chain_mixed`` raised to 48, stays
-                       about 35% low for 7 blocks (about 900 cycles), and the 40-cycle
-                       chain threads drain 12 reorder buffer entries in about 550 cycles.
-THRESHOLD  300         Above two standard deviations of the adjacent-epoch difference of
-                       the total (31 to 142 micro-ops RMS) on ``l2_chains``,
-                       ``chain_serial``, ``div_hogs``, ``fp_alu_split`` and
-                       ``fdiv_queue``, and below the change of 1,000 to 1,600 micro-ops of
-                       one STEP on the clear mixes. ``chain_mixed`` (357 RMS),
-                       ``l2_alone`` (185), ``l2_pair`` (315), ``div_queue`` (220) and
-                       ``div_pair`` (298) are noisier than that, so false accepts are
-                       expected there.
-GUARD      SHIFT 3,    2^-3 (12.5%) is the largest power-of-two fraction within the 15%
-           SLACK 256   that the isolation target lets a neighbor lose. SLACK is two
-                       standard deviations (264, rounded to 256) of the adjacent-epoch
-                       difference of the noisiest thread that commits fewer than 1,000
-                       micro-ops per window (``div_queue`` thread 3, 132 RMS of 393).
-                       Every thread of the ten mixes then has a floor at least two
-                       standard deviations below its reference except ``chain_mixed``
-                       thread 3 (673 RMS of 3,995), where a guard refusal on noise is
-                       possible.
-=========  ==========  ===================================================================
+=========  ==================  ==========================================================================================
+Register   Value               Reason
+=========  ==================  ==========================================================================================
+EPOCH      4,096               At 3,072 counted cycles the adjacent-epoch difference is 0.7% to 4% of the total on the
+                               mixes whose best level stands clearly above its neighbors (``l2_chains``,
+                               ``chain_serial``, ``div_hogs``, ``chain_mixed``), where one STEP changes the total by 11%
+                               to 35%. At 1,024 cycles two standard deviations are 3% to 17%, as large as the 3% margin
+                               of the target or larger.
+SETTLE     1,024               After a one-STEP move the total settles within one 128-cycle block in most mixes. The
+                               slowest, ``chain_mixed`` raised to 48, stays about 35% low for 7 blocks (about 900
+                               cycles), and the 40-cycle chain threads drain 12 reorder buffer entries in about 550
+                               cycles.
+THRESHOLD  300                 Above two standard deviations of the adjacent-epoch difference of the total (31 to 142
+                               micro-ops RMS) on ``l2_chains``, ``chain_serial``, ``div_hogs``, ``fp_alu_split`` and
+                               ``fdiv_queue``, and below the change of 1,000 to 1,600 micro-ops of one STEP on the clear
+                               mixes. ``chain_mixed`` (357 RMS), ``l2_alone`` (185), ``l2_pair`` (315), ``div_queue``
+                               (220) and ``div_pair`` (298) are noisier, so false accepts are expected there.
+GUARD      SHIFT 3, SLACK 256  2^-3 (12.5%) is the largest power-of-two fraction within the 15% that the isolation target
+                               lets a neighbor lose. SLACK is two standard deviations (264, rounded to 256) of the
+                               adjacent-epoch difference of the noisiest thread that commits fewer than 1,000 micro-ops
+                               per window (``div_queue`` thread 3, 132 RMS of 393). Every thread of the ten mixes then
+                               has a floor at least two standard deviations below its reference except ``chain_mixed``
+                               thread 3 (673 RMS of 3,995), where a guard refusal on noise is possible.
+=========  ==================  ==========================================================================================
 
 The noisy mixes stay at 3% to 22% at every measured length, because DIV, FDIV
 and miss bursts last hundreds of cycles. ``div_queue``, ``div_pair`` and
 ``fdiv_queue`` have their best level at LOW with a one-STEP change of 4% to 9%
-of all four threads together, which no practical EPOCH resolves.
-``l2_alone``, ``l2_pair`` and ``fp_alu_split`` are flat near the best (one
-STEP 0.1% to 2%), so any level near the best is within 3%.
+of all four threads together, which no practical EPOCH resolves. ``l2_alone``,
+``l2_pair`` and ``fp_alu_split`` are flat near the best (one STEP 0.1% to 2%),
+so any level near the best is within 3%.
 
 ``make measure-caps`` keeps the fixed logs of the same window, runs the missing
 ones, and then runs global and per-thread mode on seeds 1 to 3 with the reset
 values above for 320 epochs (1,310,720 cycles), counted from epoch 1. The fixed
 and adaptive runs differ in length, so the sweep compares commits per cycle.
 Per-thread mode is within 3% on a seed when it commits at least 0.97 times the
-best fixed rate of that seed, and the figure is the number of mixes within 3%
-on the worst seed. ``JOBS`` (5) runs go at a time at ``nice`` 10, and
-``CAPS_SWEEP_FLAGS="--reuse"`` keeps the logs of a sweep that was cut. The
-fixed runs are short, so the best of 16 levels is biased upward on the noisy
-mixes.
+best fixed rate of that seed, and the figure is the number of mixes within 3% on
+the worst seed. ``JOBS`` (5) runs go at a time at ``nice`` 10, and
+``CAPS_SWEEP_FLAGS="--reuse"`` keeps the logs of a sweep that was cut. The fixed
+runs are short, so the best of 16 levels is biased upward on the noisy mixes.
 
-``make measure-isolation`` runs ``measure_caps.py isolation`` on seeds 1 to 3
-in per-thread and in global mode with the same settings and a window of
-86,016 cycles (21 epochs), so that at least 20 epochs end in it. Thread 0 runs
-a chain of loads that miss for 300 cycles, and the same seed again with thread
-0 parked is the baseline. Each neighbor's commits over the window are divided
-by its baseline, and the lowest ratio over the seeds is reported. The variants
-are ``alu`` (integer neighbors, all loads hit), ``l2`` (every load filled
-after 40 cycles), ``fp`` (42% FPU, 14% loads) and ``two`` (thread 3 parked).
+``make measure-isolation`` runs ``measure_caps.py isolation`` on seeds 1 to 3 in
+per-thread and in global mode with the same settings and a window of 86,016
+cycles (21 epochs), so that at least 20 epochs end in it. Thread 0 runs a chain
+of loads that miss for 300 cycles, and the same seed again with thread 0 parked
+is the baseline. Each neighbor's commits over the window are divided by its
+baseline, and the lowest ratio over the seeds is reported. The variants are
+``alu`` (integer neighbors, all loads hit), ``l2`` (every load filled after 40
+cycles), ``fp`` (42% FPU, 14% loads) and ``two`` (thread 3 parked).
 
 Readings of the specification
 -----------------------------
 
-.. list-table::
-   :header-rows: 1
+====================================  ================================================================================
+Subject                               Reading taken
+====================================  ================================================================================
+a step from outside the bounds        limited to the bounds, keeping its direction
+a step up from HIGH                   lands on HIGH and turns down, leaving the level unchanged
+direction after a revert              the reverse of the trial's direction
+round-robin position                  thread 0 first after reset, kept over mode changes, moved only when a trial is
+                                      chosen
+the candidate just rejected           visited last, and passed over when every other candidate is
+candidates not reached by the search  not passed over, their grace kept
+threads moved by a joint trial        every thread unparked when the trial is chosen, including threads in grace or at
+                                      a bound
+turn of the joint direction           on acceptance, when the step of any moved thread came back reversed at a bound
+flags touched by a trial              only those of the candidate tried
+a second rejection with GRACE 0       clears the reversed flag and starts no grace
+a mode written back in an epoch       compared at the epoch end, no restart, and MODE 2 and 3 alike
+a mode write with EPOCH 0             in force from the cycle after the unit first sees it
+unaligned addresses                   unmapped, PSLVERR, read zero, nothing written
+a counter write                       clears the whole counter, tested with every strobe set
+LEVEL and occupancy reads             inputs held two cycles before an access
+stall causes                          at most one per thread and cycle
+====================================  ================================================================================
 
-   * - Subject
-     - Reading taken
-   * - a step from outside the bounds
-     - limited to the bounds, keeping its direction
-   * - a step up from HIGH
-     - lands on HIGH and turns down, leaving the level unchanged
-   * - direction after a revert
-     - the reverse of the trial's direction
-   * - round-robin position
-     - thread 0 first after reset, kept over mode changes, moved only when a
-       trial is chosen
-   * - the candidate just rejected
-     - visited last, and passed over when every other candidate is
-   * - candidates not reached by the search
-     - not passed over, their grace kept
-   * - threads moved by a joint trial
-     - every thread unparked when the trial is chosen, including threads in
-       grace or at a bound
-   * - turn of the joint direction
-     - on acceptance, when the step of any moved thread came back reversed at a
-       bound
-   * - flags touched by a trial
-     - only those of the candidate tried
-   * - a second rejection with GRACE 0
-     - clears the reversed flag and starts no grace
-   * - a mode written and written back in an epoch, MODE 2 and 3
-     - compared at the epoch end, no restart
-   * - a mode write with EPOCH 0
-     - in force from the cycle after the unit first sees it
-   * - unaligned addresses
-     - unmapped, PSLVERR, read zero, nothing written
-   * - a counter write
-     - clears the whole counter, tested with every strobe set
-   * - LEVEL and occupancy reads
-     - inputs held two cycles before an access
-   * - stall causes
-     - at most one per thread and cycle
-
-The specification does not say whether a running trial follows LOW, HIGH or
-STEP written during its epoch, or whether the epoch count survives EPOCH set to
-0 and back. The random tests write LOW, HIGH and STEP only while no trial runs.
+The specification does not say whether a running trial follows LOW, HIGH or STEP
+written during its epoch, or whether the epoch count survives EPOCH set to 0 and
+back. The random tests write LOW, HIGH and STEP only while no trial runs.
 
 Results
 -------
@@ -466,8 +407,3 @@ Mix               L 512          L 1,024        L 2,048        L 4,096
 With 10,240 analysed cycles per run, L 4,096 gives one adjacent pair per run
 (3 to 10 pairs per mix), so that column is uncertain. Longer epochs give no
 pair and were not measured.
-
-The wrap of the stall counters is not run, because 2^32 cycles take over an
-hour. ``+wrap=N`` on the register block testbench counts every counter for N
-cycles and was run for 20 million. The register block is tested in the full
-build only, because the specification gives its map for four threads.
