@@ -7,136 +7,156 @@ check, with its reason. None of them fails CI.
 Targets
 -------
 
-==================================  ============================  ========================================================================
-Item                                Make target                   Reason
-==================================  ============================  ========================================================================
-One-thread rate 3.999               ``make test-top-measure``     Missed as a whole-run figure over measure-1t, not at free resources.
-                                    (``rename_1t``), commit       Every lost slot falls in a cycle in which the scheduler or the 16
-                                    b1faceb                       checkpoints had no room for the waiting group
-                                                                  (``rename_1t_lost_with_room`` is 0), and ``rename_1t_free`` gives 4.000
-                                                                  on each of seeds 1 to 3.
-Loads wait for older stores                                       Performance limitation until memory-dependence prediction. One store
-                                                                  that waits on its operands holds every younger load of its thread and
-                                                                  their dependents in the scheduler, which fills it in rare bursts of
-                                                                  measure-1t.
-Saturated one-thread rates          ``make                        3.967 and 3.998, missed with P0 and P1 (or P0 to P2) saturated.
-                                    measure-rate-saturated``      Checkpoints are held by branches waiting for a port, and a checkpoint
-                                                                  freed in cycle c can be taken only in c+1 (:doc:`interface`).
-Adaptive cap targets                ``make measure-caps``,        Per-thread mode within 3% and isolation with the controller acting are
-                                    ``make measure-isolation``    not yet measured on the present per-thread rules. The last measured
-                                                                  figures are of the earlier rules on commit 7b66bc8, with EPOCH 512 and
-                                                                  THRESHOLD 5: 5 of 10 mixes within 3% on the worst seed (missed), and a
-                                                                  lowest neighbor ratio of 0.804 in the ``fp`` variant of per-thread mode
-                                                                  (missed).
-Fixed-level sweep                   ``make measure-caps-fixed``   Incomplete. It was stopped after 258 of 480 runs on commit 66531a4, and
-                                                                  seed 3 was not run, so the reset values of EPOCH, SETTLE, THRESHOLD and
-                                                                  GUARD rest on seeds 1 and 2 for six mixes and on seed 1 alone for
-                                                                  ``l2_pair``, ``fp_alu_split``, ``chain_mixed`` and ``fdiv_queue``.
-Noisy cap mixes                     ``make measure-caps``         At every measured epoch length the adjacent-epoch difference of
-                                                                  ``div_queue``, ``div_pair`` and ``fdiv_queue`` exceeds the one-STEP
-                                                                  change of their total, and THRESHOLD 300 lies within the noise of
-                                                                  ``chain_mixed``, ``l2_alone``, ``l2_pair``, ``div_queue`` and
-                                                                  ``div_pair``, so false accepts are expected there.
-Guard of per-thread trials                                        Weakness. Each accepted trial can lower a guarded thread to its floor
-                                                                  below its reference, and the accepted epoch becomes the next reference,
-                                                                  so losses can compound over successive trials, each one bounded.
-Cap mixes                                                         Weakness. No mix has its best level reliably at HIGH.
-Three cover points unhit            ``make coverage``             ``caps-thread-bounds`` refuses every trial while
-                                                                  ``c_dr15_thread_at_high`` and ``_low`` read the accepted level, and the
-                                                                  global level of ``caps-trace`` turns only at HIGH
-                                                                  (``c_dr15_global_at_low``).
-==================================  ============================  ========================================================================
+==================================  ========================  ============================================================
+Item                                Make target               Reason
+==================================  ========================  ============================================================
+One-thread rate 3.999               ``make                    Missed as a whole-run figure over measure-1t, not at free
+                                    test-top-measure``        resources. Every lost slot falls in a cycle in which the
+                                    (``rename_1t``), commit   scheduler or the 16 checkpoints had no room for the waiting
+                                    b1faceb                   group (``rename_1t_lost_with_room`` is 0), and
+                                                              ``rename_1t_free`` gives 4.000 on each of seeds 1 to 3.
+Loads wait for older stores                                   Performance limitation until memory-dependence prediction.
+                                                              One store that waits on its operands holds every younger
+                                                              load of its thread and their dependents in the scheduler,
+                                                              which fills it in rare bursts of measure-1t.
+Saturated one-thread rates          ``make                    3.967 and 3.998, missed with P0 and P1 (or P0 to P2)
+                                    measure-rate-saturated``  saturated. Checkpoints are held by branches waiting for a
+                                                              port, and a checkpoint freed in cycle c can be taken only in
+                                                              c+1 (:doc:`interface`).
+Adaptive cap targets                ``make measure-caps``,    Per-thread mode within 3% and isolation with the controller
+                                    ``make                    acting are not yet measured on the present per-thread rules.
+                                    measure-isolation``       The last measured figures are of the earlier rules on commit
+                                                              7b66bc8, with EPOCH 512 and THRESHOLD 5: 5 of 10 mixes
+                                                              within 3% on the worst seed (missed), and a lowest neighbor
+                                                              ratio of 0.804 in the ``fp`` variant of per-thread mode
+                                                              (missed).
+Fixed-level sweep                   ``make                    Incomplete. It was stopped after 258 of 480 runs on commit
+                                    measure-caps-fixed``      66531a4, and seed 3 was not run, so the reset values of
+                                                              EPOCH, SETTLE, THRESHOLD and GUARD rest on seeds 1 and 2 for
+                                                              six mixes and on seed 1 alone for ``l2_pair``,
+                                                              ``fp_alu_split``, ``chain_mixed`` and ``fdiv_queue``.
+Noisy cap mixes                     ``make measure-caps``     At every measured epoch length the adjacent-epoch difference
+                                                              of ``div_queue``, ``div_pair`` and ``fdiv_queue`` exceeds
+                                                              the one-STEP change of their total, and THRESHOLD 300 lies
+                                                              within the noise of ``chain_mixed``, ``l2_alone``,
+                                                              ``l2_pair``, ``div_queue`` and ``div_pair``, so false
+                                                              accepts are expected there.
+Guard of per-thread trials                                    Weakness. Each accepted trial can lower a guarded thread to
+                                                              its floor below its reference, and the accepted epoch
+                                                              becomes the next reference, so losses can compound over
+                                                              successive trials, each one bounded.
+Cap mixes                                                     Weakness. No mix has its best level reliably at HIGH.
+Three cover points unhit            ``make coverage``         ``caps-thread-bounds`` refuses every trial while
+                                                              ``c_dr15_thread_at_high`` and ``_low`` read the accepted
+                                                              level, and the global level of ``caps-trace`` turns only at
+                                                              HIGH (``c_dr15_global_at_low``).
+==================================  ========================  ============================================================
 
 Tests and checks
 ----------------
 
-==================================  ============================  ========================================================================
-Item                                Make target                   Reason
-==================================  ============================  ========================================================================
-Soak on the present RTL             ``make soak``                 Not run. The soak of 100 seeds is of commits 8a5dd54 and 665b9e4. On
-                                                                  commit 1624bea seeds 1001 to 1008 pass, and the soak was stopped there
-                                                                  to free the machine.
-CI time 56 minutes (3,363 s)        ``bash .ci/run``, commit      Above the half hour aimed at. The longest parts are ``test-sched``
-                                    56ee0ec                       (2,403 s, its two coverage builds), the mutants (2,099 s) and the full
-                                                                  coverage model (1,653 s), even with run-once files at ``-O0``, mutant
-                                                                  copies at ``-O0`` and ``gw_sched`` rows on the small testbench.
-Register ownership                  ``make formal``, ``make       Bounded to 6 steps at the proof sizes (2 threads, 24 registers per file,
-                                    formal-owner-prove``          2 checkpoints, a window of 6), while a whole register lifetime needs 9
-                                                                  steps (the cover traces of ``make formal-owner-deep`` reach it in step
-                                                                  8). The unbounded induction is not closed. The old-register and snapshot
-                                                                  rows close per entry, ids 5, 13 and 14 are undecided at 144 to 400 s and
-                                                                  35 ids are not run (``make formal-owner-steps``).
-Reorder buffer chains, live poison  ``make formal``               Bounded to 5 and 6 steps. Live poison is proved on ``gw_replay`` and
-                                                                  ``gw_sched_delay`` only, the rest in simulation.
-Head progress                       ``make formal``               Proved for the age picker alone. The bound on a thread's head is checked
-                                                                  only in simulation (``a_head_progress``).
-Split ``gw_sched``                  ``make sched-eqy``            Not proved. eqy against the single module of commit 7f12961 does not
-                                                                  finish.
-Mutant M01                          ``make mutant-eqy``           Waived by reasoning. No eqy check with ``gw_acct`` in context is run,
-                                                                  M19 and M31 are proved on the small build only, and M31 on the full
-                                                                  build stopped after 48 of 715 partitions.
-``gw_rob`` unit testbench                                         None. Its per-bank commit reads and R1 field writes are tested at the
-                                                                  top level only.
-Range checks of ``gw_rename_sva``   ``make sva-faults``           Weakness. In the full build ``INT_PREGS`` (256) fills ``preg_t``, so the
-                                                                  integer out-of-range terms of ``a_cmt_range``, ``a_spec_range`` and
-                                                                  ``a_pre_range`` cannot fail there. They are seen to fire on the small
-                                                                  build only (``dv/sva/gw_rename_sva.sv``).
-Per-thread rules at the top level   ``make test-top-caps``        Weakness. ``caps-trace`` does not reach a joint phase entered after a
-                                                                  run of accepted thread trials, a skipped repeat trial, STEP 0, SETTLE
-                                                                  below 3 or an evaluation dropped by EPOCH 0. The unit testbench covers
-                                                                  them, and the harness climber's code for them was not seen against the
-                                                                  RTL. Top-level runs shorter than one epoch of 4,096 cycles check the
-                                                                  climber at its reset levels only.
-Random cap tests                    ``make test-capctl``          Weakness. Each random test requires every outcome at least once, except
-                                                                  guard refusals and evaluations dropped by EPOCH 0, which some seeds of
-                                                                  the two-thread build never reach. The directed cases require them.
-Lost slots during a mispredict      ``make test-top-measure``     Weakness. With four threads the group is almost always full, so only the
-                                                                  12 to 14 open cycles per seed of the two-thread runs can show a lost
-                                                                  slot.
-Neighbor rule of ``corner-meet``    ``make test-top-directed``    Weakness. The engine fills all four slots in every checked cycle, so the
-                                                                  part of the rule for shorter groups is not exercised.
-Stall split                                                       Weakness. ``STALL_POOL`` is not checked against the pools, which are not
-                                                                  seen at the ports.
-Isolation check                                                   Weakness. After another thread's flush ``OCC_SCHED`` and ``OCC_CKPT``
-                                                                  are held only to bounds, and the speculative maps are seen only through
-                                                                  later source tags.
-Scheduler cap                                                     Weakness. It is checked against the engine's own ``OCC_SCHED``, held
-                                                                  only to a lower bound.
-Caps in the small build             ``make test-top-small``       Weakness. At the reset level every cap equals the structure size, so
-                                                                  only the two ``caps-low`` runs hold a thread at a cap.
-Commit-log parser                   ``make test-top-iss``         Trap records come out with privilege 0, so the harness takes the
-                                                                  privilege of the last retired instruction.
-Gate-level run checks               ``make gate-top``             The register ownership check is off because synthesis ties the mapped
-                                                                  vectors to zero, the RTL assertions are not in the netlist, and the
-                                                                  generated cell models were compared with the platform models once,
-                                                                  outside make.
-==================================  ============================  ========================================================================
+==================================  ========================  ============================================================
+Item                                Make target               Reason
+==================================  ========================  ============================================================
+Soak on the present RTL             ``make soak``             Not run. The soak of 100 seeds is of commits 8a5dd54 and
+                                                              665b9e4. On commit 1624bea seeds 1001 to 1008 pass, and the
+                                                              soak was stopped there to free the machine.
+CI time 56 minutes (3,363 s)        ``bash .ci/run``, commit  Above the half hour aimed at. The longest parts are
+                                    56ee0ec                   ``test-sched`` (2,403 s, its two coverage builds), the
+                                                              mutants (2,099 s) and the full coverage model (1,653 s),
+                                                              even with run-once files at ``-O0``, mutant copies at
+                                                              ``-O0`` and ``gw_sched`` rows on the small testbench.
+Register ownership                  ``make formal``, ``make   Bounded to 6 steps at the proof sizes (2 threads, 24
+                                    formal-owner-prove``      registers per file, 2 checkpoints, a window of 6), while a
+                                                              whole register lifetime needs 9 steps (the cover traces of
+                                                              ``make formal-owner-deep`` reach it in step 8). The
+                                                              unbounded induction is not closed. The old-register and
+                                                              snapshot rows close per entry, ids 5, 13 and 14 are
+                                                              undecided at 144 to 400 s and 35 ids are not run (``make
+                                                              formal-owner-steps``).
+Reorder buffer chains, live poison  ``make formal``           Bounded to 5 and 6 steps. Live poison is proved on
+                                                              ``gw_replay`` and ``gw_sched_delay`` only, the rest in
+                                                              simulation.
+Head progress                       ``make formal``           Proved for the age picker alone. The bound on a thread's
+                                                              head is checked only in simulation (``a_head_progress``).
+Split ``gw_sched``                  ``make sched-eqy``        Not proved. eqy against the single module of commit 7f12961
+                                                              does not finish.
+Mutant M01                          ``make mutant-eqy``       Waived by reasoning. No eqy check with ``gw_acct`` in
+                                                              context is run, M19 and M31 are proved on the small build
+                                                              only, and M31 on the full build stopped after 48 of 715
+                                                              partitions.
+``gw_rob`` unit testbench                                     None. Its per-bank commit reads and R1 field writes are
+                                                              tested at the top level only.
+Range checks of ``gw_rename_sva``   ``make sva-faults``       Weakness. In the full build ``INT_PREGS`` (256) fills
+                                                              ``preg_t``, so the integer out-of-range terms of
+                                                              ``a_cmt_range``, ``a_spec_range`` and ``a_pre_range`` cannot
+                                                              fail there. They are seen to fire on the small build only
+                                                              (``dv/sva/gw_rename_sva.sv``).
+Per-thread rules at the top level   ``make test-top-caps``    Weakness. ``caps-trace`` does not reach a joint phase
+                                                              entered after a run of accepted thread trials, a skipped
+                                                              repeat trial, STEP 0, SETTLE below 3 or an evaluation
+                                                              dropped by EPOCH 0. The unit testbench covers them, and the
+                                                              harness climber's code for them was not seen against the
+                                                              RTL. Top-level runs shorter than one epoch of 4,096 cycles
+                                                              check the climber at its reset levels only.
+Random cap tests                    ``make test-capctl``      Weakness. Each random test requires every outcome at least
+                                                              once, except guard refusals and evaluations dropped by EPOCH
+                                                              0, which some seeds of the two-thread build never reach. The
+                                                              directed cases require them.
+Lost slots during a mispredict      ``make                    Weakness. With four threads the group is almost always full,
+                                    test-top-measure``        so only the 12 to 14 open cycles per seed of the two-thread
+                                                              runs can show a lost slot.
+Neighbor rule of ``corner-meet``    ``make                    Weakness. The engine fills all four slots in every checked
+                                    test-top-directed``       cycle, so the part of the rule for shorter groups is not
+                                                              exercised.
+Stall split                                                   Weakness. ``STALL_POOL`` is not checked against the pools,
+                                                              which are not seen at the ports.
+Isolation check                                               Weakness. After another thread's flush ``OCC_SCHED`` and
+                                                              ``OCC_CKPT`` are held only to bounds, and the speculative
+                                                              maps are seen only through later source tags.
+Scheduler cap                                                 Weakness. It is checked against the engine's own
+                                                              ``OCC_SCHED``, held only to a lower bound.
+Caps in the small build             ``make test-top-small``   Weakness. At the reset level every cap equals the structure
+                                                              size, so only the two ``caps-low`` runs hold a thread at a
+                                                              cap.
+Commit-log parser                   ``make test-top-iss``     Trap records come out with privilege 0, so the harness takes
+                                                              the privilege of the last retired instruction.
+Gate-level run checks               ``make gate-top``         The register ownership check is off because synthesis ties
+                                                              the mapped vectors to zero, the RTL assertions are not in
+                                                              the netlist, and the generated cell models were compared
+                                                              with the platform models once, outside make.
+==================================  ========================  ============================================================
 
 Implementation
 --------------
 
-==================================  ============================  ========================================================================
-Item                                Make target                   Reason
-==================================  ============================  ========================================================================
-Unit layouts                        ``make pnr-units``            Not finished for ``gw_tsel`` (stopped in detailed route at 80%, +419.5
-                                                                  ps after global route), ``gw_rat``, ``gw_rob``, ``gw_busy`` and
-                                                                  ``gw_sched``, and ``gw_csr`` is laid out only without its SETTLE and
-                                                                  GUARD registers. The large units need one to two hours of detailed route
-                                                                  each and up to 18 GB, and did not fit beside the other runs.
-Output and input budgets            ``make port-budgets``         Weakness. Output budgets are required against the ideal clock, so a
-                                                                  unit's own insertion delay (185 ps in gw_rob) is charged to them, and
-                                                                  input budgets leave out the driver's insertion delay.
-Full build on the present RTL       ``make synth``                Not completed. ``synth-unit-gw_sched`` and ``synth-unit-gw_rob`` were
-                                                                  stopped by the out-of-memory killer in ABC while layouts ran, and
-                                                                  ``gw_rat``, ``gw_busy``, ``gw_freelist`` and the whole-engine timing are
-                                                                  not run. The whole-engine figures are of commit fd66d05.
-Gate-level runs on the present RTL  ``make gate-top``             Last passed on the netlist of commit df9fdb6, not rerun on a netlist
-                                                                  with the present cap controller and its reference model.
-Full build not placed               ``make synth``                Its slack of +110.5 ps at WC leaves out wire load.
-Size of the full build              ``make synth``                1,073,917 cells and 60,674 flops, 3.6 times the architecture's estimate
-                                                                  of 300,000 cells and above its 55,000 flops, mostly in the read and
-                                                                  write ports of the shared tables.
-XOR cells of the corner libraries   ``make synth``                OpenSTA reports 28 arcs of XOR2, XNOR2 and HAxp5 in the FF library that
-                                                                  do not match the SS library, and how BC delays of those arcs are taken
-                                                                  has not been checked.
-==================================  ============================  ========================================================================
+==================================  ========================  ============================================================
+Item                                Make target               Reason
+==================================  ========================  ============================================================
+Unit layouts                        ``make pnr-units``        Not finished for ``gw_tsel`` (stopped in detailed route at
+                                                              80%, +419.5 ps after global route), ``gw_rat``, ``gw_rob``,
+                                                              ``gw_busy`` and ``gw_sched``, and ``gw_csr`` is laid out
+                                                              only without its SETTLE and GUARD registers. The large units
+                                                              need one to two hours of detailed route each and up to 18
+                                                              GB, and did not fit beside the other runs.
+Output and input budgets            ``make port-budgets``     Weakness. Output budgets are required against the ideal
+                                                              clock, so a unit's own insertion delay (185 ps in gw_rob) is
+                                                              charged to them, and input budgets leave out the driver's
+                                                              insertion delay.
+Full build on the present RTL       ``make synth``            Not completed. ``synth-unit-gw_sched`` and
+                                                              ``synth-unit-gw_rob`` were stopped by the out-of-memory
+                                                              killer in ABC while layouts ran, and ``gw_rat``,
+                                                              ``gw_busy``, ``gw_freelist`` and the whole-engine timing are
+                                                              not run. The whole-engine figures are of commit fd66d05.
+Gate-level runs on the present RTL  ``make gate-top``         Last passed on the netlist of commit df9fdb6, not rerun on a
+                                                              netlist with the present cap controller and its reference
+                                                              model.
+Full build not placed               ``make synth``            Its slack of +110.5 ps at WC leaves out wire load.
+Size of the full build              ``make synth``            1,073,917 cells and 60,674 flops, 3.6 times the
+                                                              architecture's estimate of 300,000 cells and above its
+                                                              55,000 flops, mostly in the read and write ports of the
+                                                              shared tables.
+XOR cells of the corner libraries   ``make synth``            OpenSTA reports 28 arcs of XOR2, XNOR2 and HAxp5 in the FF
+                                                              library that do not match the SS library, and how BC delays
+                                                              of those arcs are taken has not been checked.
+==================================  ========================  ============================================================

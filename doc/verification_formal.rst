@@ -1,27 +1,24 @@
 Formal verification
 ===================
 
-SymbiYosys proves the bookkeeping invariants of the engine at small sizes.
-Each proof drives one or two units from free inputs that a harness module in
-``formal/`` shapes into legal traffic. What a harness assumes about the units
-it stands in for is listed below, and every such assumption is also a
-concurrent assertion that runs in every top-level simulation, so a behavior of
-the real neighbors that a proof does not cover stops a test.
+SymbiYosys proves the bookkeeping invariants of the engine at small sizes. Each
+proof drives one or two units from free inputs that a harness module in
+``formal/`` shapes into legal traffic. Every assumption of a harness about the
+units it stands in for is also a concurrent assertion that runs in every
+top-level simulation, so a behavior of the real neighbors that a proof does not
+cover stops a test.
 
 Yosys reads the RTL with ``read_slang``, which takes immediate assertions and
-clocked assertions of one expression. The RTL assertions of ``gw_freelist``
-and ``gw_rat`` have that form and are proved with the harness. Other units use
+clocked assertions of one expression. The RTL assertions of ``gw_freelist`` and
+``gw_rat`` have that form and are proved with the harness. Other units use
 implications, so their harnesses read them with ``SYNTHESIS`` defined and
 restate the checked property as immediate assertions.
 
-Sizes
------
-
 Every harness runs the small build (``rtl/cfg/small``) except the ownership
-proofs, which read their own configuration header (``formal/cfg/gw_cfg.svh``).
-It is the small build with two checkpoints and a window of six micro-ops per
-thread. Rename and commit width stay at four, because ``gw_pkg`` fixes them
-for every build.
+proofs, which read their own configuration header (``formal/cfg/gw_cfg.svh``),
+the small build with two checkpoints and a window of six micro-ops per thread.
+Rename and commit width stay at four, because ``gw_pkg`` fixes them for every
+build.
 
 =================================  ===========  =====================
 Size                               Small build  Ownership proof sizes
@@ -34,27 +31,54 @@ Ownership window per thread        20           6
 Reorder buffer, scheduler entries  16, 8        16, 8 (not used)
 =================================  ===========  =====================
 
-The ``bmc`` and ``cover`` tasks of ``formal/gw_owner.sby`` run the small
-build. The ``base``, ``prove``, ``pdr``, ``deep`` and ``life`` tasks and the
-induction steps run the proof sizes. After reset each thread maps seven
-integer and eight FP registers, so 9 integer and 8 FP registers are free. Two
-threads with six micro-ops each can hold 12 destinations, so both free lists
-can run empty at the proof sizes. Note that these proofs cover no state with
-more than six micro-ops of one thread in flight or more than two checkpoints.
-Such states are checked only by the bounded proof on the small build.
+The ``bmc`` and ``cover`` tasks of ``formal/gw_owner.sby`` run the small build.
+The ``base``, ``prove``, ``pdr``, ``deep`` and ``life`` tasks and the induction
+steps run the proof sizes. After reset each thread maps seven integer and eight
+FP registers, so 9 integer and 8 FP registers are free, and two threads with six
+micro-ops each can hold 12 destinations, so both free lists can run empty. Note
+that these proofs cover no state with more than six micro-ops of one thread in
+flight or more than two checkpoints. Such states are checked only by the bounded
+proof on the small build.
 
 Properties
 ----------
 
-.. csv-table::
-   :header: "Property", "Statement", "Harness", "Simulation check"
-   :widths: 18 40 20 22
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 18 22
 
-   "Register ownership", "Every physical register of each file is exactly one of free (pre-selected included), mapped in some committed map (integer register 0 included) or in one thread's in-flight mask.", "``formal/gw_owner.sv``", "``a_owner_unique`` of ``gw_freelist_file``"
-   "Checkpoint holding", "Every checkpoint is free or held by exactly one thread, whose branch that took it is still in flight and unresolved or resolved as a mispredict.", "``formal/gw_ckpt_hold.sv``", "``a_ckpt_held`` and ``a_owner_ckpt_step`` of ``gw_owner_sva``"
-   "Reorder buffer chains", "Every row is free or on exactly one thread's chain. Each chain of a bank runs from the head through the thread's live sequence numbers of that bank, four apart, and ends at the tail.", "``formal/gw_rob_chain.sv``", "``a_rob_row_owned_once`` and ``a_rob_chain_in_order`` of ``gw_rob_sva``"
-   "Live poison", "Every poison bit of a delay-line stage, a delayed broadcast and a selected load names a live shadow slot.", "``formal/gw_poison_live.sv``", "``a_poison_live`` of ``gw_sched_ready``, ``gw_sched_delay`` and ``gw_busy``, ``a_poison_names_live_slot`` of ``gw_top_sva``"
-   "Head progress", "An entry that requests on its port in every cycle is granted within ``SCHED_ENTRIES - 1`` cycles.", "``formal/gw_pick_progress.sv``", "``a_head_progress`` of ``gw_top_sva``"
+   * - Property
+     - Statement
+     - Harness
+     - Simulation check
+   * - Register ownership
+     - Every physical register of each file is exactly one of free
+       (pre-selected included), mapped in some committed map (integer register
+       0 included) or in one thread's in-flight mask.
+     - ``formal/gw_owner.sv``
+     - ``a_owner_unique`` of ``gw_freelist_file``
+   * - Checkpoint holding
+     - Every checkpoint is free or held by exactly one thread, whose branch that
+       took it is still in flight and unresolved or resolved as a mispredict.
+     - ``formal/gw_ckpt_hold.sv``
+     - ``a_ckpt_held`` and ``a_owner_ckpt_step`` of ``gw_owner_sva``
+   * - Reorder buffer chains
+     - Every row is free or on exactly one thread's chain. Each chain of a bank
+       runs from the head through the thread's live sequence numbers of that
+       bank, four apart, and ends at the tail.
+     - ``formal/gw_rob_chain.sv``
+     - ``a_rob_row_owned_once`` and ``a_rob_chain_in_order`` of ``gw_rob_sva``
+   * - Live poison
+     - Every poison bit of a delay-line stage, a delayed broadcast and a
+       selected load names a live shadow slot.
+     - ``formal/gw_poison_live.sv``
+     - ``a_poison_live`` of ``gw_sched_ready``, ``gw_sched_delay`` and
+       ``gw_busy``, ``a_poison_names_live_slot`` of ``gw_top_sva``
+   * - Head progress
+     - An entry that requests on its port in every cycle is granted within
+       ``SCHED_ENTRIES - 1`` cycles.
+     - ``formal/gw_pick_progress.sv``
+     - ``a_head_progress`` of ``gw_top_sva``
 
 Register ownership harness
 --------------------------
@@ -62,146 +86,110 @@ Register ownership harness
 ``formal/gw_owner.sv`` runs ``gw_rat`` and ``gw_freelist`` connected as in
 ``gw_top``. It stands in for ``gw_acct``, ``gw_rob`` and ``gw_flush`` with its
 own checkpoint table and a window per thread of the dispatched micro-ops in
-program order, a shift register with the oldest micro-op in entry 0. Free
-inputs choose the shares of each rename group, the destinations and
-checkpoints each slot asks for, the commit count of each thread and the
-recovery events. A thread holds at most ``LIMIT`` micro-ops from R1 to the
-apply stage of commit. In the small build ``LIMIT`` is ``ROB_ENTRIES +
-COMMIT_WIDTH``, because an entry leaves the reorder buffer at the commit decide
-stage but leaves the window a cycle later.
+program order, a shift register with the oldest micro-op in entry 0. Free inputs
+choose the shares of each rename group, the destinations and checkpoints each
+slot asks for, the commit count of each thread and the recovery events. The
+harness generates only the traffic below. Each rule is checked in simulation by
+the named assertion of ``dv/sva/gw_owner_sva.sv``, which is bound into
+``gw_top`` and keeps the same window.
 
-The harness generates only the traffic below. Each rule is checked in
-simulation by the named assertion of ``dv/sva/gw_owner_sva.sv``, which is
-bound into ``gw_top`` and keeps the same window.
-
-- A rename group holds a prefix of slots in at most two shares, the first
-  share before the second and on another thread, and no slot of a thread in
-  its flush cycle (``a_owner_r1_shares``).
-- The n-th slot with an integer (FP) destination takes the n-th valid
+* A rename group holds a prefix of slots in at most two shares, the first share
+  before the second and on another thread, and no slot of a thread in its flush
+  cycle (``a_owner_r1_shares``).
+* The n-th slot with an integer (FP) destination takes the n-th valid
   pre-selected register of that file and names that offer. An integer
   destination x0 takes no register, and no slot takes registers of both files
   (``a_owner_r1_offers``).
-- A slot takes only a free checkpoint, and no checkpoint is taken twice in one
+* A slot takes only a free checkpoint, and no checkpoint is taken twice in one
   group (``a_owner_r1_ckpt``).
-- A thread holds at most ``LIMIT`` micro-ops from R1 to the apply stage of
-  commit (``a_owner_window``, with ``ROB_ENTRIES + COMMIT_WIDTH``).
-- Commit takes the oldest dispatched micro-ops of at most two threads in
-  program order, the first thread's before the second's, with the
-  destination, architectural register and old register written at DS, and
-  never passes a branch that still holds its checkpoint (``a_owner_commit``,
+* A thread holds at most ``LIMIT`` micro-ops from R1 to the apply stage of
+  commit (``a_owner_window``). In the small build ``LIMIT`` is
+  ``ROB_ENTRIES + COMMIT_WIDTH``, because an entry leaves the reorder buffer at
+  the commit decide stage but leaves the window a cycle later.
+* Commit takes the oldest dispatched micro-ops of at most two threads in program
+  order, the first thread's before the second's, with the destination,
+  architectural register and old register written at DS, and never passes a
+  branch that still holds its checkpoint (``a_owner_commit``,
   ``a_owner_commit_order``).
-- A mispredict names a dispatched, uncommitted branch of its thread that still
-  holds its checkpoint, and the thread's restore port names the same
-  checkpoint (``a_owner_mispredict``, ``a_owner_restore``).
-- A checkpoint becomes valid only when a slot takes it, with that slot's
-  thread as owner. It is freed by a full flush of its owner, by a mispredict
-  of its own or an older branch, or by the resolution of its dispatched
-  branch, and by nothing else (``a_owner_ckpt_step``).
-- A full flush may come in any cycle, with commits of the same thread in that
+* A mispredict names a dispatched, uncommitted branch of its thread that still
+  holds its checkpoint, and the thread's restore port names the same checkpoint
+  (``a_owner_mispredict``, ``a_owner_restore``).
+* A checkpoint becomes valid only when a slot takes it, with that slot's thread
+  as owner. It is freed by a full flush of its owner, by a mispredict of its own
+  or an older branch, or by the resolution of its dispatched branch, and by
+  nothing else (``a_owner_ckpt_step``).
+* A full flush may come in any cycle, with commits of the same thread in that
   cycle.
 
-Strengthening invariants
-~~~~~~~~~~~~~~~~~~~~~~~~
-
 For induction the harness adds the invariants below (``GW_OWNER_INVARIANTS``),
-each an immediate assertion proved with the rest. They list every micro-op of
-a thread in age order, the window first, then DS, then R2, and carry the maps
-as they stand after each one, starting from the committed maps. The old
-register invariant is one assertion per thread and list entry, and the snapshot
+each an immediate assertion proved with the rest. They list every micro-op of a
+thread in age order, the window first, then DS, then R2, and carry the maps as
+they stand after each one, starting from the committed maps. The old register
+invariant is one assertion per thread and list entry, and the snapshot
 invariant one per checkpoint, file and architectural register.
 
-Stage counts
-   The window holds at most ``LIMIT`` micro-ops, and the harness's R2 and DS
-   counts match the valid slots of ``gw_rat``.
-
-Destinations
-   A destination is in range, takes one file only, and an integer destination
-   is never x0 or register 0. A listed branch holds a valid checkpoint of its
-   own thread.
-
-Old registers
-   The old register of every window and DS entry is the mapping of its
-   architectural register after all older micro-ops. An R2 slot's is the
-   mapping after the window and DS.
-
-Speculative maps
-   ``spec_r`` of each thread equals the maps after its window and DS.
-
-In-flight masks
-   ``inflight_r`` of each thread and file is exactly the destinations of its
-   listed micro-ops, and they are distinct.
-
-Checkpoint claims
-   Every valid checkpoint is claimed by exactly one listed branch of its
-   owner, and no free one is claimed.
-
-Snapshots
-   The snapshot of a checkpoint whose branch has left R2 equals the maps after
-   that branch.
-
-Allocation masks
-   The mask of every valid checkpoint, in each file, is exactly the
-   destinations of its owner's micro-ops younger than the branch.
-
-Committed maps
-   The committed maps are in range, distinct, and map x0 to register 0.
-
-Speculative maps owned
-   The speculative maps are in range, map x0 to register 0, and every mapping
-   that differs from the committed one is in the thread's in-flight mask.
-
-Masks in flight
-   The mask of every valid checkpoint, in each file, is inside its owner's
-   in-flight mask.
-
-Pre-selection
-   Valid offers form a prefix of distinct free registers in range, as many as
-   are free up to four.
-
-Ownership and shares
-   The ownership property and the share order of R2, read in the same cycle,
-   because the clocked RTL assertions see the state a cycle late.
+=======================  ==========================================================================
+Invariant                Statement
+=======================  ==========================================================================
+Stage counts             the window holds at most ``LIMIT`` micro-ops, and the harness's R2 and DS
+                         counts match the valid slots of ``gw_rat``
+Destinations             in range, one file only, an integer destination never x0 or register 0,
+                         and a listed branch holds a valid checkpoint of its own thread
+Old registers            the old register of every window and DS entry is the mapping of its
+                         architectural register after all older micro-ops, and an R2 slot's the
+                         mapping after the window and DS
+Speculative maps         ``spec_r`` of each thread equals the maps after its window and DS
+In-flight masks          ``inflight_r`` of each thread and file is exactly the destinations of its
+                         listed micro-ops, and they are distinct
+Checkpoint claims        every valid checkpoint is claimed by exactly one listed branch of its
+                         owner, and no free one is claimed
+Snapshots                the snapshot of a checkpoint whose branch has left R2 equals the maps
+                         after that branch
+Allocation masks         the mask of every valid checkpoint, in each file, is exactly the
+                         destinations of its owner's micro-ops younger than the branch
+Committed maps           in range, distinct, and x0 mapped to register 0
+Speculative maps owned   in range, x0 mapped to register 0, and every mapping that differs from the
+                         committed one in the thread's in-flight mask
+Masks in flight          the mask of every valid checkpoint, in each file, inside its owner's
+                         in-flight mask
+Pre-selection            valid offers form a prefix of distinct free registers in range, as many
+                         as are free up to four
+Ownership and shares     the ownership property and the share order of R2, read in the same
+                         cycle, because the clocked RTL assertions see the state a cycle late
+=======================  ==========================================================================
 
 The committed maps and the last four invariants are stated on engine signals
-only, and every top-level simulation checks them too. The harness reads the checks
-that ``gw_rat`` and ``gw_freelist_file`` compute for their own assertions
+only, and every top-level simulation checks them too. The harness reads the
+checks that ``gw_rat`` and ``gw_freelist_file`` compute for their own assertions
 (``r2_shares_ok``, ``cmt_dup``, ``owner_bad``, ``pre_bad`` and
 ``supply_short``) and adds the range checks, which those units leave out. The
 range checks and the invariants of speculative maps owned and masks in flight
 are the assertions of ``gw_rename_sva``.
 
-Induction steps
-~~~~~~~~~~~~~~~
-
 ``make formal-owner-prove`` is the unbounded proof at the proof sizes. The
-``base`` task checks every assertion, the invariants included, in the first
-two cycles from reset. ``make formal-owner-steps`` then runs the induction step
-at k = 1 (``formal/gw_step_check.sh``). It writes the SymbiYosys model with the
+``base`` task checks every assertion, the invariants included, in the first two
+cycles from reset. ``make formal-owner-steps`` then runs the induction step at
+k = 1 (``formal/gw_step_check.sh``). It writes the SymbiYosys model with the
 passes of ``smtbmc`` and asks bitwuzla, for each group of assertions, whether
 any of them can fail in a cycle that follows a cycle in which every assertion
-holds. The groups are ids of the model's assertions (``OWNER_STEP_GROUPS``).
-The script fails unless every assertion is in exactly one group and every
-query is unsat, so a pass of both parts proves every assertion in every
-reachable state.
-
+holds. The groups are ids of the model's assertions (``OWNER_STEP_GROUPS``). The
+script fails unless every assertion is in exactly one group and every query is
+unsat, so a pass of both parts proves every assertion in every reachable state.
 The model has 105 assertions. Ids 0 to 22 are the window rules of the harness
-and the invariants other than old registers and snapshots. Ids 23 to 50 are
-the old registers, fourteen list entries per thread (six window, four DS,
-four R2). Ids 51 to 82 are the snapshots, sixteen mappings per checkpoint. Ids 83 to 104 are the clocked assertions of
-``gw_freelist_file`` and ``gw_rat``.
+and the invariants other than old registers and snapshots. Ids 23 to 50 are the
+old registers, fourteen list entries per thread (six window, four DS, four R2).
+Ids 51 to 82 are the snapshots, sixteen mappings per checkpoint. Ids 83 to 104
+are the clocked assertions of ``gw_freelist_file`` and ``gw_rat``.
 
-Register lifetime
-~~~~~~~~~~~~~~~~~
-
-With ``GW_OWNER_LIFE`` the harness follows the first integer register that
-slot 0 takes after reset: allocated in R1, dispatched, held in the committed
-map, free again, and allocated again. It also notes a checkpoint taken by the
-same thread after the allocation and a mispredict of that thread before the
-second allocation. The ``life`` task covers both lifetimes, with and without
-the restore. The ``deep`` task checks ownership from reset to 10 steps, which
-holds the traces that the ``life`` task finds. It does not finish within the
-time of CI, so it runs only in its own target (``make formal-owner-deep``,
-with the ``life`` task).
+With ``GW_OWNER_LIFE`` the harness follows the first integer register that slot
+0 takes after reset, through allocation in R1, dispatch, the committed map, the
+free list and a second allocation. It also notes a checkpoint taken by the same
+thread after the allocation and a mispredict of that thread before the second
+allocation. The ``life`` task covers both lifetimes, with and without the
+restore. The ``deep`` task checks ownership from reset to 10 steps, which holds
+the traces that the ``life`` task finds. It does not finish within the time of
+CI, so it runs only in its own target (``make formal-owner-deep``, with the
+``life`` task).
 
 Other harnesses
 ---------------
@@ -216,83 +204,86 @@ next sequence number of its thread and an offered row of its bank, and reaches
 DS two cycles later unless its thread is flushed. A mispredict names a
 dispatched branch that has not reached the commit decide stage.
 
-``formal/gw_poison_live.sv`` runs ``gw_replay`` and ``gw_sched_delay``. The
-LSU reports exactly one status four cycles after each load issue, and the
-poison of a selected load is a subset of the live slots of older loads of its
-thread, closed over their own poison.
+``formal/gw_poison_live.sv`` runs ``gw_replay`` and ``gw_sched_delay``. The LSU
+reports exactly one status four cycles after each load issue, and the poison of
+a selected load is a subset of the live slots of older loads of its thread,
+closed over their own poison.
 
 ``formal/gw_pick_progress.sv`` runs the age matrix and picker of one port.
-Entries are written only when free and request only while valid, and a
-granted entry does not request again until it is written anew.
+Entries are written only when free and request only while valid, and a granted
+entry does not request again until it is written anew.
 
-Simulation checks
------------------
-
-``dv/sva/gw_sva.f`` lists the bind modules, which both top-level builds
-compile, so every top-level test runs them. ``gw_owner_sva`` keeps the
-ownership window from the DS slots, the commit port and the flush, and checks
-the harness assumptions and checkpoint holding against it. ``gw_rename_sva``
-checks the map ranges, speculative mappings in flight, offers in range and
-masks in flight. ``gw_rob_sva`` checks the reorder buffer chains, and
-``gw_top_sva`` live poison and head progress within ``HEAD_BOUND`` (260 cycles
-in the small build, 2,052 in the full build). ``make test-top-small`` passed
-all 12 runs with these checks on commit 05d364f.
+``dv/sva/gw_sva.f`` lists the bind modules, which both top-level builds compile,
+so every top-level test runs them. ``gw_owner_sva`` keeps the ownership window
+from the DS slots, the commit port and the flush, and checks the harness
+assumptions and checkpoint holding against it. ``gw_rename_sva`` checks the map
+ranges, speculative mappings in flight, offers in range and masks in flight.
+``gw_rob_sva`` checks the reorder buffer chains, and ``gw_top_sva`` live poison
+and head progress within ``HEAD_BOUND`` (260 cycles in the small build, 2,052 in
+the full build). ``make test-top-small`` passed all 12 runs with these checks on
+commit 05d364f.
 
 Results
 -------
 
 ``make formal`` runs the tasks below, two at a time (``FORMAL_JOBS``), each
-under the time limit of its ``.sby`` file. A failed, undecided or timed-out
-task fails the target. ``make formal-cover`` reaches the cover points of the
-unit harnesses outside CI. Times are wall times on the shared eight-core
-machine at a load of about 25, where each solver gets about a third of a core.
+under the time limit of its ``.sby`` file. A failed, undecided or timed-out task
+fails the target. ``make formal-cover`` reaches the cover points of the unit
+harnesses outside CI. Times are wall times on the shared eight-core machine at a
+load of about 25, where each solver gets about a third of a core.
 
-.. csv-table:: ``make formal``, commit 79dfcf4
-   :header: "Task", "Engine", "Depth", "Result", "Wall time"
-   :widths: 24 22 14 22 18
+.. table:: ``make formal``, commit 79dfcf4
 
-   "``gw_owner`` bmc", "``abc bmc3``", "6 steps", "pass", "119 s"
-   "``gw_owner`` cover", "``smtbmc yices``", "8 steps", "all 6 cover points reached", "39 s"
-   "``gw_pick_progress`` prove", "``smtbmc yices``", "k = 1", "proved, unbounded", "30 s"
-   "``gw_ckpt_hold`` prove", "``smtbmc bitwuzla``", "k = 1", "proved, unbounded", "102 s"
-   "``gw_rob_chain`` bmc", "``abc bmc3``", "5 steps", "pass", "56 s"
-   "``gw_poison_live`` bmc", "``abc bmc3``", "6 steps", "pass", "7 s"
+   ============================  ======================  =======  ==========================  =========
+   Task                          Engine                  Depth    Result                      Wall time
+   ============================  ======================  =======  ==========================  =========
+   ``gw_owner`` bmc              ``abc bmc3``            6 steps  pass                        119 s
+   ``gw_owner`` cover            ``smtbmc yices``        8 steps  all 6 cover points reached  39 s
+   ``gw_pick_progress`` prove    ``smtbmc yices``        k = 1    proved, unbounded           30 s
+   ``gw_ckpt_hold`` prove        ``smtbmc bitwuzla``     k = 1    proved, unbounded           102 s
+   ``gw_rob_chain`` bmc          ``abc bmc3``            5 steps  pass                        56 s
+   ``gw_poison_live`` bmc        ``abc bmc3``            6 steps  pass                        7 s
+   ============================  ======================  =======  ==========================  =========
 
 The whole target took 184 s with two jobs.
 
 The ownership proofs at the proof sizes run outside CI, because none of them
 finishes within the time of CI. Each group of ``make formal-owner-steps`` was
-run as a job of its own with the same query (``STEP_FILTER`` and
-``STEP_GROUP`` of the script, with ``-G LIMIT=6`` in place of the header
-define), on commits 174b3b1 and 8db2dc4. Their models equal that of commit
-79dfcf4 apart from source line numbers, except the one marked [#]_, so the
-target has not been run in one piece. Ownership is proved unbounded at the
-proof sizes only when every group is unsat, and it is not proved yet. Every
-old register and snapshot step is unsat, ids 13 (speculative maps) and 14
-(integer in-flight masks) are undecided, and the RTL assertions and the rest
-of the first rows are not yet solved.
+run as a job of its own with the same query (``STEP_FILTER`` and ``STEP_GROUP``
+of the script, with ``-G LIMIT=6`` in place of the header define), on commits
+174b3b1 and 8db2dc4. Their models equal that of commit 79dfcf4 apart from source
+line numbers, except the one marked [#]_, so the target has not been run in one
+piece. Ownership is proved unbounded at the proof sizes only when every group is
+unsat, and it is not proved. Every old register and snapshot step is unsat, ids
+13 (speculative maps) and 14 (integer in-flight masks) are undecided, and the
+RTL assertions and the rest of the first rows are not solved.
 
-.. csv-table:: Ownership at the proof sizes
-   :header: "Make target and part", "Engine", "Result", "Commit"
-   :widths: 34 18 34 14
+.. table:: Ownership at the proof sizes
 
-   "``formal-gw_owner-base``, 2 steps", "``abc bmc3``", "pass in 125 s", "79dfcf4"
-   "``formal-owner-steps``, ids 0 to 4", "bitwuzla", "each unsat, 38 s to 53 s", "8db2dc4"
-   "``formal-owner-steps``, id 5", "bitwuzla", "stopped after 144 s, undecided", "8db2dc4"
-   "``formal-owner-steps``, ids 6 to 10", "bitwuzla", "not run", ""
-   "``formal-owner-steps``, ids 11 and 12", "bitwuzla", "each unsat, 58 s and 71 s", "8db2dc4"
-   "``formal-owner-steps``, ids 13 and 14", "bitwuzla", "each undecided at the 400 s limit", "8db2dc4"
-   "``formal-owner-steps``, ids 15 to 22 and 83 to 104", "bitwuzla", "not run", ""
-   "``formal-owner-steps``, ids 23 to 36", "bitwuzla", "unsat in 748 s", "174b3b1"
-   "``formal-owner-steps``, ids 37 to 50", "bitwuzla", "unsat in 1,109 s", "174b3b1"
-   "``formal-owner-steps``, ids 51 to 82 in groups of four", "bitwuzla", "all unsat, 127 s to 235 s each", "8db2dc4"
-   "``formal-gw_owner-life``, 10 steps", "``smtbmc yices``", "all 8 cover points reached, both lifetimes in step 8, 56 s", "79dfcf4"
-   "``formal-gw_owner-deep``, 10 steps", "``smtbmc yices``", "steps 0 to 5 pass, step 6 undecided after 7 minutes, stopped", "79dfcf4"
+   ==================================================  ================  ==========================================  =======
+   Make target and part                                Engine            Result                                      Commit
+   ==================================================  ================  ==========================================  =======
+   ``formal-gw_owner-base``, 2 steps                   ``abc bmc3``      pass in 125 s                               79dfcf4
+   ``formal-owner-steps``, ids 0 to 4                  bitwuzla          each unsat, 38 s to 53 s                    8db2dc4
+   ``formal-owner-steps``, id 5                        bitwuzla          stopped after 144 s, undecided              8db2dc4
+   ``formal-owner-steps``, ids 6 to 10                 bitwuzla          not run
+   ``formal-owner-steps``, ids 11 and 12               bitwuzla          each unsat, 58 s and 71 s                   8db2dc4
+   ``formal-owner-steps``, ids 13 and 14               bitwuzla          each undecided at the 400 s limit           8db2dc4
+   ``formal-owner-steps``, ids 15 to 22 and 83 to 104  bitwuzla          not run
+   ``formal-owner-steps``, ids 23 to 36                bitwuzla          unsat in 748 s                              174b3b1
+   ``formal-owner-steps``, ids 37 to 50                bitwuzla          unsat in 1,109 s                            174b3b1
+   ``formal-owner-steps``, ids 51 to 82 in groups of   bitwuzla          all unsat, 127 s to 235 s each              8db2dc4
+   four
+   ``formal-gw_owner-life``, 10 steps                  ``smtbmc yices``  all 8 cover points reached, both            79dfcf4
+                                                                         lifetimes in step 8, 56 s
+   ``formal-gw_owner-deep``, 10 steps                  ``smtbmc yices``  steps 0 to 5 pass, step 6 undecided after   79dfcf4
+                                                                         7 minutes, stopped
+   ==================================================  ================  ==========================================  =======
 
 .. [#] Ids 23 to 36 ran with the lifetime observer compiled in, which drives
    nothing that the assertions read.
 
-The whole induction step as one query (``formal-gw_owner-prove``) was
-undecided after 32 minutes, and ``abc pdr`` (``formal-gw_owner-pdr``) reached
-frame 3 in 28 minutes with 9 of the 105 outputs proved. Both were stopped.
-They ran on the same sizes and invariants before commit 174b3b1.
+The whole induction step as one query (``formal-gw_owner-prove``) was undecided
+after 32 minutes, and ``abc pdr`` (``formal-gw_owner-pdr``) reached frame 3 in
+28 minutes with 9 of the 105 outputs proved. Both were stopped. They ran on the
+same sizes and invariants before commit 174b3b1.
