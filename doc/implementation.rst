@@ -1,8 +1,8 @@
 Implementation
 ==============
 
-The engine is implemented with the OpenROAD flow scripts on the ASAP7 PDK at
-one clock of 384 MHz (2604 ps). The full build is synthesized and timed at full
+The engine is implemented with the OpenROAD flow scripts on the ASAP7 PDK at one
+clock of 384 MHz (2604 ps). The full build is synthesized and timed at full
 size. The small build maps to about 130,000 cells, well past the size that
 routes in an hour on a 24 GB machine, so it is placed and timed as a whole and
 laid out to detailed route unit by unit. Every run reads the same
@@ -11,18 +11,18 @@ laid out to detailed route unit by unit. Every run reads the same
 Flow
 ----
 
-Synthesis reads the file list of the build through the slang front end of
-Yosys, which runs without its own ABC pass (``SYNTH_ARGS = -noabc``). The flow
-then maps the netlist with ABC against the slow corner. There are no RAM
-macros. Every array needs more ports than a fakeram macro offers, so it stays
-in flops and the flow's memory size limit is lifted.
+Synthesis reads the file list of the build through the slang front end of Yosys,
+which runs without its own ABC pass (``SYNTH_ARGS = -noabc``). The flow then
+maps the netlist with ABC against the slow corner. There are no RAM macros.
+Every array needs more ports than a fakeram macro offers, so it stays in flops
+and the flow's memory size limit is lifted.
 
 The full build is synthesized unit by unit, because one flat run hands over a
-million gates to a single ABC process. Each of the eleven units goes through
-the flow's synthesis step as its own flat top with the ABC area script
+million gates to a single ABC process. Each of the eleven units goes through the
+flow's synthesis step as its own flat top with the ABC area script
 (``ABC_AREA = 1``), ``gw_top`` goes through it with every unit left as an empty
-box (``SYNTH_BLACKBOXES``), and the twelve netlists are read together and
-timed as one engine. The small build keeps its units as modules
+box (``SYNTH_BLACKBOXES``), and the twelve netlists are read together and timed
+as one engine. The small build keeps its units as modules
 (``SYNTH_HIERARCHICAL = 1``), so that it is reported per unit. Layout runs of
 single units are flat.
 
@@ -55,92 +55,81 @@ Input driver, output load       ``BUFx2_ASAP7_75t_R``, 2 fF
 The minimum input delay stands for a neighbor on the same clock tree, whose
 earliest launch is its own insertion delay plus a clock-to-output. Measured
 against the ideal clock alone, every input would need hold buffers that only
-make up for the insertion delay of the block.
+make up for the insertion delay of the block. The reset ``i_rst_n`` has the
+input delays of a data input. Before placement it is a single unbuffered net
+that loads every flop, so ``syn/sta.tcl`` disables timing through the port and
+only data paths are timed. The layout flow buffers the reset during placement,
+and from then on reset paths are timed like any other input.
 
-The reset ``i_rst_n`` has the input delays of a data input. Before placement it
-is a single unbuffered net that loads every flop, so ``syn/sta.tcl`` disables
-timing through the port and only data paths are timed. The layout flow
-buffers the reset during placement, and from then on reset paths are timed
-like any other input.
-
-A unit laid out as its own top sees its neighbors only through its port
-delays. A quarter cycle on each side is too little for a path that runs
-straight through a unit late in the cycle and too much for an input that a
-neighbor drives from a flop, so the maximum delays of unit ports are derived
-from the whole small engine. ``make port-budgets`` reads the synthesized small
-build with ``syn/port_budgets.tcl`` and follows every port of every unit
-instance to the cells that drive and load it. The maximum input delay of a
-port is the latest arrival at its driver, and the maximum output delay is the
-cycle less the earliest required time at any receiver outside the unit, both
-taken at WC over every bit of the port and both with ``WIRE_PS`` (100 ps) added
-for the wire that the synthesized netlist does not have. A path from one unit
-into the next is therefore checked with 100 ps less slack than it has in the
-engine, and a path through a unit with 200 ps less. The script writes the SDC
-lines of every unit, which ``syn/constraint.sdc`` selects by
-``current_design``, so the engine and the full-build runs of ``gw_top`` keep
-the quarter-cycle budgets. Where gw_freelist or gw_sched is dissolved by
-synthesis, its ports are followed through the ports of its parts, which the
-script lists. Minimum delays are not derived, because the engine is timed
-with ideal clocks, and a port with no timed neighbor keeps the default. The
-budgets in the SDC are those of the engine of commit 7f12961.
+A unit laid out as its own top sees its neighbors only through its port delays.
+A quarter cycle on each side is too little for a path that runs straight through
+a unit late in the cycle and too much for an input that a neighbor drives from a
+flop, so the maximum delays of unit ports are derived from the whole small
+engine. ``make port-budgets`` reads the synthesized small build with
+``syn/port_budgets.tcl`` and follows every port of every unit instance to the
+cells that drive and load it. The maximum input delay of a port is the latest
+arrival at its driver, and the maximum output delay is the cycle less the
+earliest required time at any receiver outside the unit, both taken at WC over
+every bit of the port and both with ``WIRE_PS`` (100 ps) added for the wire that
+the synthesized netlist does not have. A path from one unit into the next is
+therefore checked with 100 ps less slack than it has in the engine, and a path
+through a unit with 200 ps less. The script writes the SDC lines of every unit,
+which ``syn/constraint.sdc`` selects by ``current_design``, so the engine and
+the full-build runs of ``gw_top`` keep the quarter-cycle budgets. Where
+gw_freelist or gw_sched is dissolved by synthesis, its ports are followed
+through the ports of its parts, which the script lists. Minimum delays are not
+derived, because the engine is timed with ideal clocks, and a port with no timed
+neighbor keeps the default. The budgets in the SDC are those of the engine of
+commit 7f12961.
 
 Make targets
 ------------
 
-The targets are in ``syn/rules.mk`` and run from the repository root. Run
-directories are placed under ``build/syn`` (``SYN_OUT``). Every flow step runs
-under ``nice`` with ``SYN_CORES`` (2) threads and an address-space limit of
-``SYN_MEM_KB``, and the flow reruns every step when the RTL or the SDC
-changes. A target fails when a report, a unit row or a slack is missing or
-cannot be read, or when a checked slack is negative.
+The targets are in ``syn/rules.mk`` and run from the repository root, with run
+directories under ``build/syn`` (``SYN_OUT``). Every flow step runs under
+``nice`` with ``SYN_CORES`` (2) threads and an address-space limit of
+``SYN_MEM_KB``, and the flow reruns every step when the RTL or the SDC changes.
+A target fails when a report, a unit row or a slack is missing or cannot be
+read, or when a checked slack is negative. The flow is called with ``-j1``,
+because its copy rules for the floorplan and global-route SDCs name files that
+have no rule of their own and stop a parallel make in a fresh run directory.
+Units are laid out in parallel, one serial flow call each.
 
-================================  ===========================================
+================================  ==================================================================
 Target                            Work
-================================  ===========================================
-``synth``                         ``synth-netlist`` (every unit of
-                                  ``SYNTH_UNITS`` and ``gw_top``,
-                                  ``SYNTH_JOBS`` at a time), then OpenSTA on
-                                  the assembled full build at WC and BC
-``synth-unit-UNIT``               one unit of the full build through the
-                                  flow's synthesis step
+================================  ==================================================================
+``synth``                         ``synth-netlist`` (every unit of ``SYNTH_UNITS`` and ``gw_top``,
+                                  ``SYNTH_JOBS`` at a time), then OpenSTA on the assembled full
+                                  build at WC and BC
+``synth-unit-UNIT``               one unit of the full build through the flow's synthesis step
 ``synth-unit-sta-UNIT``           that unit timed as its own top
 ``synth-sta``, ``small-sta``      timing of the existing full or small netlist
 ``gate-netlist``                  the small build through synthesis
-``port-budgets``                  unit port budgets from the small netlist,
-                                  written to ``budgets.txt`` and
-                                  ``budgets.sdc``
-``small-place``                   the small build as one block through global
-                                  placement, resizing and detailed placement,
-                                  then ``small-place-sta``
-``small-place-sta``               OpenROAD timing of the placed small build
-                                  at WC and BC with placement parasitics and
-                                  ideal clocks
-``pnr``                           ``pnr-units``, ``pnr-check``,
-                                  ``gate-reset`` and ``gate-top``
-``pnr-units``, ``pnr-unit-UNIT``  small-build units of ``PNR_UNITS`` through
-                                  the flow to detailed route
-``pnr-check``                     extraction and timing of every routed unit,
-                                  fails on an unrouted net, a router DRC
-                                  violation or a negative setup or hold slack
+``port-budgets``                  unit port budgets from the small netlist, written to
+                                  ``budgets.txt`` and ``budgets.sdc``
+``small-place``                   the small build as one block through global placement, resizing
+                                  and detailed placement, then ``small-place-sta``
+``small-place-sta``               OpenROAD timing of the placed small build at WC and BC with
+                                  placement parasitics and ideal clocks
+``pnr``                           ``pnr-units``, ``pnr-check``, ``gate-reset`` and ``gate-top``
+``pnr-units``, ``pnr-unit-UNIT``  small-build units of ``PNR_UNITS`` through the flow to detailed
+                                  route
+``pnr-check``                     extraction and timing of every routed unit, fails on an unrouted
+                                  net, a router DRC violation or a negative setup or hold slack
 ``gate-reset``                    reset from X on the small netlist in Icarus
-``gate-top``                      the top-level harness on the small netlist
-                                  in Verilator (``GATE_RUNS``)
-``unit-sizes``                    Yosys gate and flop counts of every unit of
-                                  ``SIZE_UNITS`` synthesized alone
-``unit-structures-UNIT``          the RTL lines of one unit with the most
-                                  gates, and its largest registers
-================================  ===========================================
-
-The flow is called with ``-j1``, because its copy rules for the floorplan and
-global-route SDCs name files that have no rule of their own and stop a
-parallel make in a fresh run directory. Units are still laid out in parallel,
-one serial flow call each.
+``gate-top``                      the top-level harness on the small netlist in Verilator
+                                  (``GATE_RUNS``)
+``unit-sizes``                    Yosys gate and flop counts of every unit of ``SIZE_UNITS``
+                                  synthesized alone
+``unit-structures-UNIT``          the RTL lines of one unit with the most gates, and its largest
+                                  registers
+================================  ==================================================================
 
 Each timing run writes ``summary.txt`` (cells, flops, area, worst slack and
 failing endpoints per check and corner), ``units.txt`` (the same per unit,
-where a cell belongs to the unit whose instance contains it and a unit's
-slack is that of its worst capturing endpoint), the worst path groups of each
-check and corner by start and end register, and the worst full paths.
+where a cell belongs to the unit whose instance contains it and a unit's slack
+is that of its worst capturing endpoint), the worst path groups of each check
+and corner by start and end register, and the worst full paths.
 
 Results
 -------
@@ -160,13 +149,10 @@ Reset from X on the small netlist          pass, 195 checks, 0 errors           
 Top-level runs on the small netlist        12 of 12 pass, 93,779 cycles              ``make gate-top``     df9fdb6
 =========================================  ========================================  ====================  ========
 
-The full-build figures are of the RTL of commit fd66d05. ``make synth`` was
-not completed on the present RTL (see :doc:`known_issues`). The units whose
-RTL changed since then and that were synthesized again are in the table
-below.
-
-Full build
-~~~~~~~~~~
+The full-build figures are of the RTL of commit fd66d05, and ``make synth`` is
+not completed on the present RTL (see :doc:`known_issues`). The units whose RTL
+changed since then and that were synthesized again are given with their commit
+below. Slacks are in ps.
 
 =============  =========  ======  ==========  ===============  ============  =========
 Unit           Cells      Flops   Area (um2)  Setup WC / BC    Hold WC / BC  Commit
@@ -184,41 +170,35 @@ gw_flush       5,457      312     588         279.1 / 363.9    107.1 / 52.4  2df
 gw_replay      4,555      391     534         106.6 / 493.6    103.2 / 50.9  2dfd967
 =============  =========  ======  ==========  ===============  ============  =========
 
-Slacks are in ps. The rows of commit fd66d05 are from ``make synth``, where
-each unit is timed inside the whole engine. The rows of commit 2dfd967 are
-from ``make synth-unit-UNIT`` and ``make synth-unit-sta-UNIT``, each unit its
-own top under the port budgets of ``syn/constraint.sdc``, so a path through a
-unit is charged the budgets of both neighbors. In the whole engine of fd66d05
-the worst path runs from the flush restore of gw_flush (``o_restore``) through
-gw_replay into the miss marks of gw_rob (``missed_r``), 62 logic levels and
-2,472 ps, and the ALU wakeup and select loop of gw_sched closes in one cycle.
-Wire load is not counted before placement, and the full build is not placed.
+The rows of commit fd66d05 are from ``make synth``, where each unit is timed
+inside the whole engine. The rows of commit 2dfd967 are from ``make
+synth-unit-UNIT`` and ``make synth-unit-sta-UNIT``, each unit its own top under
+the port budgets of ``syn/constraint.sdc``, so a path through a unit is charged
+the budgets of both neighbors. In the whole engine of fd66d05 the worst path
+runs from the flush restore of gw_flush (``o_restore``) through gw_replay into
+the miss marks of gw_rob (``missed_r``), 62 logic levels and 2,472 ps, and the
+ALU wakeup and select loop of gw_sched closes in one cycle. Wire load is not
+counted before placement, and the full build is not placed.
 ``synth-unit-gw_sched`` and ``synth-unit-gw_rob`` need about 4.7 GB and 5.4 GB.
 
-Small build placed
-~~~~~~~~~~~~~~~~~~
+``make small-place`` places and resizes the whole small engine and times it with
+placement parasitics. gw_flush drives its flush, flush-pending and restore
+commands and gw_rob its commit valids without a reset term, because every unit
+that reads them is in reset in the same cycle. Only the engine's own ports
+(flush, trap, parked and commit valids) are gated with ``i_rst_n``, so the reset
+input, which arrives 651 ps into the cycle, does not run on through the head
+selection and the R1 grant. No endpoint fails at either corner. The worst path
+(38 logic levels) starts at the head sequence number of gw_rob and runs through
+gw_flush, the cancel mask of gw_replay and gw_busy into the wakeup poison flops
+of gw_sched. The port budgets of ``syn/constraint.sdc`` are derived from the
+small build of commit c2c65c1 (``make port-budgets``).
 
-``make small-place`` places and resizes the whole small engine and times it
-with placement parasitics. gw_flush drives its flush, flush-pending and
-restore commands and gw_rob its commit valids without a reset term, because
-every unit that reads them is in reset in the same cycle. Only the engine's
-own ports (flush, trap, parked and commit valids) are gated with ``i_rst_n``,
-so the reset input, which arrives 651 ps into the cycle, does not run on
-through the head selection and the R1 grant. No endpoint fails at either
-corner. The worst path (38 logic levels) starts at the head sequence number
-of gw_rob and runs through gw_flush, the cancel mask of gw_replay and gw_busy
-into the wakeup poison flops of gw_sched. The port budgets of
-``syn/constraint.sdc`` were derived from the small build of commit c2c65c1
-(``make port-budgets``).
-
-Unit layouts
-~~~~~~~~~~~~
-
-Each unit of the small build is the top of its own run, with its ports as pins
-and the budgets of the SDC. A unit is laid out with ``make pnr-unit-UNIT`` and
-checked with ``make -o pnr-unit-UNIT pnr-check PNR_UNITS=UNIT`` against the
-SDC of commit 2dfd967. Slacks are taken after extraction from the routed wires
-with propagated clocks. Cells after route include clock, hold and tap cells.
+Each unit of the small build is the top of its own layout run, with its ports as
+pins and the budgets of the SDC. A unit is laid out with ``make
+pnr-unit-UNIT`` and checked with ``make -o pnr-unit-UNIT pnr-check
+PNR_UNITS=UNIT`` against the SDC of commit 2dfd967. Slacks are taken after
+extraction from the routed wires with propagated clocks. Cells after route
+include clock, hold and tap cells.
 
 ===========  =======  ===========  ==============  ============  =========
 Unit         Cells    Area (um2)   Setup WC / BC   Hold WC / BC  RTL
@@ -233,14 +213,13 @@ gw_csr       4,214    569.2        293.0 / 725.1   110.2 / 54.2  86c31cd
 
 Every unit of the table has every net routed and no router DRC violation, and
 passes ``make pnr-check``. The logic of gw_freelist, gw_acct and gw_replay is
-the same in the present RTL (gw_pkg only gains configuration fields that they
-do not read). gw_csr was laid out before the SETTLE and GUARD registers were
-added and was not laid out again. The layouts of gw_freelist and gw_acct used
-the budgets of an earlier SDC, tighter than the present lines by at most 31 ps
-and 116 ps, and the layouts of gw_flush and gw_capctl those of commit 6427690.
-gw_tsel was stopped in detailed route (+419.5 ps at WC after global route).
-gw_rat, gw_rob, gw_busy and gw_sched were not laid out on this RTL (see
-:doc:`known_issues`).
+the same in the present RTL (gw_pkg only gains configuration fields that they do
+not read). gw_csr is laid out without the SETTLE and GUARD registers. The
+layouts of gw_freelist and gw_acct used the budgets of an earlier SDC, tighter
+than the present lines by at most 31 ps and 116 ps, and the layouts of gw_flush
+and gw_capctl those of commit 6427690. gw_tsel was stopped in detailed route
+(+419.5 ps at WC after global route), and gw_rat, gw_rob, gw_busy and gw_sched
+are not laid out on this RTL (see :doc:`known_issues`).
 
 Gate-level checks
 -----------------
@@ -267,13 +246,13 @@ Park of thread 0   a flush on thread 0 only, ``o_parked[0]`` high within 16
 =================  ==========================================================
 
 ``make gate-top`` runs the top-level harness of :doc:`verification_top` on the
-same netlist. The platform models are built from UDPs and specify blocks,
-which Verilator does not accept, so ``syn/gate_models.py`` writes a model of
-every cell type in the netlist from its Liberty ``function``, ``ff`` and
-``latch`` groups, and stops on a ``statetable`` cell. The testbench is built
-with ``GW_GATE`` and reads only ``gw_pkg`` from ``rtl/``. Its internal
-vectors are taken from the ports of the units that drive them, because the
-netlist splits the nets of ``gw_top``.
+same netlist. The platform models are built from UDPs and specify blocks, which
+Verilator does not accept, so ``syn/gate_models.py`` writes a model of every
+cell type in the netlist from its Liberty ``function``, ``ff`` and ``latch``
+groups, and stops on a ``statetable`` cell. The testbench is built with
+``GW_GATE`` and reads only ``gw_pkg`` from ``rtl/``. Its internal vectors are
+taken from the ports of the units that drive them, because the netlist splits
+the nets of ``gw_top``.
 
 =================================  =======================================================
 Testbench port                     Netlist port
@@ -286,10 +265,10 @@ Testbench port                     Netlist port
 =================================  =======================================================
 
 Synthesis ties ``o_int_mapped`` and ``o_fp_mapped`` to zero, because only
-assertions read them, so the register ownership check is turned off in the
-gate build (``--skip-check ownership``). The RTL assertions are not part of
-the netlist, and Verilator runs it with two states. Every other check of the
+assertions read them, so the register ownership check is turned off in the gate
+build (``--skip-check ownership``). The RTL assertions are not part of the
+netlist, and Verilator runs it with two states. Every other check of the
 harness and reference model runs as on the RTL, and the known-failing list is
 not read. On the netlist of commit df9fdb6 the twelve runs of ``make
-test-top-small`` pass and each ends on the same cycle, with the same counts of
+test-top-small`` pass, and each ends on the same cycle, with the same counts of
 commits, issues, replays and events, as on the RTL.

@@ -205,8 +205,8 @@ zero on P2 to P5, and ``src_valid[2]`` and ``src_tag[2]`` as zero on P0 to P4.
 ``i_div_busy`` and ``i_fdiv_busy`` are registered inside the engine, away from
 the one-cycle wakeup loop. When ``i_div_busy`` is high in cycle c, no DIV
 appears on P2 in c+2, and no DIV appears on P2 in the two cycles after a DIV
-issue there. The unit must therefore raise busy one cycle before the cycle in
-which it can no longer take a micro-op. FDIV on P5 follows the same rules with
+issue there. The unit must therefore raise busy one cycle before the first cycle
+in which it cannot take a micro-op. FDIV on P5 follows the same rules with
 ``i_fdiv_busy``.
 
 Speculative issue and cancel
@@ -251,7 +251,7 @@ port. A load that hits completes on the completion port of its issue port, no
 earlier than its status cycle.
 
 Loads are issued only after every older store of the same thread has been
-issued and can no longer be cancelled, whatever their addresses, so the LSU
+issued and is out of reach of every cancel, whatever their addresses, so the LSU
 can forward store data to every load from its store queue.
 
 Completion and resolution
@@ -267,7 +267,7 @@ and, with ``tag_valid``, wakes the micro-ops that wait for ``tag``.
 A branch resolution is reported in the cycle in which the branch completes, for
 every micro-op issued with a checkpoint, with the ``ckpt`` field of its issue
 bundle. ``mispredict`` set starts recovery. The engine ignores a report whose
-micro-op no longer holds its reorder buffer entry.
+micro-op has left its reorder buffer entry.
 
 Commit
 ------
@@ -341,84 +341,66 @@ thread keeps its architectural state and resumes from decode.
 Requests that meet
 ------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Case
-     - Outcome
-   * - Two resolutions of one thread in one cycle, both mispredicted
-     - The older one is applied. The younger one is dropped, because it is
-       killed.
-   * - A mispredict and a correct resolution of one thread in one cycle
-     - The correct one frees its checkpoint. The mispredict is applied in the
-       next cycle, and kills the correct one's branch if that is younger.
-   * - A mispredict with commits of older micro-ops of the same thread in the
-       flush cycle, and a trap on another thread
-     - All three take effect. The commits are reported, the restore keeps them,
-       and the other thread is flushed in full in the same cycle.
-   * - A trap and a park of one thread
-     - The trap flush is applied first. The park flush follows in the next
-       cycle and finds the thread empty, so it goes out with ``redirect`` clear
-       and the front end keeps the handler as its fetch point.
-   * - A park with commits of the same thread in the flush cycle
-     - The commits are reported and kept. The flush kills the rest, and its
-       ``ftag`` names the oldest micro-op not committed.
-   * - A park while micro-ops of the thread sit only in its rename queue
-     - The flush carries ``redirect`` set and the ``ftag`` of the oldest queued
-       micro-op. Slots that transfer in the cycle in which ``i_park`` rises are
-       in the queue by then, and no slot transfers in the flush cycle.
-   * - A completion, late report or resolution for a micro-op killed in the
-       same cycle
-     - Dropped.
-   * - A trap and a mispredict of one thread
-     - The trap is applied and the mispredict is dropped.
-   * - Mispredicts or full flushes on several threads in one cycle
-     - All are applied in that cycle, up to two mispredicts (one per resolution
-       port).
-   * - A cap lowered while a share is being checked
-     - Every share in a cycle is checked against the caps held at the start of
-       that cycle. The thread is stopped until it drains below the new cap.
-       Nothing it holds is reclaimed.
-   * - An APB write in the cycle an epoch ends
-     - The evaluation uses the register values from before the write. The new
-       value is used from the next cycle.
-   * - An APB write to a counter in a cycle in which the counter counts
-     - The write wins and the counter reads zero afterwards.
-   * - A load status for a load whose thread is flushed in the same cycle
-     - The status is ignored. No cancel or clear is announced for its slot.
+============================  ======================================================================================
+Case                          Outcome
+============================  ======================================================================================
+Two mispredicts, one thread   Two resolutions of one thread in one cycle, both mispredicted. The older one is
+                              applied. The younger one is dropped, because it is killed.
+Mispredict and correct        A mispredict and a correct resolution of one thread in one cycle. The correct one
+                              frees its checkpoint. The mispredict is applied in the next cycle, and kills the
+                              correct one's branch if that is younger.
+Mispredict, commit, trap      A mispredict with commits of older micro-ops of the same thread in the flush cycle,
+                              and a trap on another thread. All three take effect. The commits are reported, the
+                              restore keeps them, and the other thread is flushed in full in the same cycle.
+Trap and park                 A trap and a park of one thread. The trap flush is applied first. The park flush
+                              follows in the next cycle and finds the thread empty, so it goes out with ``redirect``
+                              clear and the front end keeps the handler as its fetch point.
+Park and commit               A park with commits of the same thread in the flush cycle. The commits are reported
+                              and kept. The flush kills the rest, and its ``ftag`` names the oldest micro-op not
+                              committed.
+Park of a queued thread       A park while micro-ops of the thread sit only in its rename queue. The flush carries
+                              ``redirect`` set and the ``ftag`` of the oldest queued micro-op. Slots that transfer
+                              in the cycle in which ``i_park`` rises are in the queue by then, and no slot transfers
+                              in the flush cycle.
+Report for a killed micro-op  A completion, late report or resolution for a micro-op killed in the same cycle is
+                              dropped.
+Trap and mispredict           A trap and a mispredict of one thread. The trap is applied and the mispredict is
+                              dropped.
+Several threads               Mispredicts or full flushes on several threads in one cycle are all applied in that
+                              cycle, up to two mispredicts (one per resolution port).
+Cap lowered                   A cap lowered while a share is being checked. Every share in a cycle is checked
+                              against the caps held at the start of that cycle. The thread is stopped until it
+                              drains below the new cap. Nothing it holds is reclaimed.
+APB write at an epoch end     The evaluation uses the register values from before the write. The new value is used
+                              from the next cycle.
+APB write to a counter        A write in a cycle in which the counter counts wins, and the counter reads zero
+                              afterwards.
+Status of a flushed load      A load status for a load whose thread is flushed in the same cycle is ignored. No
+                              cancel or clear is announced for its slot.
+============================  ======================================================================================
 
 Neighbor contracts
 ------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Contract
-     - What the engine does if it is broken
-   * - Exactly one status per load issue, in I+3
-     - A missing status leaves the load's scheduler entry held and its thread
-       hangs. A status without a load issue is ignored. Simulation assertions
-       flag both.
-   * - No report for a killed micro-op after the flush cycle
-     - A report that names a free entry or a different sequence number is
-       dropped. A report that matches a new micro-op with the same entry and
-       sequence number corrupts it. The testbench models check this contract.
-   * - One fill per missed load, and only for a live one
-     - A fill for a killed load is dropped as above. A missing fill hangs the
-       thread.
-   * - Cancelled micro-ops dropped, cleared bits removed
-     - A completion of a cancelled micro-op can complete a micro-op early with
-       wrong data.
-   * - A resolution for every checkpointed branch, in its completion cycle
-     - A missing resolution keeps the checkpoint taken until the thread is
-       flushed in full.
-   * - At most one report per completion port and late bus per cycle
-     - Not detectable. The engine takes every report it sees.
-   * - Store releases never exceed committed stores
-     - Store queue occupancy of the thread wraps. A simulation assertion flags
-       it.
+==============================  ====================================================================================
+Contract                        What the engine does if it is broken
+==============================  ====================================================================================
+One status per load, in I+3     A missing status leaves the load's scheduler entry held and its thread hangs. A
+                                status without a load issue is ignored. Simulation assertions flag both.
+No report after a flush         A report for a killed micro-op after the flush cycle that names a free entry or a
+                                different sequence number is dropped. A report that matches a new micro-op with the
+                                same entry and sequence number corrupts it. The testbench models check this
+                                contract.
+One fill per live missed load   A fill for a killed load is dropped as above. A missing fill hangs the thread.
+Cancels and clears obeyed       A completion of a cancelled micro-op that was not dropped can complete a micro-op
+                                early with wrong data. Cleared bits must be removed.
+A resolution per checkpoint     A missing resolution of a checkpointed branch, due in its completion cycle, keeps
+                                the checkpoint taken until the thread is flushed in full.
+One report per bus per cycle    At most one report per completion port and late bus per cycle. A breach is not
+                                detectable, and the engine takes every report it sees.
+Releases within commits         Store releases that exceed committed stores wrap the thread's store queue occupancy.
+                                A simulation assertion flags it.
+==============================  ====================================================================================
 
 Register block
 --------------

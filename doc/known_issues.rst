@@ -10,15 +10,14 @@ Targets
 ==================================  ========================  ============================================================
 Item                                Make target               Reason
 ==================================  ========================  ============================================================
-One-thread rate 3.999               ``make                    Missed as a whole-run figure over measure-1t, not at free
-                                    test-top-measure``        resources. Every lost slot falls in a cycle in which the
-                                    (``rename_1t``), commit   scheduler or the 16 checkpoints had no room for the waiting
-                                    b1faceb                   group (``rename_1t_lost_with_room`` is 0), and
-                                                              ``rename_1t_free`` gives 4.000 on each of seeds 1 to 3.
-Loads wait for older stores                                   Performance limitation until memory-dependence prediction.
-                                                              One store that waits on its operands holds every younger
-                                                              load of its thread and their dependents in the scheduler,
-                                                              which fills it in rare bursts of measure-1t.
+One-thread rate 3.999               ``make                    Missed as a whole-run figure only. Every lost slot falls in
+                                    test-top-measure``        a cycle without room in the scheduler or the 16 checkpoints
+                                    (``rename_1t``), commit   (``rename_1t_lost_with_room`` is 0), and ``rename_1t_free``
+                                    b1faceb                   gives 4.000 on each of seeds 1 to 3.
+Loads wait for older stores                                   Performance limitation until memory-dependence prediction. A
+                                                              store waiting on its operands holds back every younger load
+                                                              of its thread, which fills the scheduler in rare bursts of
+                                                              measure-1t.
 Saturated one-thread rates          ``make                    3.967 and 3.998, missed with P0 and P1 (or P0 to P2)
                                     measure-rate-saturated``  saturated. Checkpoints are held by branches waiting for a
                                                               port, and a checkpoint freed in cycle c can be taken only in
@@ -59,21 +58,19 @@ Tests and checks
 Item                                Make target               Reason
 ==================================  ========================  ============================================================
 Soak on the present RTL             ``make soak``             Not run. The soak of 100 seeds is of commits 8a5dd54 and
-                                                              665b9e4. On commit 1624bea seeds 1001 to 1008 pass, and the
-                                                              soak was stopped there to free the machine.
+                                                              665b9e4, and on commit 1624bea only seeds 1001 to 1008 ran,
+                                                              to free the machine.
 CI time 56 minutes (3,363 s)        ``bash .ci/run``, commit  Above the half hour aimed at. The longest parts are
                                     56ee0ec                   ``test-sched`` (2,403 s, its two coverage builds), the
                                                               mutants (2,099 s) and the full coverage model (1,653 s),
-                                                              even with run-once files at ``-O0``, mutant copies at
-                                                              ``-O0`` and ``gw_sched`` rows on the small testbench.
-Register ownership                  ``make formal``, ``make   Bounded to 6 steps at the proof sizes (2 threads, 24
-                                    formal-owner-prove``      registers per file, 2 checkpoints, a window of 6), while a
-                                                              whole register lifetime needs 9 steps (the cover traces of
-                                                              ``make formal-owner-deep`` reach it in step 8). The
-                                                              unbounded induction is not closed. The old-register and
-                                                              snapshot rows close per entry, ids 5, 13 and 14 are
-                                                              undecided at 144 to 400 s and 35 ids are not run (``make
-                                                              formal-owner-steps``).
+                                                              with run-once files and mutant copies at ``-O0`` and
+                                                              ``gw_sched`` rows on the small testbench.
+Register ownership                  ``make formal``, ``make   Bounded to 6 steps at the proof sizes, short of the 9 steps
+                                    formal-owner-prove``      of a whole register lifetime (reached in step 8 by ``make
+                                                              formal-owner-deep``). The induction of ``make
+                                                              formal-owner-steps`` is not closed, with ids 5, 13 and 14
+                                                              undecided at 144 to 400 s and 35 ids not run
+                                                              (:doc:`verification_formal`).
 Reorder buffer chains, live poison  ``make formal``           Bounded to 5 and 6 steps. Live poison is proved on
                                                               ``gw_replay`` and ``gw_sched_delay`` only, the rest in
                                                               simulation.
@@ -87,18 +84,16 @@ Mutant M01                          ``make mutant-eqy``       Waived by reasonin
                                                               partitions.
 ``gw_rob`` unit testbench                                     None. Its per-bank commit reads and R1 field writes are
                                                               tested at the top level only.
-Range checks of ``gw_rename_sva``   ``make sva-faults``       Weakness. In the full build ``INT_PREGS`` (256) fills
-                                                              ``preg_t``, so the integer out-of-range terms of
-                                                              ``a_cmt_range``, ``a_spec_range`` and ``a_pre_range`` cannot
-                                                              fail there. They are seen to fire on the small build only
-                                                              (``dv/sva/gw_rename_sva.sv``).
+Range checks of ``gw_rename_sva``   ``make sva-faults``       Weakness. ``INT_PREGS`` (256) fills ``preg_t`` in the full
+                                                              build, so the integer out-of-range terms of ``a_cmt_range``,
+                                                              ``a_spec_range`` and ``a_pre_range`` can fire only in the
+                                                              small build.
 Per-thread rules at the top level   ``make test-top-caps``    Weakness. ``caps-trace`` does not reach a joint phase
                                                               entered after a run of accepted thread trials, a skipped
                                                               repeat trial, STEP 0, SETTLE below 3 or an evaluation
-                                                              dropped by EPOCH 0. The unit testbench covers them, and the
-                                                              harness climber's code for them was not seen against the
-                                                              RTL. Top-level runs shorter than one epoch of 4,096 cycles
-                                                              check the climber at its reset levels only.
+                                                              dropped by EPOCH 0, which only the unit testbench covers.
+                                                              Top-level runs shorter than one epoch of 4,096 cycles check
+                                                              the climber at its reset levels only.
 Random cap tests                    ``make test-capctl``      Weakness. Each random test requires every outcome at least
                                                               once, except guard refusals and evaluations dropped by EPOCH
                                                               0, which some seeds of the two-thread build never reach. The
@@ -121,10 +116,10 @@ Caps in the small build             ``make test-top-small``   Weakness. At the r
                                                               cap.
 Commit-log parser                   ``make test-top-iss``     Trap records come out with privilege 0, so the harness takes
                                                               the privilege of the last retired instruction.
-Gate-level run checks               ``make gate-top``         The register ownership check is off because synthesis ties
-                                                              the mapped vectors to zero, the RTL assertions are not in
-                                                              the netlist, and the generated cell models were compared
-                                                              with the platform models once, outside make.
+Gate-level run checks               ``make gate-top``         The ownership check is off because synthesis ties the mapped
+                                                              vectors to zero, the RTL assertions are not in the netlist,
+                                                              and the generated cell models were compared with the
+                                                              platform models once, outside make.
 ==================================  ========================  ============================================================
 
 Implementation
@@ -136,9 +131,9 @@ Item                                Make target               Reason
 Unit layouts                        ``make pnr-units``        Not finished for ``gw_tsel`` (stopped in detailed route at
                                                               80%, +419.5 ps after global route), ``gw_rat``, ``gw_rob``,
                                                               ``gw_busy`` and ``gw_sched``, and ``gw_csr`` is laid out
-                                                              only without its SETTLE and GUARD registers. The large units
-                                                              need one to two hours of detailed route each and up to 18
-                                                              GB, and did not fit beside the other runs.
+                                                              without its SETTLE and GUARD registers. The large units need
+                                                              one to two hours of detailed route and up to 18 GB each,
+                                                              which did not fit beside the other runs.
 Output and input budgets            ``make port-budgets``     Weakness. Output budgets are required against the ideal
                                                               clock, so a unit's own insertion delay (185 ps in gw_rob) is
                                                               charged to them, and input budgets leave out the driver's

@@ -218,8 +218,8 @@ never counts an arm whose statement is a ``return``, so such arms are excluded.
 
 The report fails when a run left no coverage file, a line of a file is not a
 coverage record, its own counts differ from the summary of
-``verilator_coverage``, a file of ``rtl/`` has no points, an exclusion no longer
-matches its text or any point, a cover point is unhit and not listed in
+``verilator_coverage``, a file of ``rtl/`` has no points, an exclusion does not
+match its text or any point, a cover point is unhit and not listed in
 ``dv/coverage/known_missed.txt``, or lines or branches fall below 90%. The
 merged file, the annotated sources and ``uncovered.txt`` are left in
 ``build/coverage``, and ``make coverage-report`` prints the hits of every point.

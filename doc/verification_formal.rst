@@ -43,42 +43,33 @@ proof on the small build.
 Properties
 ----------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 44 18 22
-
-   * - Property
-     - Statement
-     - Harness
-     - Simulation check
-   * - Register ownership
-     - Every physical register of each file is exactly one of free
-       (pre-selected included), mapped in some committed map (integer register
-       0 included) or in one thread's in-flight mask.
-     - ``formal/gw_owner.sv``
-     - ``a_owner_unique`` of ``gw_freelist_file``
-   * - Checkpoint holding
-     - Every checkpoint is free or held by exactly one thread, whose branch that
-       took it is still in flight and unresolved or resolved as a mispredict.
-     - ``formal/gw_ckpt_hold.sv``
-     - ``a_ckpt_held`` and ``a_owner_ckpt_step`` of ``gw_owner_sva``
-   * - Reorder buffer chains
-     - Every row is free or on exactly one thread's chain. Each chain of a bank
-       runs from the head through the thread's live sequence numbers of that
-       bank, four apart, and ends at the tail.
-     - ``formal/gw_rob_chain.sv``
-     - ``a_rob_row_owned_once`` and ``a_rob_chain_in_order`` of ``gw_rob_sva``
-   * - Live poison
-     - Every poison bit of a delay-line stage, a delayed broadcast and a
-       selected load names a live shadow slot.
-     - ``formal/gw_poison_live.sv``
-     - ``a_poison_live`` of ``gw_sched_ready``, ``gw_sched_delay`` and
-       ``gw_busy``, ``a_poison_names_live_slot`` of ``gw_top_sva``
-   * - Head progress
-     - An entry that requests on its port in every cycle is granted within
-       ``SCHED_ENTRIES - 1`` cycles.
-     - ``formal/gw_pick_progress.sv``
-     - ``a_head_progress`` of ``gw_top_sva``
+=====================  ============================================  ==============================  ============================
+Property               Statement                                     Harness                         Simulation check
+=====================  ============================================  ==============================  ============================
+Register ownership     Every physical register of each file is       ``formal/gw_owner.sv``          ``a_owner_unique`` of
+                       exactly one of free (pre-selected included),                                  ``gw_freelist_file``
+                       mapped in some committed map (integer
+                       register 0 included) or in one thread's
+                       in-flight mask.
+Checkpoint holding     Every checkpoint is free or held by exactly   ``formal/gw_ckpt_hold.sv``      ``a_ckpt_held`` and
+                       one thread, whose branch that took it is                                      ``a_owner_ckpt_step`` of
+                       still in flight and unresolved or resolved                                    ``gw_owner_sva``
+                       as a mispredict.
+Reorder buffer chains  Every row is free or on exactly one thread's  ``formal/gw_rob_chain.sv``      ``a_rob_row_owned_once`` and
+                       chain. Each chain of a bank runs from the                                     ``a_rob_chain_in_order`` of
+                       head through the thread's live sequence                                       ``gw_rob_sva``
+                       numbers of that bank, four apart, and ends
+                       at the tail.
+Live poison            Every poison bit of a delay-line stage, a     ``formal/gw_poison_live.sv``    ``a_poison_live`` of
+                       delayed broadcast and a selected load names                                   ``gw_sched_ready``,
+                       a live shadow slot.                                                           ``gw_sched_delay`` and
+                                                                                                     ``gw_busy``,
+                                                                                                     ``a_poison_names_live_slot``
+                                                                                                     of ``gw_top_sva``
+Head progress          An entry that requests on its port in every   ``formal/gw_pick_progress.sv``  ``a_head_progress`` of
+                       cycle is granted within ``SCHED_ENTRIES -                                     ``gw_top_sva``
+                       1`` cycles.
+=====================  ============================================  ==============================  ============================
 
 Register ownership harness
 --------------------------

@@ -39,45 +39,42 @@ with one synchronous active-low reset and has an APB4 register block.
 
 ## Features
 
-- Four renames per cycle from up to two threads, per-thread rename queues of
-  eight with a registered decode ready.
-- Per-thread integer and FP map tables, intra-group and cross-cycle bypass,
-  16 shared checkpoints, up to four taken and two restored per cycle.
-- Bit-vector free lists with a refilled buffer of four pre-selected registers
-  per file, per-thread in-flight masks and per-checkpoint allocation masks.
-- 192-entry reorder buffer in four banks, chained per thread, commit of four
-  per cycle from two threads, precise traps per thread.
-- 64-entry scheduler with one dispatch-order age matrix and a picker per port,
-  one-cycle ALU wakeup, result-bus reservation, store-to-load ordering.
+- Four renames per cycle from up to two threads, with per-thread rename queues
+  of eight and a registered decode ready.
+- Per-thread integer and FP map tables with intra-group and cross-cycle bypass,
+  and 16 shared checkpoints, up to four taken and two restored per cycle.
+- Bit-vector free lists with four pre-selected registers per file, per-thread
+  in-flight masks and per-checkpoint allocation masks.
+- A 192-entry reorder buffer in four banks, chained per thread, committing four
+  per cycle from two threads with precise traps per thread.
+- A 64-entry scheduler with a dispatch-order age matrix and a picker per port,
+  one-cycle ALU wakeup, result-bus reservation and store-to-load ordering.
 - Selective replay with ten shadow slots, hit clears and cancels announced to
   the execution units.
 - Per-thread recovery of mispredicts, traps and park, with events on several
   threads in one cycle.
-- Caps on every shared structure, from fixed, global (hill climber) or
+- Caps on every shared structure from fixed, global (hill climber) or
   per-thread adaptive levels, with a miss hold for threads waiting on memory.
-
-## Layout
-
-| Folder | Content |
-| --- | --- |
-| `rtl/` | the engine, with `gw_full.f` (four threads) and `gw_small.f` (two threads, 24 registers per file) |
-| `dv/` | testbenches, reference models, bound assertions (`dv/sva/`), cover points (`dv/coverage/`), Murphi models, ISS flow, test programs (`dv/tests/cases/`), mutants |
-| `formal/` | SymbiYosys proofs |
-| `doc/` | specification (`interface.rst`), microarchitecture (`design.rst`), units, review, verification, implementation, known issues |
-| `syn/` | OpenROAD flow configuration, constraints and checks |
-| `sw/include/gw_regs.h` | register header |
 
 ## Build and test
 
 `make ci` is the test command. It runs `lint`, `elab`, the builds of both
 top-level models, every part of `make test`, `make formal`, `make mutants-ci`
 and `make coverage`, four at a time, keeps each part's log in `build/ci` and
-ends with the line `N passed, M failed`. `.ci/run` installs the Debian
-packages the flow needs (`ccache`, `gcc-riscv64-unknown-elf`,
-`python3-unicorn`) and calls `make ci`. Outside CI: `make model` (Murphi),
-`make soak`, `make sva-faults`, `make measure-caps-fixed`, `make measure-caps`,
-`make measure-isolation`,
-`make measure-rate-saturated`, `make synth` and `make pnr`.
+ends with the line `N passed, M failed`. `.ci/run` installs the Debian packages
+the flow needs (`ccache`, `gcc-riscv64-unknown-elf`, `python3-unicorn`) and
+calls `make ci`. Outside CI: `make model` (Murphi), `make soak`,
+`make sva-faults`, `make measure-caps-fixed`, `make measure-caps`,
+`make measure-isolation`, `make measure-rate-saturated`, `make synth` and
+`make pnr`.
+
+The RTL is in `rtl/`, with `gw_full.f` (four threads) and `gw_small.f` (two
+threads, 24 registers per file). `dv/` holds the testbenches, reference models,
+bound assertions, cover points, Murphi models, ISS flow, test programs
+(`dv/tests/cases/`) and mutants, `formal/` the SymbiYosys proofs, `syn/` the
+OpenROAD flow configuration, and `sw/include/gw_regs.h` the register header. The
+specification is `doc/interface.rst`, and the rest of `doc/` gives the
+microarchitecture, units, review, verification, implementation and known issues.
 
 Spike is not served by the registries these machines reach. The reference
 commit logs are written at test time by the Unicorn emulator (Debian package
@@ -85,10 +82,10 @@ commit logs are written at test time by the Unicorn emulator (Debian package
 format, with the deviations listed in `dv/iss/README.rst`. Its F and D results
 are checked against an independent model by `make iss-check`.
 
-`make pnr` lays out the small build unit by unit, each unit a layout top
-from one config and SDC, because the small build maps to about 130,000 cells.
-The full build is synthesized and timed whole (`make synth`). The gate-level
-reset check and top-level runs use the synthesized small-build netlist.
+`make pnr` lays out the small build unit by unit, each unit a layout top from
+one config and SDC, because the small build maps to about 130,000 cells. The
+full build is synthesized and timed whole (`make synth`). The gate-level reset
+check and top-level runs use the synthesized small-build netlist.
 
 ## Targets
 
