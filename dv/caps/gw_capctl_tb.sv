@@ -394,12 +394,14 @@ module gw_capctl_tb;
     cfg.epoch = 16;
     run_even(5);
     idle(5);
-    check(model.trial_epoch && model.in_force[0] != RESET_LEVEL, "trial in force before reset");
+    check(model.state.trial_epoch && model.in_force[0] != RESET_LEVEL,
+          "trial in force before reset");
     do_reset(1);
     for (int t = 0; t < NUM_THREADS; t++)
       check(int'(level[t]) == RESET_LEVEL, $sformatf(
             "after mid-epoch reset: o_level[%0d] expected %0d seen %0d", t, RESET_LEVEL, level[t]));
-    check(!model.trial_epoch && model.joint_phase, "reference epoch and joint phase after reset");
+    check(!model.state.trial_epoch && model.state.joint_phase,
+          "reference epoch and joint phase after reset");
 
     // reset in the cycles between an epoch end and the result in force
     run_even(5);
@@ -713,33 +715,37 @@ module gw_capctl_tb;
     c.epoch = 160;
     fresh(c, MODE_THREAD);
     expect_same(40, "start at LEVEL_INIT");
-    check(model.joint_phase && !model.trial_epoch, "joint phase, reference epoch");
+    check(model.state.joint_phase && !model.state.trial_epoch, "joint phase, reference epoch");
     if (NUM_THREADS == 4) begin
       // joint phase: bar 410, floors 88 after every reference of 100 each
       run_even(100);
       expect_same(48, "joint trial upward");
       run4(110, 100, 100, 100);
       expect_same(40, "410 is not above the bar, refused upward");
-      check(model.joint_reversed && !model.joint_up && model.joint_phase, "joint turned");
+      check(model.state.joint_reversed && !model.state.joint_up && model.state.joint_phase,
+            "joint turned");
       run_even(100);
       expect_same(32, "joint trial downward");
       run4(120, 100, 100, 100);
       expect_same(32, "kept downward");
-      check(!model.joint_reversed && !model.joint_up, "joint keeps its direction");
+      check(!model.state.joint_reversed && !model.state.joint_up, "joint keeps its direction");
       run_even(100);
       expect_same(24, "joint trial downward again");
       run4(150, 100, 100, 87);
       expect_same(32, "thread 3 below its floor refuses a total of 437");
-      check(model.guard_refusals == 1 && model.joint_up && model.joint_reversed, "guard refusal");
+      check(model.guard_refusals == 1 && model.state.joint_up && model.state.joint_reversed,
+            "guard refusal");
       run_even(100);
       expect_same(40, "joint trial upward");
       run_even(100);
       expect_same(32, "refused in both directions");
-      check(!model.joint_phase && !model.joint_up && model.refusals == 0, "thread phase");
+      check(!model.state.joint_phase && !model.state.joint_up && model.state.refusals == 0,
+            "thread phase");
 
       // thread phase from thread 0, every direction down as the joint direction
       for (int t = 0; t < 4; t++)
-      check(!model.up[t] && !model.reversed[t], "thread directions taken from the joint phase");
+      check(!model.state.up[t] && !model.state.reversed[t],
+            "thread directions taken from the joint phase");
       run_even(100);
       expect_levels(24, 32, 32, 32, "thread 0 downward");
       run4(130, 100, 100, 100);
@@ -756,28 +762,34 @@ module gw_capctl_tb;
       expect_levels(24, 24, 24, 24, "thread 3 downward");
       run4(100, 100, 100, 130);
       expect_levels(24, 24, 24, 24, "kept downward");
-      check(model.run == 4 && !model.run_up && !model.joint_phase, "four kept downward in a row");
+      check(model.state.run == 4 && !model.state.run_up && !model.state.joint_phase,
+            "four kept downward in a row");
 
       // joint phase again after the run, in its direction
       run_even(100);
       expect_same(16, "joint trial downward after the run");
-      check(model.joint_phase && model.to_joint_on_run == 1 && model.run == 0, "joint re-entry");
+      check(model.state.joint_phase && model.to_joint_on_run == 1 && model.state.run == 0,
+            "joint re-entry");
       run4(150, 100, 100, 87);
       expect_same(24, "thread 3 below its floor refuses a total of 437");
-      check(model.guard_refusals == 2 && model.joint_up && model.joint_reversed, "guard refusal");
+      check(model.guard_refusals == 2 && model.state.joint_up && model.state.joint_reversed,
+            "guard refusal");
       run_even(100);
       expect_same(32, "joint trial upward");
       run_even(100);
       expect_same(24, "refused in both directions");
-      check(!model.joint_phase && !model.up[0] && !model.up[3], "thread phase downward");
+      check(!model.state.joint_phase && !model.state.up[0] && !model.state.up[3],
+            "thread phase downward");
 
       // the thread on trial is guarded as well
       run_even(100);
       expect_levels(16, 24, 24, 24, "thread 0 downward");
       run4(60, 130, 130, 130);
       expect_levels(24, 24, 24, 24, "thread 0 below its own floor refuses a total of 450");
-      check(model.guard_refusals == 3 && model.up[0] && model.reversed[0] && model.refusals == 1,
-            "guard refusal of the thread on trial");
+      check(
+          model.guard_refusals == 3 && model.state.up[0] && model.state.reversed[0] &&
+              model.state.refusals == 1,
+          "guard refusal of the thread on trial");
       run_even(100);
       expect_levels(24, 16, 24, 24, "thread 1 downward");
       run_even(100);
@@ -790,42 +802,45 @@ module gw_capctl_tb;
       expect_levels(24, 24, 24, 16, "thread 3 downward");
       run_even(100);
       expect_levels(24, 24, 24, 24, "refused");
-      check(model.refusals == 4 && model.turn == 0, "four refusals, every thread turned upward");
+      check(model.state.refusals == 4 && model.state.turn == 0,
+            "four refusals, every thread turned upward");
 
       // a thread blocked in its direction after a refusal is not tried again
       cfg.high = 24;
       run_even(100);
       expect_levels(24, 24, 24, 24, "every thread blocked at HIGH after a refusal, no trial");
       check(
-          model.skipped_repeats == 4 && model.refusals == 8 && !model.trial_epoch &&
-              model.turn == 0,
+          model.skipped_repeats == 4 && model.state.refusals == 8 && !model.state.trial_epoch &&
+              model.state.turn == 0,
           "four skipped trials counted as refused");
       for (int t = 0; t < 4; t++)
-      check(model.grace[t] == 2 && !model.reversed[t] && model.up[t], "skipped thread rests");
+      check(model.state.grace[t] == 2 && !model.state.reversed[t] && model.state.up[t],
+            "skipped thread rests");
       run_even(100);
       expect_same(16, "joint phase after eight refusals, downward");
-      check(model.joint_phase && model.to_joint_phase == 2, "joint phase");
+      check(model.state.joint_phase && model.to_joint_phase == 2, "joint phase");
       run_even(100);
       expect_same(24, "refused");
-      check(model.joint_up && model.joint_reversed, "joint turned upward");
+      check(model.state.joint_up && model.state.joint_reversed, "joint turned upward");
 
       // a forced joint trial after a refusal is not run, the thread phase starts at once
       run_even(100);
       expect_same(24, "every thread blocked upward, no joint trial");
       check(
-          !model.joint_phase && model.joint_skipped == 1 && model.refusals == 0 &&
-              !model.trial_epoch,
+          !model.state.joint_phase && model.joint_skipped == 1 && model.state.refusals == 0 &&
+              !model.state.trial_epoch,
           "thread phase without a trial");
       for (int t = 0; t < 4; t++)
-      check(model.grace[t] == 1 && model.up[t], "threads in grace passed over");
+      check(model.state.grace[t] == 1 && model.state.up[t], "threads in grace passed over");
       run_even(100);
       expect_same(24, "every thread passed over");
       run_even(100);
       expect_levels(16, 24, 24, 24, "thread 0 blocked at HIGH, forced downward");
-      check(model.reversed[0] && !model.up[0] && model.turn == 1, "forced trial");
+      check(model.state.reversed[0] && !model.state.up[0] && model.state.turn == 1, "forced trial");
       run_even(100);
       expect_levels(24, 24, 24, 24, "refused forced trial");
-      check(model.grace[0] == 2 && !model.reversed[0] && model.up[0], "thread 0 rests at once");
+      check(model.state.grace[0] == 2 && !model.state.reversed[0] && model.state.up[0],
+            "thread 0 rests at once");
     end else begin
       for (int e = 0; e < 40; e++) run_even(20 + ((e * 7) % 5));
       check(model.thread_trials > 0 && model.joint_trials > 0, "both trial kinds ran");
@@ -861,7 +876,8 @@ module gw_capctl_tb;
     run_even(100);
     expect_same(8, "refused, thread phase");
     check(
-        !model.joint_phase && model.kept_up == 3 && model.kept_down == 7 && model.forced_trials == 2,
+        !model.state.joint_phase && model.kept_up == 3 && model.kept_down == 7 &&
+            model.forced_trials == 2,
         "three kept upward, seven downward, two forced");
     end_test();
   endtask
@@ -882,18 +898,21 @@ module gw_capctl_tb;
       run_even(100);
       expect_levels(16, 8, 8, 8, "joint trial not run, thread 0 forced upward");
       check(
-          model.joint_skipped == 1 && !model.joint_phase && model.forced_trials == 1 &&
-              model.up[0] && model.reversed[0] && model.turn == 1,
+          model.joint_skipped == 1 && !model.state.joint_phase && model.forced_trials == 1 &&
+              model.state.up[0] && model.state.reversed[0] && model.state.turn == 1,
           "thread phase, thread 0 forced");
-      for (int t = 1; t < 4; t++) check(!model.up[t] && !model.reversed[t], "directions downward");
+      for (int t = 1; t < 4; t++)
+      check(!model.state.up[t] && !model.state.reversed[t], "directions downward");
       run_even(100);
       expect_levels(8, 8, 8, 8, "refused, thread 0 rests at once");
-      check(model.grace[0] == 2 && !model.reversed[0] && !model.up[0], "thread 0 in grace");
+      check(model.state.grace[0] == 2 && !model.state.reversed[0] && !model.state.up[0],
+            "thread 0 in grace");
       run_even(100);
       expect_levels(8, 16, 8, 8, "thread 1 forced upward");
       run4(100, 130, 100, 100);
       expect_levels(8, 16, 8, 8, "forced trial kept");
-      check(model.accepted[1] == 16 && model.up[1] && !model.reversed[1], "kept upward");
+      check(model.state.accepted[1] == 16 && model.state.up[1] && !model.state.reversed[1],
+            "kept upward");
     end
 
     // every level at HIGH
@@ -901,10 +920,10 @@ module gw_capctl_tb;
     fresh(c, MODE_THREAD);
     run_even(100);
     expect_same(56, "every thread blocked at HIGH, forced downward");
-    check(!model.joint_up && model.joint_reversed, "joint turned");
+    check(!model.state.joint_up && model.state.joint_reversed, "joint turned");
     run_even(110);
     expect_same(56, "kept");
-    check(!model.joint_reversed && !model.joint_up, "flag cleared, direction kept");
+    check(!model.state.joint_reversed && !model.state.joint_up, "flag cleared, direction kept");
 
     // no step can move a level
     c.low = 40;
@@ -1080,7 +1099,7 @@ module gw_capctl_tb;
       run_even(100 - 10 * e);
       expect_same(40, "one unparked thread, no trial");
     end
-    check(model.idle_references == choices + 4 && model.joint_phase, "references only");
+    check(model.idle_references == choices + 4 && model.state.joint_phase, "references only");
     park = '0;
     if (NUM_THREADS == 4) begin
       // park changes in the reference and in the trial epoch
@@ -1091,8 +1110,8 @@ module gw_capctl_tb;
       run4(140, 140, 140, 0);
       expect_levels(40, 40, 40, 40, "void trial, the accepted levels return");
       check(
-          model.void_trials == 1 && model.joint_phase && model.joint_up &&
-              !model.joint_reversed && model.kept_up == 0 && model.refused_up == 0,
+          model.void_trials == 1 && model.state.joint_phase && model.state.joint_up &&
+              !model.state.joint_reversed && model.kept_up == 0 && model.refused_up == 0,
           "a void trial changes no state");
 
       // a park of two cycles in the trial epoch
@@ -1141,11 +1160,11 @@ module gw_capctl_tb;
       run_even(100);
       expect_levels(48, 48, 48, 48, "joint downward");
       run_even(100);
-      check(!model.joint_phase && model.up[0], "thread phase upward");
+      check(!model.state.joint_phase && model.state.up[0], "thread phase upward");
       park = 4'b0011;
       run_even(100);
       expect_levels(56, 56, 64, 48, "threads 0 and 1 passed over");
-      check(model.turn == 3 && model.grace[0] == 0, "parked threads keep their turns");
+      check(model.state.turn == 3 && model.state.grace[0] == 0, "parked threads keep their turns");
     end
     park = '0;
     end_test();
@@ -1161,7 +1180,7 @@ module gw_capctl_tb;
     for (int e = 0; e < 48; e++) begin
       run_even((e % 2) ? 150 : 20);
       for (int t = 0; t < NUM_THREADS; t++)
-      check(model.accepted[t] == 40, "accepted levels never move");
+      check(model.state.accepted[t] == 40, "accepted levels never move");
     end
     expect_same(40, "reference levels");
     check(
@@ -1196,7 +1215,7 @@ module gw_capctl_tb;
     run_even(100);
     cfg.epoch = 0;
     idle(10);
-    check(int'(level[0]) == 40 && !model.trial_epoch && model.dropped == 1,
+    check(int'(level[0]) == 40 && !model.state.trial_epoch && model.dropped == 1,
           "accepted levels with EPOCH 0");
     cfg.epoch = 160;
     run_even(100);
@@ -1226,7 +1245,7 @@ module gw_capctl_tb;
     idle(3);
     cfg.epoch = 160;
     expect_same(40, "per-thread mode at LEVEL_INIT");
-    check(model.joint_phase && !model.trial_epoch, "state of a mode change");
+    check(model.state.joint_phase && !model.state.trial_epoch, "state of a mode change");
 
     // EPOCH 1 and 2 act as 3
     for (int epoch = 1; epoch <= 3; epoch++) begin
@@ -1260,7 +1279,7 @@ module gw_capctl_tb;
       run_even(100);
       run_even(100);
       run_even(100);
-      check(!model.joint_phase, "thread phase before the change");
+      check(!model.state.joint_phase, "thread phase before the change");
       run_even(100);
       run_even(100);
       run_even(100);
@@ -1276,10 +1295,13 @@ module gw_capctl_tb;
     cfg.mode = CAP_MODE_THREAD;
     run_even(10);
     expect_all(40, "per-thread mode at LEVEL_INIT");
-    check(model.joint_phase && model.joint_up && model.turn == 0 && model.refusals == 0,
-          "state of the table");
+    check(
+        model.state.joint_phase && model.state.joint_up && model.state.turn == 0 &&
+            model.state.refusals == 0,
+        "state of the table");
     for (int t = 0; t < NUM_THREADS; t++)
-      check(model.up[t] && !model.reversed[t] && model.grace[t] == 0, "thread flags cleared");
+      check(model.state.up[t] && !model.state.reversed[t] && model.state.grace[t] == 0,
+            "thread flags cleared");
     run_even(100);
     expect_same(48, "joint trial first");
     end_test();
@@ -1485,19 +1507,20 @@ module gw_capctl_tb;
         m.stored);
     $display(
         "[capctl]   %s epoch, %s phase, joint up %0d reversed %0d, refusals %0d, turn %0d, bar %0d, floors %p",
-        m.trial_epoch ? "trial" : "reference", m.joint_phase ? "joint" : "thread", m.joint_up,
-        m.joint_reversed, m.refusals, m.turn, m.bar, m.floor_count);
+        m.state.trial_epoch ? "trial" : "reference", m.state.joint_phase ? "joint" : "thread",
+        m.state.joint_up, m.state.joint_reversed, m.state.refusals, m.state.turn, m.state.bar,
+        m.state.floor_count);
     for (int t = 0; t < NUM_THREADS; t++)
     $display(
         "[capctl]   thread %0d accepted %0d up %0d reversed %0d grace %0d in force %0d%s",
         t,
-        m.accepted[t],
-        m.up[t],
-        m.reversed[t],
-        m.grace[t],
+        m.state.accepted[t],
+        m.state.up[t],
+        m.state.reversed[t],
+        m.state.grace[t],
         m.in_force[t],
-        m.moved[t] ? $sformatf(
-            " trial %0d", m.trial_level[t]
+        m.state.moved[t] ? $sformatf(
+            " trial %0d", m.state.trial_level[t]
         ) : ""
     );
   endfunction

@@ -67,7 +67,7 @@ package gw_caps_ref_pkg;
     endfunction
   endclass
 
-  // per-thread state that an evaluation changes, kept so that a dropped one can be undone
+  // per-thread mode state, saved at every epoch end so that a dropped evaluation can be undone
   typedef struct {
     int accepted[NUM_THREADS];
     bit up[NUM_THREADS];
@@ -111,28 +111,7 @@ package gw_caps_ref_pkg;
     int global_grace;
 
     // per-thread mode
-    int accepted[NUM_THREADS];
-    bit up[NUM_THREADS];
-    bit reversed[NUM_THREADS];
-    int grace[NUM_THREADS];
-    bit joint_phase;
-    bit joint_up;
-    bit joint_reversed;
-    int refusals;
-    int run;
-    bit run_up;
-    int turn;
-    bit trial_epoch;
-    trial_kind_e trial_kind;
-    int trial_thread;
-    bit trial_up;
-    bit trial_forced;
-    bit moved[NUM_THREADS];
-    bit guarded[NUM_THREADS];
-    int trial_level[NUM_THREADS];
-    longint unsigned bar;
-    longint unsigned floor_count[NUM_THREADS];
-    bit reference_record;
+    thread_state_t state;
     thread_state_t saved;
 
     // levels in force and the per-thread result on its way
@@ -224,30 +203,30 @@ package gw_caps_ref_pkg;
       global_up = 1'b1;
       global_grace = 0;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        accepted[t] = int'(cfg.init_level);
-        up[t] = 1'b1;
-        reversed[t] = 1'b0;
-        grace[t] = 0;
-        moved[t] = 1'b0;
-        trial_level[t] = int'(cfg.init_level);
-        floor_count[t] = 0;
-        guarded[t] = 1'b0;
+        state.accepted[t] = int'(cfg.init_level);
+        state.up[t] = 1'b1;
+        state.reversed[t] = 1'b0;
+        state.grace[t] = 0;
+        state.moved[t] = 1'b0;
+        state.trial_level[t] = int'(cfg.init_level);
+        state.floor_count[t] = 0;
+        state.guarded[t] = 1'b0;
         in_force[t] = int'(cfg.init_level);
       end
-      joint_phase = 1'b1;
-      joint_up = 1'b1;
-      joint_reversed = 1'b0;
-      refusals = 0;
-      run = 0;
-      run_up = 1'b1;
-      turn = 0;
-      reference_record = 1'b0;
-      trial_epoch = 1'b0;
-      trial_kind = TRIAL_NONE;
-      trial_thread = 0;
-      trial_up = 1'b1;
-      trial_forced = 1'b0;
-      bar = 0;
+      state.joint_phase = 1'b1;
+      state.joint_up = 1'b1;
+      state.joint_reversed = 1'b0;
+      state.refusals = 0;
+      state.run = 0;
+      state.run_up = 1'b1;
+      state.turn = 0;
+      state.reference_record = 1'b0;
+      state.trial_epoch = 1'b0;
+      state.trial_kind = TRIAL_NONE;
+      state.trial_thread = 0;
+      state.trial_up = 1'b1;
+      state.trial_forced = 1'b0;
+      state.bar = 0;
       pending_delay = 0;
     endfunction
 
@@ -259,53 +238,11 @@ package gw_caps_ref_pkg;
     endfunction
 
     function void save();
-      saved.accepted = accepted;
-      saved.up = up;
-      saved.reversed = reversed;
-      saved.grace = grace;
-      saved.joint_phase = joint_phase;
-      saved.joint_up = joint_up;
-      saved.joint_reversed = joint_reversed;
-      saved.refusals = refusals;
-      saved.run = run;
-      saved.run_up = run_up;
-      saved.turn = turn;
-      saved.trial_epoch = trial_epoch;
-      saved.trial_kind = trial_kind;
-      saved.trial_thread = trial_thread;
-      saved.trial_up = trial_up;
-      saved.trial_forced = trial_forced;
-      saved.moved = moved;
-      saved.guarded = guarded;
-      saved.trial_level = trial_level;
-      saved.bar = bar;
-      saved.floor_count = floor_count;
-      saved.reference_record = reference_record;
+      saved = state;
     endfunction
 
     function void restore();
-      accepted = saved.accepted;
-      up = saved.up;
-      reversed = saved.reversed;
-      grace = saved.grace;
-      joint_phase = saved.joint_phase;
-      joint_up = saved.joint_up;
-      joint_reversed = saved.joint_reversed;
-      refusals = saved.refusals;
-      run = saved.run;
-      run_up = saved.run_up;
-      turn = saved.turn;
-      trial_epoch = saved.trial_epoch;
-      trial_kind = saved.trial_kind;
-      trial_thread = saved.trial_thread;
-      trial_up = saved.trial_up;
-      trial_forced = saved.trial_forced;
-      moved = saved.moved;
-      guarded = saved.guarded;
-      trial_level = saved.trial_level;
-      bar = saved.bar;
-      floor_count = saved.floor_count;
-      reference_record = saved.reference_record;
+      state = saved;
     endfunction
 
     function void reset(csr_cfg_t cfg);
@@ -389,25 +326,25 @@ package gw_caps_ref_pkg;
 
     function void schedule(bit trial_levels);
       for (int t = 0; t < NUM_THREADS; t++)
-      pending[t] = (trial_levels && moved[t]) ? trial_level[t] : accepted[t];
+      pending[t] = (trial_levels && state.moved[t]) ? state.trial_level[t] : state.accepted[t];
       pending_delay = EVAL_DELAY;
     endfunction
 
     function void start_thread_phase();
-      joint_phase = 1'b0;
+      state.joint_phase = 1'b0;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        up[t] = joint_up;
-        reversed[t] = 1'b0;
+        state.up[t] = state.joint_up;
+        state.reversed[t] = 1'b0;
       end
-      joint_reversed = 1'b0;
-      refusals = 0;
-      run = 0;
+      state.joint_reversed = 1'b0;
+      state.refusals = 0;
+      state.run = 0;
       to_thread_phase++;
     endfunction
 
     function void count_refusal();
-      if (refusals < 2 * NUM_THREADS) refusals++;
-      run = 0;
+      if (state.refusals < 2 * NUM_THREADS) state.refusals++;
+      state.run = 0;
     endfunction
 
     function void choose_trial(csr_cfg_t cfg, logic [NUM_THREADS-1:0] park);
@@ -415,46 +352,47 @@ package gw_caps_ref_pkg;
       int chosen;
       unparked = 0;
       for (int t = 0; t < NUM_THREADS; t++) if (!park[t]) unparked++;
-      trial_kind = TRIAL_NONE;
+      state.trial_kind = TRIAL_NONE;
       if (unparked < 2) return;
 
-      if (!joint_phase && refusals >= 2 * unparked) begin
-        joint_phase = 1'b1;
-        joint_reversed = 1'b0;
-        refusals = 0;
-        run = 0;
+      if (!state.joint_phase && state.refusals >= 2 * unparked) begin
+        state.joint_phase = 1'b1;
+        state.joint_reversed = 1'b0;
+        state.refusals = 0;
+        state.run = 0;
         to_joint_phase++;
-      end else if (!joint_phase && run >= unparked) begin
-        joint_phase = 1'b1;
-        joint_up = run_up;
-        joint_reversed = 1'b0;
-        refusals = 0;
-        run = 0;
+      end else if (!state.joint_phase && state.run >= unparked) begin
+        state.joint_phase = 1'b1;
+        state.joint_up = state.run_up;
+        state.joint_reversed = 1'b0;
+        state.refusals = 0;
+        state.run = 0;
         to_joint_phase++;
         to_joint_on_run++;
       end
 
-      if (joint_phase) begin
+      if (state.joint_phase) begin
         bit all_blocked;
         all_blocked = 1'b1;
         for (int t = 0; t < NUM_THREADS; t++)
-        if (!park[t] && !blocked(accepted[t], joint_up, cfg)) all_blocked = 1'b0;
-        if (all_blocked && joint_reversed) begin
+        if (!park[t] && !blocked(state.accepted[t], state.joint_up, cfg)) all_blocked = 1'b0;
+        if (all_blocked && state.joint_reversed) begin
           joint_skipped++;
           start_thread_phase();
         end else begin
-          trial_forced = all_blocked;
+          state.trial_forced = all_blocked;
           if (all_blocked) begin
-            joint_up = !joint_up;
-            joint_reversed = 1'b1;
+            state.joint_up = !state.joint_up;
+            state.joint_reversed = 1'b1;
           end
           for (int t = 0; t < NUM_THREADS; t++) begin
-            moved[t] = !park[t];
-            guarded[t] = !park[t];
-            trial_level[t] = moved[t] ? thread_step(accepted[t], joint_up, cfg) : accepted[t];
+            state.moved[t] = !park[t];
+            state.guarded[t] = !park[t];
+            state.trial_level[t] = state.moved[t] ?
+                thread_step(state.accepted[t], state.joint_up, cfg) : state.accepted[t];
           end
-          trial_kind = TRIAL_JOINT;
-          trial_up   = joint_up;
+          state.trial_kind = TRIAL_JOINT;
+          state.trial_up   = state.joint_up;
           joint_trials++;
           forced_trials += all_blocked;
           return;
@@ -464,16 +402,16 @@ package gw_caps_ref_pkg;
       chosen = -1;
       for (int k = 0; k < NUM_THREADS; k++) begin
         int t;
-        t = (turn + k) % NUM_THREADS;
+        t = (state.turn + k) % NUM_THREADS;
         if (park[t]) continue;
-        if (grace[t] > 0) begin
-          grace[t]--;
+        if (state.grace[t] > 0) begin
+          state.grace[t]--;
           grace_skips++;
           continue;
         end
-        if (reversed[t] && blocked(accepted[t], up[t], cfg)) begin
-          reversed[t] = 1'b0;
-          grace[t] = int'(cfg.grace);
+        if (state.reversed[t] && blocked(state.accepted[t], state.up[t], cfg)) begin
+          state.reversed[t] = 1'b0;
+          state.grace[t] = int'(cfg.grace);
           count_refusal();
           skipped_repeats++;
           continue;
@@ -482,107 +420,109 @@ package gw_caps_ref_pkg;
         break;
       end
       if (chosen < 0) return;
-      turn = (chosen + 1) % NUM_THREADS;
-      trial_forced = blocked(accepted[chosen], up[chosen], cfg);
-      if (trial_forced) begin
-        up[chosen] = !up[chosen];
-        reversed[chosen] = 1'b1;
+      state.turn = (chosen + 1) % NUM_THREADS;
+      state.trial_forced = blocked(state.accepted[chosen], state.up[chosen], cfg);
+      if (state.trial_forced) begin
+        state.up[chosen] = !state.up[chosen];
+        state.reversed[chosen] = 1'b1;
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
-        moved[t] = t == chosen;
-        guarded[t] = !park[t];
-        trial_level[t] = moved[t] ? thread_step(accepted[t], up[t], cfg) : accepted[t];
+        state.moved[t] = t == chosen;
+        state.guarded[t] = !park[t];
+        state.trial_level[t] = state.moved[t] ? thread_step(state.accepted[t], state.up[t], cfg) :
+            state.accepted[t];
       end
-      trial_kind = TRIAL_THREAD;
-      trial_thread = chosen;
-      trial_up = up[chosen];
+      state.trial_kind = TRIAL_THREAD;
+      state.trial_thread = chosen;
+      state.trial_up = state.up[chosen];
       thread_trials++;
-      forced_trials += trial_forced;
-      forced_after_refusal += trial_forced && refusals > 0;
+      forced_trials += state.trial_forced;
+      forced_after_refusal += state.trial_forced && state.refusals > 0;
     endfunction
 
     function void end_reference(csr_cfg_t cfg, logic [NUM_THREADS-1:0] park);
       reference_epochs++;
-      bar = total + longint'(cfg.threshold);
+      state.bar = total + longint'(cfg.threshold);
       for (int u = 0; u < NUM_THREADS; u++) begin
         longint signed value;
         value = longint'(count[u]) - longint'(count[u] >> cfg.guard_shift) -
             longint'(cfg.guard_slack);
-        floor_count[u] = (value < 0) ? 0 : longint'(value);
+        state.floor_count[u] = (value < 0) ? 0 : longint'(value);
       end
-      reference_record = park_record;
+      state.reference_record = park_record;
       choose_trial(cfg, park);
-      if (trial_kind == TRIAL_NONE) begin
+      if (state.trial_kind == TRIAL_NONE) begin
         idle_references++;
         return;
       end
-      trial_epoch = 1'b1;
+      state.trial_epoch = 1'b1;
       schedule(1'b1);
     endfunction
 
     function void end_trial(csr_cfg_t cfg);
       bit above_bar;
       bit guard_ok;
-      last_void = reference_record || park_record;
+      last_void = state.reference_record || park_record;
       if (last_void) begin
         void_trials++;
-        for (int t = 0; t < NUM_THREADS; t++) moved[t] = 1'b0;
-        trial_epoch = 1'b0;
+        for (int t = 0; t < NUM_THREADS; t++) state.moved[t] = 1'b0;
+        state.trial_epoch = 1'b0;
         schedule(1'b0);
         return;
       end
 
-      above_bar = total > bar;
+      above_bar = total > state.bar;
       guard_ok  = 1'b1;
       for (int u = 0; u < NUM_THREADS; u++)
-      if (guarded[u] && count[u] < floor_count[u]) guard_ok = 1'b0;
+      if (state.guarded[u] && count[u] < state.floor_count[u]) guard_ok = 1'b0;
       last_accepted = above_bar && guard_ok;
       last_guard_refused = above_bar && !guard_ok;
       guard_refusals += last_guard_refused;
       if (last_accepted) begin
-        if (trial_up) kept_up++;
+        if (state.trial_up) kept_up++;
         else kept_down++;
       end else begin
-        if (trial_up) refused_up++;
+        if (state.trial_up) refused_up++;
         else refused_down++;
       end
 
-      if (trial_kind == TRIAL_JOINT) begin
+      if (state.trial_kind == TRIAL_JOINT) begin
         if (last_accepted) begin
-          for (int t = 0; t < NUM_THREADS; t++) if (moved[t]) accepted[t] = trial_level[t];
-          joint_reversed = 1'b0;
+          for (int t = 0; t < NUM_THREADS; t++)
+          if (state.moved[t]) state.accepted[t] = state.trial_level[t];
+          state.joint_reversed = 1'b0;
           joint_kept++;
         end else begin
           joint_refused++;
-          joint_up = !joint_up;
-          if (!joint_reversed) joint_reversed = 1'b1;
+          state.joint_up = !state.joint_up;
+          if (!state.joint_reversed) state.joint_reversed = 1'b1;
           else start_thread_phase();
         end
       end else begin
         if (last_accepted) begin
-          accepted[trial_thread] = trial_level[trial_thread];
-          reversed[trial_thread] = 1'b0;
-          refusals = 0;
-          if (run > 0 && run_up == trial_up) begin
-            if (run < NUM_THREADS) run++;
+          state.accepted[state.trial_thread] = state.trial_level[state.trial_thread];
+          state.reversed[state.trial_thread] = 1'b0;
+          state.refusals = 0;
+          if (state.run > 0 && state.run_up == state.trial_up) begin
+            if (state.run < NUM_THREADS) state.run++;
           end else begin
-            run = 1;
-            run_up = trial_up;
+            state.run = 1;
+            state.run_up = state.trial_up;
           end
         end else begin
-          up[trial_thread] = !up[trial_thread];
-          if (!reversed[trial_thread]) begin
-            reversed[trial_thread] = 1'b1;
+          state.up[state.trial_thread] = !state.up[state.trial_thread];
+          if (!state.reversed[state.trial_thread]) begin
+            state.reversed[state.trial_thread] = 1'b1;
           end else begin
-            reversed[trial_thread] = 1'b0;
-            grace[trial_thread] = int'(cfg.grace);
+            state.reversed[state.trial_thread] = 1'b0;
+            state.grace[state.trial_thread] = int'(cfg.grace);
             graces++;
           end
           count_refusal();
         end
       end
-      for (int t = 0; t < NUM_THREADS; t++) moved[t] = 1'b0;
-      trial_epoch = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) state.moved[t] = 1'b0;
+      state.trial_epoch = 1'b0;
       schedule(1'b0);
     endfunction
 
@@ -631,10 +571,10 @@ package gw_caps_ref_pkg;
           start(next_mode, cfg);
           restarts++;
         end else if (mode == MODE_THREAD) begin
-          trial_epoch = 1'b0;
+          state.trial_epoch = 1'b0;
           for (int t = 0; t < NUM_THREADS; t++) begin
-            moved[t] = 1'b0;
-            in_force[t] = accepted[t];
+            state.moved[t] = 1'b0;
+            in_force[t] = state.accepted[t];
           end
         end
         return;
@@ -659,7 +599,7 @@ package gw_caps_ref_pkg;
       epochs++;
       last_count = count;
       last_total = total;
-      last_was_trial = mode == MODE_THREAD && trial_epoch;
+      last_was_trial = mode == MODE_THREAD && state.trial_epoch;
       last_accepted = 1'b0;
       last_guard_refused = 1'b0;
       last_void = 1'b0;
@@ -670,9 +610,9 @@ package gw_caps_ref_pkg;
         evaluate_global(cfg);
       end else if (mode == MODE_THREAD) begin
         save();
-        if (trial_epoch) end_trial(cfg);
+        if (state.trial_epoch) end_trial(cfg);
         else end_reference(cfg, park);
-        schedule(trial_epoch);
+        schedule(state.trial_epoch);
       end
       clear_counts();
     endfunction
@@ -692,7 +632,7 @@ package gw_caps_ref_pkg;
         return global_level < bound_low(cfg) || global_level > bound_high(cfg);
       if (mode != MODE_THREAD) return 1'b0;
       for (int t = 0; t < NUM_THREADS; t++)
-      if (accepted[t] < bound_low(cfg) || accepted[t] > bound_high(cfg)) return 1'b1;
+      if (state.accepted[t] < bound_low(cfg) || state.accepted[t] > bound_high(cfg)) return 1'b1;
       return 1'b0;
     endfunction
   endclass
