@@ -342,6 +342,14 @@ package gw_caps_ref_pkg;
       to_thread_phase++;
     endfunction
 
+    function void start_joint_phase();
+      state.joint_phase = 1'b1;
+      state.joint_reversed = 1'b0;
+      state.refusals = 0;
+      state.run = 0;
+      to_joint_phase++;
+    endfunction
+
     function void count_refusal();
       if (state.refusals < 2 * NUM_THREADS) state.refusals++;
       state.run = 0;
@@ -356,18 +364,10 @@ package gw_caps_ref_pkg;
       if (unparked < 2) return;
 
       if (!state.joint_phase && state.refusals >= 2 * unparked) begin
-        state.joint_phase = 1'b1;
-        state.joint_reversed = 1'b0;
-        state.refusals = 0;
-        state.run = 0;
-        to_joint_phase++;
+        start_joint_phase();
       end else if (!state.joint_phase && state.run >= unparked) begin
-        state.joint_phase = 1'b1;
         state.joint_up = state.run_up;
-        state.joint_reversed = 1'b0;
-        state.refusals = 0;
-        state.run = 0;
-        to_joint_phase++;
+        start_joint_phase();
         to_joint_on_run++;
       end
 
