@@ -598,6 +598,14 @@ void CapsMonitor::on_reset() {
   drains_past_settle_ = 0;
   seen_levels_.clear();
   blocks_.clear();
+  start_low_ = std::min(regs_.low, regs_.high);
+  start_high_ = std::max(regs_.low, regs_.high);
+  start_init_ = regs_.init;
+  longest_low_run_ = 0;
+  longest_low_thread_ = -1;
+  longest_low_end_ = 0;
+  low_settle_ends_ = 0;
+  step_zero_outside_ends_ = 0;
   epoch_start_ = 0;
   commits_ = 0;
   last_write_ = 0;
@@ -609,6 +617,7 @@ void CapsMonitor::on_reset() {
     last_sure_[t] = NO_CYCLE;
     parked_prev_[t] = false;
     lowered_to_[t] = -1;
+    low_run_[t] = 0;
     stall_cap_[t] = -1;
     hold_sure_[t] = 0;
     hold_unsure_[t] = 0;
@@ -643,7 +652,7 @@ void CapsMonitor::on_apb(uint32_t addr, bool write, uint32_t data, int thread) {
   std::string message = "LEVEL of t" + std::to_string(thread) + " reads " + std::to_string(data) + " in epoch " +
                         std::to_string(epoch_index_) + ", reference " + std::to_string(expected_level_[thread]) +
                         " (" + climber_.describe() + ")";
-  if (plan_.trace) {
+  if (plan_.trace || plan_.strict_levels) {
     env_.fail(message);
   } else if (level_errors_ <= 4) {
     env_.note(message);
@@ -800,6 +809,34 @@ void CapsMonitor::check_bounds() {
   }
 }
 
+// These follow the cover points of the bounds cases. Per-thread epochs count only from four
+// cycles, because only then does the last cycle show the levels of the epoch on o_level too.
+void CapsMonitor::follow_trace(int mode_before, const int in_force[NUM_THREADS]) {
+  int low = std::min(regs_.low, regs_.high);
+  int high = std::max(regs_.low, regs_.high);
+  bool thread_end = climber_.ended && mode_before == CAP_THREAD && regs_.epoch >= 4;
+  bool counted = thread_end && low == start_low_ && high == start_high_ && start_init_ != start_low_;
+
+  bool outside = false;
+  for (int t = 0; t < NUM_THREADS; t++) outside = outside || in_force[t] < low || in_force[t] > high;
+  low_settle_ends_ += thread_end && regs_.settle < 3;
+  step_zero_outside_ends_ += climber_.ended && mode_before != CAP_FIXED && regs_.step == 0 && outside;
+
+  for (int t = 0; t < NUM_THREADS && climber_.ended; t++) {
+    low_run_[t] = counted && in_force[t] == low ? low_run_[t] + 1 : 0;
+    if (low_run_[t] <= longest_low_run_) continue;
+    longest_low_run_ = low_run_[t];
+    longest_low_thread_ = t;
+    longest_low_end_ = epoch_index_;
+  }
+
+  if (climber_.mode() == mode_before) return;
+  start_low_ = low;
+  start_high_ = high;
+  start_init_ = regs_.init;
+  for (int &run : low_run_) run = 0;
+}
+
 void CapsMonitor::on_cycle() {
   uint64_t now = env_.since_reset_;
   int commits = 0;
@@ -836,14 +873,17 @@ void CapsMonitor::on_cycle() {
   int per_thread[NUM_THREADS] = {};
   bool parked[NUM_THREADS];
   int before[NUM_THREADS];
+  int in_force[NUM_THREADS];
   for (int c = 0; c < COMMIT_WIDTH; c++) per_thread[env_.cmt_[c].thread] += env_.cmt_valid_[c];
   for (int t = 0; t < NUM_THREADS; t++) {
     parked[t] = env_.th_[t].park_prev;
     before[t] = climber_.level(t, regs_);
+    in_force[t] = climber_.level_in_force(t, regs_);
   }
   if (regs_.epoch > 0 && climber_.offset == regs_.settle) check_drains();
   int mode = climber_.mode();
   climber_.cycle(regs_, per_thread, parked);
+  follow_trace(mode, in_force);
   if (regs_.epoch == 0) epoch_start_ = now + 1;
   if (climber_.ended) {
     const EpochCounts &counts = climber_.last_counts;
@@ -935,6 +975,40 @@ void CapsMonitor::report() {
     if (climber_.turns < 2 || climber_.drops < 1) {
       env_.fail("caps: the global trace did not turn at both bounds and drop into grace");
     }
+  }
+  if (plan_.strict_levels) {
+    if (levels_checked_ == 0) env_.fail("caps: no level was read");
+    for (uint64_t e = 0; e < epoch_index_; e++) {
+      bool read = e < seen_levels_.size() && *std::min_element(seen_levels_[e].begin(), seen_levels_[e].end()) >= 0;
+      if (!read) env_.fail("caps: LEVEL was not read for every thread in epoch " + std::to_string(e));
+    }
+  }
+  if (plan_.min_low_run > 0) {
+    std::printf("per-thread climber: %d trials, kept %d up and %d down, refused %d up and %d down, %d forced, "
+                "longest run at LOW %d epoch ends",
+                climber_.trials, climber_.kept[1], climber_.kept[0], climber_.refused[1], climber_.refused[0],
+                climber_.forced, longest_low_run_);
+    if (longest_low_thread_ >= 0) {
+      std::printf(" (t%d, ending with epoch %llu)", longest_low_thread_,
+                  static_cast<unsigned long long>(longest_low_end_));
+    }
+    std::printf("\n");
+    if (longest_low_run_ < plan_.min_low_run) {
+      env_.fail("caps: the model held no thread at LOW for " + std::to_string(plan_.min_low_run) +
+                " successive per-thread epoch ends");
+    }
+  }
+  if (plan_.expect_low_settle || plan_.expect_step_zero_outside) {
+    std::printf("per-thread epoch ends with SETTLE below 3: %llu, adaptive epoch ends with STEP 0 and a level "
+                "outside the bounds: %llu\n",
+                static_cast<unsigned long long>(low_settle_ends_),
+                static_cast<unsigned long long>(step_zero_outside_ends_));
+  }
+  if (plan_.expect_low_settle && low_settle_ends_ == 0) {
+    env_.fail("caps: no per-thread epoch ended with SETTLE below 3");
+  }
+  if (plan_.expect_step_zero_outside && step_zero_outside_ends_ == 0) {
+    env_.fail("caps: no adaptive epoch ended with STEP 0 and a level outside the bounds");
   }
   if (plan_.expect_uncapped && uncapped_cycles_ == 0) {
     env_.fail("caps: the one thread not under miss hold never renamed past its own caps");
@@ -1082,6 +1156,39 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
     plan->count_from = 2000;
     plan->min_commits = 100;
     cfg.stop_at = 20000;
+    cfg.max_cycles = cfg.stop_at + 1000;
+  } else if (test == "caps-thread-low") {
+    // l2_chains runs best near level 32 in fixed mode, so a joint step down from 40 to LOW should be kept
+    const uint64_t epoch = 2048;
+    const uint64_t tail = 16 * epoch;
+    if (!load_mix(file, "l2_chains", *plan, cfg, error)) return false;
+
+    // The reset mode is already per-thread, so one fixed epoch follows, and the bounds written here
+    // are those in force when per-thread mode starts again.
+    plan->writes = {{0, GW_LEVEL_LOW, 32},
+                    {0, GW_LEVEL_HIGH, 64},
+                    {0, GW_LEVEL_STEP, 8},
+                    {0, GW_LEVEL_INIT, 40},
+                    {0, GW_EPOCH, epoch},
+                    {0, GW_SETTLE, 1024},
+                    {0, GW_THRESHOLD, 150},
+                    {0, GW_GRACE, 1},
+                    {0, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_FIXED},
+                    {epoch + 700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_THREAD}};
+
+    // STEP 0 is written an epoch before LOW is raised over the levels, so that no trial level
+    // differs from its accepted level when the bounds move. SETTLE is written after cycle 1024 of
+    // its epoch, so the running count does not depend on the cycle it takes effect.
+    plan->writes.push_back({tail + 1100, GW_LEVEL_STEP, 0});
+    plan->writes.push_back({tail + 1100, GW_SETTLE, 2});
+    plan->writes.push_back({tail + epoch + 700, GW_LEVEL_LOW, 48});
+    plan->strict_levels = true;
+    plan->print_levels = true;
+    plan->check_bounds = true;
+    plan->min_low_run = 2;
+    plan->expect_low_settle = true;
+    plan->expect_step_zero_outside = true;
+    cfg.stop_at = tail + 4 * epoch;
     cfg.max_cycles = cfg.stop_at + 1000;
   } else if (test == "caps-park") {
     // parks in per-thread epochs, so that trials are void

@@ -193,6 +193,14 @@ struct CapsPlan {
   bool count_stalls = false;
   uint64_t min_commits = 0;
   bool expect_void = false;
+  // a LEVEL read that differs from the model fails the run
+  bool strict_levels = false;
+  // successive per-thread epoch ends at which the model must hold some thread at LOW
+  int min_low_run = 0;
+  // epoch ends the model must reach with SETTLE below 3 in per-thread mode, and with STEP 0 in an
+  // adaptive mode while a level lies outside the bounds
+  bool expect_low_settle = false;
+  bool expect_step_zero_outside = false;
   uint64_t count_from = 0;
   uint64_t count_to = 0;
   uint64_t block_cycles = 0;
@@ -218,6 +226,7 @@ class CapsMonitor {
   void track_hold(int thread);
   void check_bounds();
   void check_drains();
+  void follow_trace(int mode_before, const int in_force[NUM_THREADS]);
   void holdings(int thread, int held[NUM_CAP_RES]) const;
   int held_state(int thread) const;
 
@@ -240,6 +249,17 @@ class CapsMonitor {
   uint64_t level_errors_ = 0;
   std::vector<std::string> trace_;
   std::vector<std::array<int, NUM_THREADS>> seen_levels_;
+
+  // runs at LOW of the per-thread trace, counted while the bounds stay as they were at the mode change
+  int start_low_ = 0;
+  int start_high_ = 0;
+  int start_init_ = 0;
+  int low_run_[NUM_THREADS] = {};
+  int longest_low_run_ = 0;
+  int longest_low_thread_ = -1;
+  uint64_t longest_low_end_ = 0;
+  uint64_t low_settle_ends_ = 0;
+  uint64_t step_zero_outside_ends_ = 0;
 
   // miss hold estimate per thread
   Uop *head_[NUM_THREADS] = {};
