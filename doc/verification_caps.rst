@@ -144,6 +144,11 @@ Test                    Setting                                             Pass
                         cycles
 ``caps-thread-bounds``  per-thread mode, LOW 32, HIGH 48, GRACE 0, EPOCH    every thread's level in force reached HIGH and
                         256, THRESHOLD 2^20, 16 epochs                      LOW, with the level checked every cycle
+``caps-thread-low``     ``l2_chains``, LOW 32, HIGH 64, STEP 8, LEVEL_INIT  every ``LEVEL`` read agrees with the model, in
+                        40, EPOCH 2,048, SETTLE 1,024, THRESHOLD 150,       the model a thread was at LOW at two epoch
+                        GRACE 1, fixed mode in epoch 1, per-thread mode     ends in a row, and epochs ended with SETTLE
+                        from epoch 2, STEP 0 and SETTLE 2 from epoch 16,    below 3 and with STEP 0 and a level outside
+                        LOW 48 from epoch 17, 20 epochs                     the bounds
 ``isolation-*``         the four isolation variants below at reset          every neighbor at least 0.85
                         settings
 ======================  ==================================================  ==============================================
