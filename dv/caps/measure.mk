@@ -36,9 +36,11 @@ FIXED_EPOCH ?= 1024
 FIXED_EPOCHS ?= 12
 CAPS_BLOCK ?= 128
 
-# adaptive runs and isolation share EPOCH, THRESHOLD, SETTLE and GUARD, chosen from the spread of the fixed runs
+# adaptive runs and isolation share EPOCH, THRESHOLD, SETTLE and GUARD, chosen from the spread of the fixed runs.
+# 200 epochs of 4096 cycles: the farthest climb, LEVEL_INIT 40 to HIGH in joint steps of two epochs, is 11%
+# of the run.
 CAPS_EPOCH ?= 4096
-CAPS_EPOCHS ?= 320
+CAPS_EPOCHS ?= 200
 CAPS_THRESHOLD ?= 300
 CAPS_SETTLE ?= 1024
 CAPS_GUARD ?= 0x01000003
