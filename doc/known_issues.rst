@@ -22,33 +22,27 @@ Saturated one-thread rates          ``make                    3.967 and 3.998, m
                                     measure-rate-saturated``  saturated. Checkpoints are held by branches waiting for a
                                                               port, and a checkpoint freed in cycle c can be taken only in
                                                               c+1 (:doc:`interface`).
-Adaptive cap targets                ``make measure-caps``,    Per-thread mode within 3% and isolation with the controller
-                                    ``make                    acting are not yet measured on the present per-thread rules.
-                                    measure-isolation``       The last measured figures are of the earlier rules on commit
-                                                              7b66bc8, with EPOCH 512 and THRESHOLD 5: 5 of 10 mixes
-                                                              within 3% on the worst seed (missed), and a lowest neighbor
-                                                              ratio of 0.804 in the ``fp`` variant of per-thread mode
-                                                              (missed).
-Fixed-level sweep                   ``make                    Incomplete. It was stopped after 258 of 480 runs on commit
-                                    measure-caps-fixed``      66531a4, and seed 3 was not run, so the reset values of
-                                                              EPOCH, SETTLE, THRESHOLD and GUARD rest on seeds 1 and 2 for
-                                                              six mixes and on seed 1 alone for ``l2_pair``,
-                                                              ``fp_alu_split``, ``chain_mixed`` and ``fdiv_queue``.
+Per-thread mode within 3%           ``make measure-caps``,    5 of 10 mixes on each of seeds 1 to 3, against 8. THRESHOLD
+                                    commit 914ff8f            is a count of micro-ops, 2.5% to 3.4% of the epoch total of
+                                                              the fast mixes and 9% to 30% of ``div_queue``, ``div_pair``,
+                                                              ``fdiv_queue``, ``l2_alone`` and ``l2_pair``. Nearly every
+                                                              trial of those five is refused (none in ``div_queue`` seed
+                                                              1), so their levels stay near LEVEL_INIT 40 while their best
+                                                              fixed level is 8 or 72 to 128 (:doc:`verification_caps`).
 Noisy cap mixes                     ``make measure-caps``     At every measured epoch length the adjacent-epoch difference
                                                               of ``div_queue``, ``div_pair`` and ``fdiv_queue`` exceeds
-                                                              the one-STEP change of their total, and THRESHOLD 300 lies
-                                                              within the noise of ``chain_mixed``, ``l2_alone``,
-                                                              ``l2_pair``, ``div_queue`` and ``div_pair``, so false
-                                                              accepts are expected there.
+                                                              the one-STEP change of their total, so one epoch against one
+                                                              reference cannot resolve their best level.
 Guard of per-thread trials                                    Weakness. Each accepted trial can lower a guarded thread to
                                                               its floor below its reference, and the accepted epoch
                                                               becomes the next reference, so losses can compound over
                                                               successive trials, each one bounded.
 Cap mixes                                                     Weakness. No mix has its best level reliably at HIGH.
-Three cover points unhit            ``make coverage``         ``caps-thread-bounds`` refuses every trial while
-                                                              ``c_dr15_thread_at_high`` and ``_low`` read the accepted
-                                                              level, and the global level of ``caps-trace`` turns only at
-                                                              HIGH (``c_dr15_global_at_low``).
+Three cover points unhit            ``make coverage``         ``c_dr15_thread_at_low``, ``c_settle_raised`` and
+                                                              ``c_step_zero_outside`` were missed by the coverage run of
+                                                              commit 56ee0ec. ``caps-thread-low`` hits all three on the
+                                                              coverage model, run outside ``make coverage``, and ``make
+                                                              coverage`` has not run since.
 ==================================  ========================  ============================================================
 
 Tests and checks
@@ -88,12 +82,11 @@ Range checks of ``gw_rename_sva``   ``make sva-faults``       Weakness. ``INT_PR
                                                               build, so the integer out-of-range terms of ``a_cmt_range``,
                                                               ``a_spec_range`` and ``a_pre_range`` can fire only in the
                                                               small build.
-Per-thread rules at the top level   ``make test-top-caps``    Weakness. ``caps-trace`` does not reach a joint phase
-                                                              entered after a run of accepted thread trials, a skipped
-                                                              repeat trial, STEP 0, SETTLE below 3 or an evaluation
-                                                              dropped by EPOCH 0, which only the unit testbench covers.
-                                                              Top-level runs shorter than one epoch of 4,096 cycles check
-                                                              the climber at its reset levels only.
+Per-thread rules at the top level   ``make test-top-caps``    Weakness. No top-level test reaches a joint phase entered
+                                                              after a run of accepted thread trials, a skipped repeat
+                                                              trial or an evaluation dropped by EPOCH 0, which only the
+                                                              unit testbench covers. Top-level runs shorter than one epoch
+                                                              of 4,096 cycles check the climber at its reset levels only.
 Random cap tests                    ``make test-capctl``      Weakness. Each random test requires every outcome at least
                                                               once, except guard refusals and evaluations dropped by EPOCH
                                                               0, which some seeds of the two-thread build never reach. The
@@ -130,10 +123,12 @@ Item                                Make target               Reason
 ==================================  ========================  ============================================================
 Unit layouts                        ``make pnr-units``        Not finished for ``gw_tsel`` (stopped in detailed route at
                                                               80%, +419.5 ps after global route), ``gw_rat``, ``gw_rob``,
-                                                              ``gw_busy`` and ``gw_sched``, and ``gw_csr`` is laid out
-                                                              without its SETTLE and GUARD registers. The large units need
-                                                              one to two hours of detailed route and up to 18 GB each,
-                                                              which did not fit beside the other runs.
+                                                              ``gw_busy`` and ``gw_sched``. ``gw_csr`` passes only with
+                                                              the RTL before its SETTLE and GUARD registers, and its
+                                                              layout on commit f776c1e stopped in detailed route when it
+                                                              reached the 5 GB memory limit it was given. The large units
+                                                              need one to two hours of detailed route and up to 18 GB
+                                                              each, which did not fit beside the other runs.
 Output and input budgets            ``make port-budgets``     Weakness. Output budgets are required against the ideal
                                                               clock, so a unit's own insertion delay (185 ps in gw_rob) is
                                                               charged to them, and input budgets leave out the driver's
@@ -143,9 +138,6 @@ Full build on the present RTL       ``make synth``            Not completed. ``s
                                                               killer in ABC while layouts ran, and ``gw_rat``,
                                                               ``gw_busy``, ``gw_freelist`` and the whole-engine timing are
                                                               not run. The whole-engine figures are of commit fd66d05.
-Gate-level runs on the present RTL  ``make gate-top``         Last passed on the netlist of commit df9fdb6, not rerun on a
-                                                              netlist with the present cap controller and its reference
-                                                              model.
 Full build not placed               ``make synth``            Its slack of +110.5 ps at WC leaves out wire load.
 Size of the full build              ``make synth``            1,073,917 cells and 60,674 flops, 3.6 times the
                                                               architecture's estimate of 300,000 cells and above its

@@ -211,8 +211,12 @@ per-thread mode decides on, because a trial epoch is judged against the
 reference epoch just before it (:doc:`units/gw_capctl`). A seed is used for a
 mix only when all 16 of its levels passed.
 
-The reset values of EPOCH, SETTLE, THRESHOLD and GUARD (:doc:`interface`) are
-chosen from this spread, before any adaptive run.
+The reset values of EPOCH, SETTLE, THRESHOLD and GUARD (:doc:`interface`) were
+chosen from this spread before any adaptive run, on the first 258 runs of the
+sweep (seeds 1 and 2, seed 1 alone for ``l2_pair``, ``fp_alu_split``,
+``chain_mixed`` and ``fdiv_queue``, harness of commit 66531a4). The figures in
+the table below are of those runs. The spread of the complete sweep is given
+under `Results`_.
 
 =========  ==================  ==========================================================================================
 Register   Value               Reason
@@ -248,13 +252,15 @@ so any level near the best is within 3%.
 
 ``make measure-caps`` keeps the fixed logs of the same window, runs the missing
 ones, and then runs global and per-thread mode on seeds 1 to 3 with the reset
-values above for 320 epochs (1,310,720 cycles), counted from epoch 1. The fixed
-and adaptive runs differ in length, so the sweep compares commits per cycle.
-Per-thread mode is within 3% on a seed when it commits at least 0.97 times the
-best fixed rate of that seed, and the figure is the number of mixes within 3% on
-the worst seed. ``JOBS`` (5) runs go at a time at ``nice`` 10, and
-``CAPS_SWEEP_FLAGS="--reuse"`` keeps the logs of a sweep that was cut. The fixed
-runs are short, so the best of 16 levels is biased upward on the noisy mixes.
+values above for 200 epochs (819,200 cycles), counted from epoch 1. The longest
+climb, from LEVEL_INIT 40 to HIGH in joint steps of two epochs, takes 22 epochs,
+11% of the run. The fixed and adaptive runs differ in length, so the sweep
+compares commits per cycle. Per-thread mode is within 3% on a seed when it
+commits at least 0.97 times the best fixed rate of that seed, and the figure is
+the number of mixes within 3% on the worst seed. ``JOBS`` (5) runs go at a time
+at ``nice`` ``CAPS_NICE`` (10), and ``CAPS_SWEEP_FLAGS="--reuse"`` keeps the logs
+of a sweep that was cut. The fixed runs are short, so the best of 16 levels is
+biased upward on the noisy mixes.
 
 ``make measure-isolation`` runs ``measure_caps.py isolation`` on seeds 1 to 3 in
 per-thread and in global mode with the same settings and a window of 86,016
@@ -298,97 +304,106 @@ back. The random tests write LOW, HIGH and STEP only while no trial runs.
 Results
 -------
 
-============================================  ================================  ======================  ================
-Run                                           Result                            Make target             Commit
-============================================  ================================  ======================  ================
-``gw_regs.h`` offsets, fields, reset values   114 checks, 0 errors              ``test-csr``            665b9e4
-register block, seeds 1 to 3                  186,000 to 187,000 checks per     ``test-csr``            665b9e4
-                                              seed, 0 errors
-``COMMITTED`` wrap, 2^30 cycles               3 checks, 0 errors                ``test-csr-wrap``       665b9e4
-cap controller, full build, seeds 1 to 3      16,120,829 checks per seed, 0     ``test-capctl``         9c3aac1
-                                              errors, earlier per-thread rules
-cap controller, small build, seed 7           9,543,676 checks, 0 errors,       ``test-capctl``         9c3aac1
-                                              earlier per-thread rules
-``caps-trace``                                pass, 160 ``LEVEL`` reads equal   ``test-top-caps``       9c3aac1
-                                              to the model, 68,113 cap checks
-``caps-hold``                                 pass, 39,181 cap checks, 644      ``test-top-caps``       9c3aac1
-                                              allocations past the miss caps
-                                              before MISS_DELAY, 383 within
-                                              them while held
-``caps-uncapped``                             pass, 12,896 uncapped cycles of   ``test-top-caps``       9c3aac1
-                                              thread 0, 268 cap checks
-isolation at the reset settings of that       met, lowest 0.996 (``alu``),      ``test-top-caps``       9c3aac1
-commit, seed 1                                0.995 (``l2``), 1.000 (``fp``),
-                                              0.999 (``two``)
-fixed levels, 10 mixes                        258 of 480 runs pass, none        ``measure-caps-fixed``  66531a4
-                                              failed, the sweep was stopped
-                                              (below)
-per-thread within 3% of the best fixed level  not yet measured on the present   ``measure-caps``        not yet run
-                                              per-thread rules
-isolation with the controller acting          not yet measured on the present   ``measure-isolation``   not yet run
-                                              per-thread rules
-per-thread within 3%, earlier per-thread      missed, 5 of 10 mixes on the      ``measure-caps``        7b66bc8
-rules, EPOCH 512, THRESHOLD 5                 worst seed (7, 6 and 5 on seeds
-                                              1 to 3)
-isolation with the controller acting,         missed, ``fp`` in per-thread      ``measure-isolation``   7b66bc8
-earlier per-thread rules, EPOCH 1,024         mode at 0.804
-============================================  ================================  ======================  ================
+========================================  =====================================  ======================  ======
+Run                                       Result                                 Make target             Commit
+========================================  =====================================  ======================  ======
+``gw_regs.h`` offsets, fields, reset      124 checks, 0 errors                   ``test-csr``            df2d8b4
+values
+register block, seeds 1 to 3              9 of 9 tests on each seed, 187,718 to  ``test-csr``            df2d8b4
+                                          188,212 checks per seed, 0 errors
+``COMMITTED`` wrap, 2^30 cycles           3 checks, 0 errors                     ``test-csr-wrap``       665b9e4
+cap controller, full build, seeds 1 to 3  19 of 19 tests on each seed,           ``test-capctl``         df2d8b4
+                                          17,223,664 checks per seed, 0 errors
+cap controller, small build, seed 7       19 of 19 tests, 10,014,138 checks,     ``test-capctl``         df2d8b4
+                                          0 errors
+top-level cap tests, seed 1               7 of 7 pass, no level error            ``test-top-caps``       2c81c75
+isolation check, per-thread mode, seed 1  0.998 (``alu``), 0.993 (``l2``),       ``test-top-caps``       2c81c75
+                                          0.996 (``fp``), 0.999 (``two``)
+fixed levels, 10 mixes, seeds 1 to 3      480 of 480 runs pass                   ``measure-caps-fixed``  f776c1e
+per-thread within 3% of the best fixed    missed, 5 of 10 mixes on each of       ``measure-caps``        914ff8f
+level                                     seeds 1 to 3
+isolation, per-thread mode                met, lowest 0.958 (``l2``), 0.997      ``measure-isolation``   914ff8f
+                                          (``alu``), 0.999 (``fp``), 0.998
+                                          (``two``)
+isolation, global mode                    met, lowest 0.986 (``l2``), 0.998      ``measure-isolation``   914ff8f
+                                          (``alu``), 0.998 (``fp``), 0.999
+                                          (``two``)
+========================================  =====================================  ======================  ======
 
-The cap controller rows ran with ``rtl/gw_capctl.sv`` of commit c976330, and
-the reference model and the top-level monitor still model the per-thread rules
-of that commit (see :doc:`known_issues`). Each random test of a seed reaches
-12,643 to 20,261 epochs in the full build with 424 to 634 accepted and 4,648 to
-8,819 rejected trials, 1,732 to 3,041 joint trials (154 to 224 accepted) and
-108 to 135 mode restarts.
+Commit 914ff8f has the RTL and harness of f776c1e. Its adaptive runs and
+isolation runs used the reset EPOCH, SETTLE, THRESHOLD and GUARD, and every
+isolation window held 21 epoch ends.
 
-The fixed-level runs used the top-level model of commit 66531a4 (RTL of
-65d21ae), copied aside so that later builds did not change it during the
-sweep. Seed 1 is complete (160 runs). Seed 2 is complete for ``l2_chains``,
-``chain_serial``, ``div_hogs``, ``div_queue``, ``div_pair`` and ``l2_alone``
-(96 runs), and 2 runs of ``l2_pair`` seed 2 passed. The sweep was stopped
-after 2,857 s and seed 3 was not run. The tables below are from ``make
-measure-caps-spread`` restricted to seeds 1 and 2, so ``l2_pair``,
-``fp_alu_split``, ``chain_mixed`` and ``fdiv_queue`` rest on seed 1 alone.
+Adaptive runs against the best fixed level of each seed (``make measure-caps``,
+commit 914ff8f), as the ratio of commits per cycle on seeds 1, 2 and 3:
 
-================  =====  =====  ==============  =========  ========================
-Mix               Seed   Best   Commits per     Margin     Per thread, t0/t1/t2/t3
-                         level  cycle
-================  =====  =====  ==============  =========  ========================
-``l2_chains``     1      32     2.564           +21.65%    0.022/0.022/0.022/2.497
-``l2_chains``     2      32     2.571           +21.99%    0.022/0.022/0.022/2.504
-``chain_serial``  1      32     3.339           +8.58%     0.022/0.022/1.636/1.659
-``chain_serial``  2      32     3.350           +8.56%     0.022/0.022/1.658/1.647
-``div_hogs``      1      32     2.485           +15.15%    0.077/0.083/0.080/2.246
-``div_hogs``      2      32     2.421           +13.89%    0.072/0.076/0.073/2.199
-``div_queue``     1      8      0.367           +12.94%    0.059/0.064/0.058/0.186
-``div_queue``     2      8      0.355           +9.54%     0.061/0.057/0.060/0.178
-``div_pair``      1      8      0.633           +6.31%     0.077/0.078/0.255/0.224
-``div_pair``      2      8      0.596           +8.35%     0.077/0.073/0.229/0.217
-``l2_alone``      1      120    0.837           +1.42%     0.686/0.049/0.049/0.053
-``l2_alone``      2      80     0.861           +0.42%     0.707/0.052/0.053/0.049
-``l2_pair``       1      128    1.029           +0.12%     0.457/0.472/0.051/0.049
-``fp_alu_split``  1      48     3.998           +0.04%     0.561/0.545/1.450/1.443
-``chain_mixed``   1      40     3.306           +2.65%     0.003/0.022/0.536/2.744
-``fdiv_queue``    1      8      0.456           +6.55%     0.066/0.069/0.072/0.249
-================  =====  =====  ==============  =========  ========================
+================  ============  ===================  ===================  ===============
+Mix               Best fixed    Per-thread mode      Global mode          Trials kept of
+                  level                                                   run, per seed
+================  ============  ===================  ===================  ===============
+``l2_chains``     32/32/32      1.321/1.311/1.343    0.151/0.150/0.151    8/8/8 of 90-92
+``chain_serial``  32/32/32      0.988/1.008/0.984    0.262/0.261/0.262    1/3/1 of 82-88
+``div_hogs``      32/32/32      1.066/1.076/0.996    0.379/0.379/0.382    5/7/3 of 84-88
+``div_queue``     8/8/8         0.858/0.877/0.856    0.898/0.912/0.894    0/1/1 of 82-83
+``div_pair``      8/8/8         0.809/0.968/0.895    0.832/0.870/0.819    3/9/5 of 86-89
+``l2_alone``      120/120/128   0.837/0.851/0.847    0.893/0.864/0.896    0/6/0 of 82-83
+``l2_pair``       128/72/80     0.871/0.875/0.853    0.910/0.902/0.907    2/2/1 of 82-83
+``fp_alu_split``  48/40/48      0.999/0.999/1.000    0.923/0.923/0.921    0/0/0 of 82
+``chain_mixed``   40/40/40      1.145/1.132/1.135    0.506/0.507/0.537    4/4/7 of 87-89
+``fdiv_queue``    8/8/8         0.802/0.808/0.800    0.866/0.864/0.841    0/1/2 of 82-83
+================  ============  ===================  ===================  ===============
 
-The margin is the best level's commits over those of its better neighbor.
+Per-thread mode gives each thread its own level, so it can beat every common
+fixed level (``l2_chains``, ``chain_mixed``). The five missed mixes are those
+whose epoch total at 3,072 counted cycles is small: THRESHOLD 300 is 30% of the
+``div_queue`` total of 1,011, 22% of ``fdiv_queue``, 17% of ``div_pair``, 12% of
+``l2_alone`` and 9% of ``l2_pair``, against 2.5% to 3.4% of ``fp_alu_split`` and
+``chain_serial``. Their one-STEP change near the best is 0.4% to 9%, so almost
+every trial is refused and the levels stay near LEVEL_INIT 40 (in
+``div_queue`` seed 1 no level other than 40 was ever accepted). A bar that scales
+with the count is needed. Global mode has no target of its own. Its runs do
+not print their levels, so its low ratios on ``l2_chains``, ``chain_serial``,
+``div_hogs`` and ``chain_mixed``, mixes whose rate falls steeply above level 32
+or 40, are not analysed.
+
+Spread of the complete fixed sweep (``make measure-caps-spread`` on the logs of
+``make measure-caps-fixed``, commit f776c1e), seeds 1, 2 and 3. The best level
+here is taken over the analysed cycles only, so it can differ from the best
+level of the whole window above. The margin is the best level's commits over
+those of its better neighbor.
+
+================  ============  ====================  ==========================
+Mix               Best level    Commits per cycle     Margin
+================  ============  ====================  ==========================
+``l2_chains``     32/32/32      2.564/2.571/2.557     +21.65%/+21.99%/+21.55%
+``chain_serial``  32/32/32      3.339/3.350/3.356     +8.58%/+8.56%/+8.82%
+``div_hogs``      32/32/32      2.485/2.421/2.438     +15.15%/+13.89%/+13.74%
+``div_queue``     8/8/8         0.367/0.355/0.361     +12.94%/+9.54%/+9.54%
+``div_pair``      8/8/8         0.633/0.596/0.629     +6.31%/+8.35%/+17.63%
+``l2_alone``      120/80/128    0.837/0.861/0.838     +1.42%/+0.42%/+3.04%
+``l2_pair``       128/104/80    1.029/1.035/1.029     +0.12%/+0.04%/+0.05%
+``fp_alu_split``  48/48/48      3.998/3.997/3.998     +0.04%/+0.01%/+0.11%
+``chain_mixed``   40/40/40      3.306/3.293/3.288     +2.65%/+1.06%/+1.24%
+``fdiv_queue``    8/8/8         0.456/0.451/0.466     +6.55%/+6.91%/+9.05%
+================  ============  ====================  ==========================
+
+One-STEP change near the best, relative to the best, and the spread and
+adjacent-epoch difference at L 3,072 (in percent of the mean total, and in
+micro-ops of the mean total with the number of pairs):
 
 ================  ==========  ===========================  ============================
-Mix               One-STEP    Spread / adjacent-epoch       Adjacent-epoch difference
-                  change      difference at L 3,072, % of   at L 3,072, micro-ops of the
-                  near best   the mean total                mean total (pairs)
+Mix               One-STEP    Spread / adjacent-epoch      Adjacent-epoch difference
 ================  ==========  ===========================  ============================
-``l2_chains``     34.74%      0.51 / 0.70                  31.5 of 4,508 (20)
-``chain_serial``  13.97%      0.65 / 1.04                  90.6 of 8,735 (20)
-``div_hogs``      25.13%      2.11 / 2.70                  141.6 of 5,252 (20)
-``div_queue``     8.12%       15.11 / 21.87                220.4 of 1,008 (12)
-``div_pair``      7.96%       11.57 / 17.03                297.8 of 1,749 (12)
-``l2_alone``      1.41%       4.79 / 7.25                  185.0 of 2,554 (18)
-``l2_pair``       0.07%       5.76 / 9.94                  315.4 of 3,173 (6)
-``fp_alu_split``  1.87%       1.03 / 1.05                  127.0 of 12,079 (10)
-``chain_mixed``   11.34%      3.14 / 4.00                  356.8 of 8,918 (10)
-``fdiv_queue``    4.45%       5.73 / 9.34                  127.0 of 1,359 (6)
+``l2_chains``     34.75%      0.46 / 0.64                  28.9 of 4,504 (30)
+``chain_serial``  14.03%      0.77 / 1.13                  99.0 of 8,732 (30)
+``div_hogs``      24.59%      3.18 / 4.45                  236.0 of 5,305 (30)
+``div_queue``     8.21%       12.97 / 18.73                189.3 of 1,011 (18)
+``div_pair``      9.09%       10.34 / 14.90                255.6 of 1,716 (18)
+``l2_alone``      1.76%       4.76 / 7.09                  181.2 of 2,556 (24)
+``l2_pair``       0.37%       3.24 / 5.18                  164.4 of 3,176 (26)
+``fp_alu_split``  1.61%       0.76 / 0.82                  99.2 of 12,110 (30)
+``chain_mixed``   11.44%      3.87 / 4.63                  411.9 of 8,905 (30)
+``fdiv_queue``    5.41%       6.58 / 9.74                  130.3 of 1,338 (18)
 ================  ==========  ===========================  ============================
 
 Spread and adjacent-epoch difference at other epoch lengths, in percent of the
@@ -397,18 +412,17 @@ mean epoch total:
 ================  =============  =============  =============  =============
 Mix               L 512          L 1,024        L 2,048        L 4,096
 ================  =============  =============  =============  =============
-``l2_chains``     1.63 / 2.51    1.00 / 1.43    0.75 / 1.01    0.58 / 0.82
-``chain_serial``  1.83 / 2.48    1.33 / 2.16    0.85 / 1.22    0.40 / 0.57
-``div_hogs``      8.12 / 11.28   5.71 / 8.49    4.00 / 6.36    0.80 / 1.13
-``div_queue``     26.12 / 36.84  16.59 / 20.73  14.70 / 22.18  10.98 / 15.53
-``div_pair``      23.66 / 34.96  16.12 / 20.97  13.37 / 18.99  12.78 / 18.07
-``l2_alone``      13.17 / 18.82  9.84 / 14.72   6.37 / 8.77    2.21 / 3.12
-``l2_pair``       10.21 / 14.40  6.62 / 9.04    5.99 / 8.40    3.27 / 4.63
-``fp_alu_split``  1.65 / 2.09    1.34 / 1.85    0.95 / 0.65    0.65 / 0.92
-``chain_mixed``   4.44 / 4.21    3.98 / 3.71    3.62 / 4.08    2.95 / 4.18
-``fdiv_queue``    23.56 / 33.72  16.02 / 24.73  9.13 / 14.33   3.43 / 4.85
+``l2_chains``     1.55 / 2.35    0.99 / 1.44    0.68 / 0.93    0.48 / 0.67
+``chain_serial``  1.85 / 2.40    1.43 / 2.14    1.01 / 1.47    0.51 / 0.72
+``div_hogs``      8.89 / 12.55   6.30 / 8.82    4.21 / 5.90    2.37 / 3.35
+``div_queue``     25.45 / 36.66  16.43 / 22.37  12.99 / 19.90  9.70 / 13.71
+``div_pair``      23.65 / 35.50  16.04 / 22.07  12.82 / 17.72  10.89 / 15.41
+``l2_alone``      13.18 / 19.01  9.35 / 13.59   6.17 / 8.32    2.86 / 4.05
+``l2_pair``       9.90 / 14.70   6.67 / 9.00    6.10 / 9.62    5.00 / 7.08
+``fp_alu_split``  1.57 / 2.08    1.20 / 1.75    0.85 / 1.00    0.53 / 0.75
+``chain_mixed``   4.85 / 4.24    4.47 / 3.87    4.24 / 4.43    3.88 / 5.49
+``fdiv_queue``    22.62 / 32.97  15.01 / 21.65  9.75 / 12.87   5.71 / 8.08
 ================  =============  =============  =============  =============
 
-With 10,240 analysed cycles per run, L 4,096 gives one adjacent pair per run
-(3 to 10 pairs per mix), so that column is uncertain. Longer epochs give no
-pair and were not measured.
+With 10,240 analysed cycles per run, L 4,096 gives one adjacent pair per run,
+so that column is uncertain. Longer epochs give no pair and were not measured.

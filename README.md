@@ -99,9 +99,8 @@ check and top-level runs use the synthesized small-build netlist.
 | Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.00 to 3.01, seeds 1 to 3 | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) | b1faceb |
 | Rename slots lost by other threads during a mispredict | 0 | 0 on seeds 1 to 3 | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) | b1faceb |
 | Neighbors' commits with thread 0 in a 300-cycle miss chain | at least 85% | 99.3%, seed 1 | `make test-top-measure` (measure-isolation) | b1faceb |
-| The same with the controller acting | at least 85% | not yet measured on the present per-thread rules | `make measure-isolation` | not yet run |
-| Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes | not yet measured on the present per-thread rules | `make measure-caps` | not yet run |
-| Both cap targets with the earlier per-thread rules | as above | 5 of 10 mixes within 3% on the worst seed (missed), isolation lowest 0.804 in per-thread mode (missed) and 0.982 in global mode | `make measure-caps`, `make measure-isolation` | 7b66bc8 |
+| The same with the controller acting, per-thread and global mode, 21 epoch ends in each window | at least 85% | 95.8% per-thread and 98.6% global (both `l2`), lowest of seeds 1 to 3 | `make measure-isolation` | 914ff8f |
+| Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes on the worst seed | 5 of 10 on each of seeds 1 to 3 (missed) | `make measure-caps` | 914ff8f |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` | 56ee0ec, exclusions of the next commit |
 | Branch coverage of `rtl/` | 90% | 99.1% | `make coverage` | 56ee0ec, exclusions of the next commit |
 | Test-plan cover points | every point | 147 of 150, 3 listed in `dv/coverage/known_missed.txt` | `make coverage` | 56ee0ec |
@@ -116,8 +115,8 @@ check and top-level runs use the synthesized small-build netlist.
 | Unbounded ownership at the proof sizes | not closed, old-register and snapshot rows close per entry, ids 5, 13 and 14 undecided at 144 to 400 s, 35 ids not run | `make formal-owner-steps` | 8db2dc4, 174b3b1 |
 | Top-level random runs | 22 runs, 1,055,584 cycles over 22 seeds, all pass | `make test-top-random` | 8a5dd54 |
 | Directed top-level tests | 17 of 17 pass | `make test-top-directed` | d063c96 |
-| Cap controller and register block unit tests | test-capctl 19 of 19 on the full build, seeds 1 to 3, and on the small build, seed 7, 0 divergences from the reference package; test-csr 9 of 9 on seeds 1 to 3, register header 124 checks | `make test-capctl`, `make test-csr` | 56ee0ec, d063c96 |
-| Cap controller at the top | 6 of 6 pass with no level error (caps-trace, caps-hold, caps-uncapped, caps-floor, caps-park, caps-thread-bounds), and the isolation check of seed 1 in per-thread mode gives 0.998 (ALU), 0.993 (L2), 0.996 (FP), 0.999 (two neighbors) | `make test-top-caps` | d063c96 |
+| Cap controller and register block unit tests | test-capctl 19 of 19 on the full build, seeds 1 to 3, and on the small build, seed 7, 0 divergences from the reference package; test-csr 9 of 9 on seeds 1 to 3, register header 124 checks | `make test-capctl`, `make test-csr` | df2d8b4 |
+| Cap controller at the top | 7 of 7 pass with no level error (caps-trace, caps-hold, caps-uncapped, caps-floor, caps-park, caps-thread-bounds, caps-thread-low), and the isolation check of seed 1 in per-thread mode gives 0.998 (ALU), 0.993 (L2), 0.996 (FP), 0.999 (two neighbors) | `make test-top-caps` | 2c81c75 |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` | 05602ef |
 | Mutants | 30 rows: 27 killed, M19 and M31 equivalent by eqy, M01 waived by reasoning, 2,099 s | `make mutants-ci` | 56ee0ec |
 | Assertions on planted faults | baseline passes, 5 of 5 faults fire their assertion (reorder buffer chains, map and pre-selection ranges) | `make sva-faults` | 07b3beb |
@@ -126,8 +125,8 @@ check and top-level runs use the synthesized small-build netlist.
 | Full-build synthesis and timing before placement | 1,073,917 cells, 60,674 flops, setup +110.5 ps at WC and +1061.8 ps at BC, hold +73.8 and +36.7 ps (not completed on the present RTL) | `make synth` | fd66d05 |
 | Small engine placed, placement parasitics, reset gated at the engine ports only | 120,120 cells, 8,497 flops, 14,630.7 um2, setup +123.1 ps at WC and +937.5 ps at BC, hold +73.9 and +36.7 ps | `make small-place` | df9fdb6 |
 | Unit layouts to detailed route | 5 of 11 pass every check with the logic of the present RTL (gw_freelist, gw_acct, gw_capctl, gw_flush, gw_replay), gw_csr on an earlier RTL, gw_tsel, gw_rat, gw_rob, gw_busy and gw_sched not finished | `make pnr-units`, `make pnr-check` | 65d21ae to aecee5a, see `doc/implementation.rst` |
-| Top-level runs on the synthesized small netlist | 12 of 12 pass, 93,779 cycles | `make gate-top` | df9fdb6 |
-| Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | c2c65c1 |
+| Top-level runs on the synthesized small netlist | 12 of 12 pass, 93,779 cycles | `make gate-top` | f776c1e |
+| Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | f776c1e |
 | CI wall time | 56 minutes (3,363 s) on a clean clone with an empty cache, eight cores, four parts at once: 18 of 19 parts passed, coverage failed on stale exclusion lines, fixed in the next commit and passed when rerun on that run's coverage files (lines 99.8%, branches 99.1%, 147 of 150 cover points) | `bash .ci/run` | 56ee0ec |
 
 Missed targets, unfinished checks and their reasons are listed in
