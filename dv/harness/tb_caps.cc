@@ -90,21 +90,9 @@ void Climber::restart(int mode, const CapRegs &regs) {
   global_level_ = regs.init;
   global_up_ = true;
   global_grace_ = 0;
-  for (ThreadClimb &climb : climb_) climb = ThreadClimb{regs.init, true, false, 0};
-  joint_phase_ = true;
-  joint_up_ = true;
-  joint_reversed_ = false;
-  refusals_ = 0;
-  run_ = 0;
-  run_up_ = true;
-  turn_ = 0;
-  trial_ = Trial();
-  bar_ = 0;
-  reference_park_ = false;
-  for (int t = 0; t < NUM_THREADS; t++) {
-    floor_[t] = 0;
-    in_force_[t] = mode == CAP_FIXED ? regs.fixed[t] : regs.init;
-  }
+  search_ = SearchState();
+  for (ThreadClimb &climb : search_.climb) climb.accepted = regs.init;
+  for (int t = 0; t < NUM_THREADS; t++) in_force_[t] = mode == CAP_FIXED ? regs.fixed[t] : regs.init;
   pending_cycles_ = 0;
 }
 
@@ -167,27 +155,27 @@ int Climber::moved_level(int level, bool up, const CapRegs &regs) const {
 
 // directions from the joint direction, flags and runs cleared, grace counts kept
 void Climber::thread_phase_start() {
-  joint_phase_ = false;
-  for (ThreadClimb &climb : climb_) {
-    climb.up = joint_up_;
+  search_.joint_phase = false;
+  for (ThreadClimb &climb : search_.climb) {
+    climb.up = search_.joint_up;
     climb.reversed = false;
   }
-  joint_reversed_ = false;
-  refusals_ = 0;
-  run_ = 0;
+  search_.joint_reversed = false;
+  search_.refusals = 0;
+  search_.run = 0;
   phase_changes++;
 }
 
 void Climber::reference_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
                             bool park_changed) {
-  bar_ = uint64_t(counts.total) + regs.threshold;
+  search_.bar = uint64_t(counts.total) + regs.threshold;
   for (int u = 0; u < NUM_THREADS; u++) {
     int64_t count = counts.thread[u];
     int64_t floor = regs.guard_shift == 0 ? 0 : count - (count >> regs.guard_shift) - int64_t(regs.guard_slack);
-    floor_[u] = uint32_t(std::max<int64_t>(floor, 0));
+    search_.floor[u] = uint32_t(std::max<int64_t>(floor, 0));
   }
-  reference_park_ = park_changed;
-  trial_ = Trial();
+  search_.reference_park = park_changed;
+  search_.trial = Trial();
   std::vector<int> unparked;
   for (int t = 0; t < NUM_THREADS; t++) {
     if (!parked[t]) unparked.push_back(t);
@@ -197,36 +185,36 @@ void Climber::reference_end(const EpochCounts &counts, const CapRegs &regs, cons
     idle_references++;
     return;
   }
-  if (!joint_phase_ && (refusals_ >= 2 * active || run_ >= active)) {
-    if (refusals_ < 2 * active) {
-      joint_up_ = run_up_;
+  if (!search_.joint_phase && (search_.refusals >= 2 * active || search_.run >= active)) {
+    if (search_.refusals < 2 * active) {
+      search_.joint_up = search_.run_up;
       run_entries++;
     }
-    joint_phase_ = true;
-    joint_reversed_ = false;
-    refusals_ = 0;
-    run_ = 0;
+    search_.joint_phase = true;
+    search_.joint_reversed = false;
+    search_.refusals = 0;
+    search_.run = 0;
     phase_changes++;
   }
 
-  if (joint_phase_) {
+  if (search_.joint_phase) {
     bool stuck = std::all_of(unparked.begin(), unparked.end(),
-                             [&](int t) { return blocked(climb_[t].accepted, joint_up_, regs); });
-    if (stuck && joint_reversed_) {
+                             [&](int t) { return blocked(search_.climb[t].accepted, search_.joint_up, regs); });
+    if (stuck && search_.joint_reversed) {
       skipped++;
       thread_phase_start();
     } else {
       if (stuck) {
-        joint_up_ = !joint_up_;
-        joint_reversed_ = true;
+        search_.joint_up = !search_.joint_up;
+        search_.joint_reversed = true;
         forced++;
       }
-      trial_.kind = TRIAL_JOINT;
-      trial_.up = joint_up_;
+      search_.trial.kind = TRIAL_JOINT;
+      search_.trial.up = search_.joint_up;
       for (int t : unparked) {
-        trial_.moved[t] = true;
-        trial_.guarded[t] = true;
-        trial_.level[t] = moved_level(climb_[t].accepted, joint_up_, regs);
+        search_.trial.moved[t] = true;
+        search_.trial.guarded[t] = true;
+        search_.trial.level[t] = moved_level(search_.climb[t].accepted, search_.joint_up, regs);
       }
       trials++;
       joint_trials++;
@@ -235,8 +223,8 @@ void Climber::reference_end(const EpochCounts &counts, const CapRegs &regs, cons
   }
 
   for (int k = 0; k < NUM_THREADS; k++) {
-    int t = (turn_ + k) % NUM_THREADS;
-    ThreadClimb &climb = climb_[t];
+    int t = (search_.turn + k) % NUM_THREADS;
+    ThreadClimb &climb = search_.climb[t];
     if (parked[t]) continue;
     if (climb.grace > 0) {
       climb.grace--;
@@ -246,23 +234,23 @@ void Climber::reference_end(const EpochCounts &counts, const CapRegs &regs, cons
     if (stuck && climb.reversed) {
       climb.reversed = false;
       climb.grace = regs.grace;
-      refusals_ = std::min(refusals_ + 1, 2 * NUM_THREADS);
-      run_ = 0;
+      search_.refusals = std::min(search_.refusals + 1, 2 * NUM_THREADS);
+      search_.run = 0;
       skipped++;
       continue;
     }
-    turn_ = (t + 1) % NUM_THREADS;
+    search_.turn = (t + 1) % NUM_THREADS;
     if (stuck) {
       climb.up = !climb.up;
       climb.reversed = true;
       forced++;
     }
-    trial_.kind = TRIAL_THREAD;
-    trial_.thread = t;
-    trial_.up = climb.up;
-    trial_.moved[t] = true;
-    trial_.level[t] = moved_level(climb.accepted, climb.up, regs);
-    for (int u : unparked) trial_.guarded[u] = true;
+    search_.trial.kind = TRIAL_THREAD;
+    search_.trial.thread = t;
+    search_.trial.up = climb.up;
+    search_.trial.moved[t] = true;
+    search_.trial.level[t] = moved_level(climb.accepted, climb.up, regs);
+    for (int u : unparked) search_.trial.guarded[u] = true;
     trials++;
     return;
   }
@@ -270,57 +258,57 @@ void Climber::reference_end(const EpochCounts &counts, const CapRegs &regs, cons
 }
 
 void Climber::trial_end(const EpochCounts &counts, const CapRegs &regs, bool park_changed) {
-  if (reference_park_ || park_changed) {
+  if (search_.reference_park || park_changed) {
     last_outcome = VOID;
     void_trials++;
-    trial_ = Trial();
+    search_.trial = Trial();
     return;
   }
   bool guard_held = true;
   for (int u = 0; u < NUM_THREADS; u++) {
-    if (trial_.guarded[u]) guard_held = guard_held && counts.thread[u] >= floor_[u];
+    if (search_.trial.guarded[u]) guard_held = guard_held && counts.thread[u] >= search_.floor[u];
   }
-  bool above = uint64_t(counts.total) > bar_;
+  bool above = uint64_t(counts.total) > search_.bar;
   last_outcome = above && guard_held ? KEPT : above ? GUARD_REFUSED : REFUSED;
   guard_refusals += last_outcome == GUARD_REFUSED;
   bool keep = last_outcome == KEPT;
-  (keep ? kept : refused)[trial_.up ? 1 : 0]++;
+  (keep ? kept : refused)[search_.trial.up ? 1 : 0]++;
 
-  if (trial_.kind == TRIAL_JOINT) {
+  if (search_.trial.kind == TRIAL_JOINT) {
     if (keep) {
       for (int t = 0; t < NUM_THREADS; t++) {
-        if (trial_.moved[t]) climb_[t].accepted = trial_.level[t];
+        if (search_.trial.moved[t]) search_.climb[t].accepted = search_.trial.level[t];
       }
-      joint_reversed_ = false;
+      search_.joint_reversed = false;
     } else {
-      joint_up_ = !joint_up_;
-      if (joint_reversed_) {
+      search_.joint_up = !search_.joint_up;
+      if (search_.joint_reversed) {
         thread_phase_start();
       } else {
-        joint_reversed_ = true;
+        search_.joint_reversed = true;
       }
     }
   } else {
-    ThreadClimb &climb = climb_[trial_.thread];
+    ThreadClimb &climb = search_.climb[search_.trial.thread];
     if (keep) {
-      climb.accepted = trial_.level[trial_.thread];
+      climb.accepted = search_.trial.level[search_.trial.thread];
       climb.reversed = false;
-      refusals_ = 0;
-      if (run_ > 0 && run_up_ == trial_.up) {
-        run_ = std::min(run_ + 1, NUM_THREADS);
+      search_.refusals = 0;
+      if (search_.run > 0 && search_.run_up == search_.trial.up) {
+        search_.run = std::min(search_.run + 1, NUM_THREADS);
       } else {
-        run_ = 1;
-        run_up_ = trial_.up;
+        search_.run = 1;
+        search_.run_up = search_.trial.up;
       }
     } else {
       climb.up = !climb.up;
       if (climb.reversed) climb.grace = regs.grace;
       climb.reversed = !climb.reversed;
-      refusals_ = std::min(refusals_ + 1, 2 * NUM_THREADS);
-      run_ = 0;
+      search_.refusals = std::min(search_.refusals + 1, 2 * NUM_THREADS);
+      search_.run = 0;
     }
   }
-  trial_ = Trial();
+  search_.trial = Trial();
 }
 
 void Climber::epoch_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
@@ -332,7 +320,7 @@ void Climber::epoch_end(const EpochCounts &counts, const CapRegs &regs, const bo
   }
   if (mode_ == CAP_GLOBAL) {
     global_epoch(counts.total, regs);
-  } else if (mode_ == CAP_THREAD && trial_.kind != TRIAL_NONE) {
+  } else if (mode_ == CAP_THREAD && search_.trial.kind != TRIAL_NONE) {
     trial_end(counts, regs, park_changed);
   } else if (mode_ == CAP_THREAD) {
     reference_end(counts, regs, parked, park_changed);
@@ -342,19 +330,8 @@ void Climber::epoch_end(const EpochCounts &counts, const CapRegs &regs, const bo
 // EPOCH 0 in E+1 or E+2 drops the evaluation: the state before it returns, the accepted levels
 // are in force and the epoch kind becomes reference
 void Climber::drop_evaluation() {
-  const SearchState &saved = before_evaluation_;
-  for (int t = 0; t < NUM_THREADS; t++) climb_[t] = saved.climb[t];
-  joint_phase_ = saved.joint_phase;
-  joint_up_ = saved.joint_up;
-  joint_reversed_ = saved.joint_reversed;
-  refusals_ = saved.refusals;
-  run_ = saved.run;
-  run_up_ = saved.run_up;
-  turn_ = saved.turn;
-  bar_ = saved.bar;
-  for (int t = 0; t < NUM_THREADS; t++) floor_[t] = saved.floor[t];
-  reference_park_ = saved.reference_park;
-  trial_ = Trial();
+  search_ = before_evaluation_;
+  search_.trial = Trial();
   pending_cycles_ = 0;
   dropped++;
 }
@@ -379,8 +356,8 @@ void Climber::cycle(const CapRegs &regs, const int commits[NUM_THREADS], const b
       return;
     }
     if (mode_ == CAP_THREAD) {
-      trial_ = Trial();
-      for (int t = 0; t < NUM_THREADS; t++) in_force_[t] = climb_[t].accepted;
+      search_.trial = Trial();
+      for (int t = 0; t < NUM_THREADS; t++) in_force_[t] = search_.climb[t].accepted;
     }
     return;
   }
@@ -408,22 +385,7 @@ void Climber::cycle(const CapRegs &regs, const int commits[NUM_THREADS], const b
   ended = true;
   last_counts = counts;
   int mode = mode_;
-  if (mode == CAP_THREAD) {
-    SearchState &saved = before_evaluation_;
-    for (int t = 0; t < NUM_THREADS; t++) {
-      saved.climb[t] = climb_[t];
-      saved.floor[t] = floor_[t];
-    }
-    saved.joint_phase = joint_phase_;
-    saved.joint_up = joint_up_;
-    saved.joint_reversed = joint_reversed_;
-    saved.refusals = refusals_;
-    saved.run = run_;
-    saved.run_up = run_up_;
-    saved.turn = turn_;
-    saved.bar = bar_;
-    saved.reference_park = reference_park_;
-  }
+  if (mode == CAP_THREAD) before_evaluation_ = search_;
   epoch_end(counts, regs, parked, park_record);
   if (mode == CAP_THREAD && mode_ == CAP_THREAD) {
     for (int t = 0; t < NUM_THREADS; t++) pending_[t] = level(t, regs);
@@ -444,7 +406,7 @@ int Climber::level_in_force(int thread, const CapRegs &regs) const {
 int Climber::level(int thread, const CapRegs &regs) const {
   if (mode_ == CAP_FIXED) return regs.fixed[thread];
   if (mode_ == CAP_GLOBAL) return global_level_;
-  return trial_.moved[thread] ? trial_.level[thread] : climb_[thread].accepted;
+  return search_.trial.moved[thread] ? search_.trial.level[thread] : search_.climb[thread].accepted;
 }
 
 std::string Climber::describe() const {
@@ -453,17 +415,18 @@ std::string Climber::describe() const {
     out << "global " << global_level_ << (global_up_ ? " up" : " down") << " grace " << global_grace_ << " stored "
         << stored_;
   } else if (mode_ == CAP_THREAD) {
-    out << "per-thread " << (joint_phase_ ? "joint" : "thread") << " phase, joint " << (joint_up_ ? "+" : "-")
-        << (joint_reversed_ ? "r" : "") << ", refusals " << refusals_ << ", turn " << turn_ << ", levels";
-    for (const ThreadClimb &climb : climb_) {
+    out << "per-thread " << (search_.joint_phase ? "joint" : "thread") << " phase, joint "
+        << (search_.joint_up ? "+" : "-") << (search_.joint_reversed ? "r" : "") << ", refusals " << search_.refusals
+        << ", turn " << search_.turn << ", levels";
+    for (const ThreadClimb &climb : search_.climb) {
       out << " " << climb.accepted << (climb.up ? "+" : "-") << (climb.reversed ? "r" : "") << climb.grace;
     }
-    if (trial_.kind == TRIAL_JOINT) out << ", joint trial";
-    if (trial_.kind == TRIAL_THREAD) out << ", trial of t" << trial_.thread;
-    for (int t = 0; t < NUM_THREADS && trial_.kind != TRIAL_NONE; t++) {
-      out << " " << (trial_.moved[t] ? trial_.level[t] : climb_[t].accepted);
+    if (search_.trial.kind == TRIAL_JOINT) out << ", joint trial";
+    if (search_.trial.kind == TRIAL_THREAD) out << ", trial of t" << search_.trial.thread;
+    for (int t = 0; t < NUM_THREADS && search_.trial.kind != TRIAL_NONE; t++) {
+      out << " " << (search_.trial.moved[t] ? search_.trial.level[t] : search_.climb[t].accepted);
     }
-    out << ", bar " << bar_;
+    out << ", bar " << search_.bar;
   } else {
     out << "fixed";
   }

@@ -68,7 +68,7 @@ class Climber {
   // the level in force in the current cycle
   int level_in_force(int thread, const CapRegs &regs) const;
   int mode() const { return mode_; }
-  bool trial_next() const { return trial_.kind != TRIAL_NONE; }
+  bool trial_next() const { return search_.trial.kind != TRIAL_NONE; }
   std::string describe() const;
 
   // the epoch as cycle() follows it
@@ -118,7 +118,7 @@ class Climber {
     int level[NUM_THREADS] = {};
   };
 
-  // the per-thread state an evaluation in flight may still drop
+  // per-thread mode state
   struct SearchState {
     ThreadClimb climb[NUM_THREADS];
     bool joint_phase = true;
@@ -157,19 +157,8 @@ class Climber {
   bool global_up_ = true;
   int global_grace_ = 0;
 
-  // per-thread mode
-  ThreadClimb climb_[NUM_THREADS];
-  bool joint_phase_ = true;
-  bool joint_up_ = true;
-  bool joint_reversed_ = false;
-  int refusals_ = 0;
-  int run_ = 0;
-  bool run_up_ = true;
-  int turn_ = 0;
-  Trial trial_;
-  uint64_t bar_ = 0;
-  uint32_t floor_[NUM_THREADS] = {};
-  bool reference_park_ = false;
+  // per-thread mode, and its copy from the last epoch end for a dropped evaluation
+  SearchState search_;
   SearchState before_evaluation_;
   bool parked_last_[NUM_THREADS] = {};
 };
