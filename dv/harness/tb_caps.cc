@@ -18,6 +18,9 @@ const char *res_name[NUM_RES] = {"INT", "FP", "ROB", "SCHED", "LQ", "SQ", "CKPT"
 const int res_size[NUM_RES] = {131, 64, 192, 64, 64, 48, 16};
 static_assert(NUM_RES == NUM_CAP_RES, "cap structures");
 
+// structures whose occupancy the harness counts itself
+const Res counted_res[] = {RES_INT, RES_FP, RES_ROB, RES_LQ, RES_SQ};
+
 // cycles after an epoch end or a register write before gw_acct uses the new caps (three
 // for a per-thread result, one more for the caps register)
 constexpr uint64_t CAP_DELAY = 4;
@@ -671,16 +674,22 @@ void CapsMonitor::holdings(int thread, int held[NUM_CAP_RES]) const {
   for (auto &store : th.sq) held[RES_SQ] += store->r1_cycle < now;
 }
 
+// caps apply only while two threads or more are unparked
+bool CapsMonitor::caps_apply() const {
+  int unparked = 0;
+  for (int t = 0; t < NUM_THREADS; t++) unparked += !env_.th_[t].park_prev;
+  return unparked >= 2;
+}
+
 // a thread whose level fell at the last epoch end and still holds more than its new caps when
 // counting starts
 void CapsMonitor::check_drains() {
-  int unparked = 0;
-  for (int t = 0; t < NUM_THREADS; t++) unparked += !env_.th_[t].park_prev;
+  if (!caps_apply()) return;
   for (int t = 0; t < NUM_THREADS; t++) {
-    if (lowered_to_[t] < 0 || unparked < 2 || env_.th_[t].park_prev) continue;
+    if (lowered_to_[t] < 0 || env_.th_[t].park_prev) continue;
     int held[NUM_RES];
     holdings(t, held);
-    for (int r : {RES_INT, RES_FP, RES_ROB, RES_LQ, RES_SQ}) {
+    for (int r : counted_res) {
       if (held[r] <= regs_.cap(lowered_to_[t], r)) continue;
       drains_past_settle_++;
       if (plan_.trace) {
@@ -719,9 +728,7 @@ void CapsMonitor::check_bounds() {
     if (uop.op.cls == STORE) need[RES_SQ]++;
   }
 
-  int unparked = 0;
-  for (int t = 0; t < NUM_THREADS; t++) unparked += !env_.th_[t].park_prev;
-  if (unparked < 2 || now < last_write_ + CAP_DELAY || now < epoch_start_ + CAP_DELAY) return;
+  if (!caps_apply() || now < last_write_ + CAP_DELAY || now < epoch_start_ + CAP_DELAY) return;
 
   int state[NUM_THREADS];
   for (int t = 0; t < NUM_THREADS; t++) state[t] = env_.th_[t].park_prev ? 2 : held_state(t);
@@ -742,7 +749,7 @@ void CapsMonitor::check_bounds() {
     int level = state[t] == 1 ? regs_.miss_level : climber_.level(t, regs_);
     bool over = false;
     std::string detail;
-    for (int r : {RES_INT, RES_FP, RES_ROB, RES_LQ, RES_SQ}) {
+    for (int r : counted_res) {
       int cap = regs_.cap(level, r);
       if (held[r] + demand[t][r] <= cap) continue;
       over = true;
@@ -762,7 +769,7 @@ void CapsMonitor::check_bounds() {
     }
     if (t == plan_.watch_thread && state[t] == 0 && missed_run_[t] != NO_CYCLE &&
         missed_run_[t] + HOLD_MARGIN <= uint64_t(regs_.miss_delay)) {
-      for (int r : {RES_INT, RES_FP, RES_ROB, RES_LQ, RES_SQ}) {
+      for (int r : counted_res) {
         if (held[r] + demand[t][r] > regs_.cap(regs_.miss_level, r)) {
           early_renames_++;
           break;

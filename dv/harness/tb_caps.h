@@ -214,6 +214,7 @@ class CapsMonitor {
   void sample_levels();
   void track_hold(int thread);
   void check_bounds();
+  bool caps_apply() const;
   void check_drains();
   void follow_trace(int mode_before, const int in_force[NUM_THREADS]);
   void holdings(int thread, int held[NUM_CAP_RES]) const;
