@@ -336,7 +336,6 @@ void Climber::drop_evaluation() {
   search_ = before_evaluation_;
   search_.trial = Trial();
   pending_cycles_ = 0;
-  dropped++;
 }
 
 // A per-thread result is registered over two cycles, so it is in force from the third cycle

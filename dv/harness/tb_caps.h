@@ -68,7 +68,6 @@ class Climber {
   // the level in force in the current cycle
   int level_in_force(int thread, const CapRegs &regs) const;
   int mode() const { return mode_; }
-  bool trial_next() const { return search_.trial.kind != TRIAL_NONE; }
   std::string describe() const;
 
   // the epoch as cycle() follows it
@@ -93,7 +92,6 @@ class Climber {
   int guard_refusals = 0;
   int void_trials = 0;
   int skipped = 0;
-  int dropped = 0;
   int run_entries = 0;
   int idle_references = 0;
   int phase_changes = 0;
