@@ -38,11 +38,6 @@ Guard of per-thread trials                                    Weakness. Each acc
                                                               becomes the next reference, so losses can compound over
                                                               successive trials, each one bounded.
 Cap mixes                                                     Weakness. No mix has its best level reliably at HIGH.
-Three cover points unhit            ``make coverage``         ``c_dr15_thread_at_low``, ``c_settle_raised`` and
-                                                              ``c_step_zero_outside`` were missed by the coverage run of
-                                                              commit 56ee0ec. ``caps-thread-low`` hits all three on the
-                                                              coverage model, run outside ``make coverage``, and ``make
-                                                              coverage`` has not run since.
 ==================================  ========================  ============================================================
 
 Tests and checks
@@ -54,11 +49,12 @@ Item                                Make target               Reason
 Soak on the present RTL             ``make soak``             Not run. The soak of 100 seeds is of commits 8a5dd54 and
                                                               665b9e4, and on commit 1624bea only seeds 1001 to 1008 ran,
                                                               to free the machine.
-CI time 56 minutes (3,363 s)        ``bash .ci/run``, commit  Above the half hour aimed at. The longest parts are
-                                    56ee0ec                   ``test-sched`` (2,403 s, its two coverage builds), the
-                                                              mutants (2,099 s) and the full coverage model (1,653 s),
-                                                              with run-once files and mutant copies at ``-O0`` and
-                                                              ``gw_sched`` rows on the small testbench.
+CI time 51 minutes (3,070 s)        ``bash .ci/run``, commit  Above the half hour aimed at. The longest parts are the
+                                    1810f83                   mutants (1,924 s), ``test-sched`` (1,911 s), the full
+                                                              coverage model (1,467 s), ``test-capctl`` (1,347 s) and
+                                                              ``test-rename`` (1,020 s), with run-once files and mutant
+                                                              copies at ``-O0`` and ``gw_sched`` rows on the small
+                                                              testbench.
 Register ownership                  ``make formal``, ``make   Bounded to 6 steps at the proof sizes, short of the 9 steps
                                     formal-owner-prove``      of a whole register lifetime (reached in step 8 by ``make
                                                               formal-owner-deep``). The induction of ``make
@@ -87,6 +83,9 @@ Per-thread rules at the top level   ``make test-top-caps``    Weakness. No top-l
                                                               trial or an evaluation dropped by EPOCH 0, which only the
                                                               unit testbench covers. Top-level runs shorter than one epoch
                                                               of 4,096 cycles check the climber at its reset levels only.
+Unreached code of ``gw_capctl``     ``make coverage``,        Weakness. Six lines (92 to 96, 730 and 731 of
+                                    commit 1810f83            ``gw_capctl.sv``) and five branches are reached by no test,
+                                                              and why has not been analysed.
 Random cap tests                    ``make test-capctl``      Weakness. Each random test requires every outcome at least
                                                               once, except guard refusals and evaluations dropped by EPOCH
                                                               0, which some seeds of the two-thread build never reach. The

@@ -233,31 +233,29 @@ miss run counter of ``gw_acct`` after 65,535 cycles, a completion index beyond
 ``ROB_ENTRIES`` in ``gw_rob``, and an FP source tag beyond ``FP_PREGS`` in
 ``gw_busy``.
 
-===============  ==============  ==============  ==============
-Unit             Lines           Branches        Commit
-===============  ==============  ==============  ==============
-``gw_acct``      578 of 578      69 of 69        3530338
-``gw_busy``      85 of 85        17 of 17        3530338
-``gw_capctl``    165 of 165      43 of 43        3530338
-``gw_csr``       146 of 146      66 of 66        3530338
-``gw_flush``     107 of 107      21 of 21        3530338
-``gw_freelist``  153 of 153      27 of 27        3530338
-``gw_pkg``       8 of 8          none            3530338
-``gw_rat``       173 of 173      57 of 57        3530338
-``gw_replay``    87 of 87        20 of 20        3530338
-``gw_rob``       315 of 315      85 of 85        3530338
-``gw_sched``     369 of 369      48 of 48        3530338
-``gw_top``       17 of 17        none            3530338
-``gw_tsel``      117 of 117      33 of 33        3530338
-all of ``rtl/``  2,320 of 2,320  486 of 486      3530338
-                 (100.0%)        (100.0%)
-===============  ==============  ==============  ==============
+===============  ==============  ==============
+Unit             Lines           Branches
+===============  ==============  ==============
+``gw_acct``      556 of 556      69 of 69
+``gw_busy``      85 of 85        17 of 17
+``gw_capctl``    386 of 392      120 of 125
+``gw_csr``       156 of 156      70 of 70
+``gw_flush``     107 of 107      21 of 21
+``gw_freelist``  153 of 153      27 of 27
+``gw_pkg``       8 of 8          none
+``gw_rat``       173 of 173      57 of 57
+``gw_replay``    87 of 87        20 of 20
+``gw_rob``       320 of 320      85 of 85
+``gw_sched``     368 of 368      56 of 56
+``gw_top``       17 of 17        none
+``gw_tsel``      122 of 122      35 of 35
+all of ``rtl/``  2,538 of 2,544  577 of 582
+                 (99.8%)         (99.1%)
+===============  ==============  ==============
 
 The figures are from ``make coverage`` in the coverage part of ``bash .ci/run``
-on commit 3530338. In the coverage part of commit ce16fa1, 132 of the 135 cover
-points were hit, and the three others are listed in
-``dv/coverage/known_missed.txt`` with the test that should hit each (see
-:doc:`known_issues`). The figures of commit 56ee0ec are in the README.
+on commit 1810f83, where all 150 cover points were hit. The lines and branches
+of ``gw_capctl`` not reached are listed in ``build/coverage/uncovered.txt``.
 
 The cover points are in ``dv/coverage/gw_top_cover.sv`` (bound to ``gw_top``),
 ``gw_sched_cover.sv`` and ``gw_unit_cover.sv``, and only the top-level coverage

@@ -101,9 +101,9 @@ check and top-level runs use the synthesized small-build netlist.
 | Neighbors' commits with thread 0 in a 300-cycle miss chain | at least 85% | 99.3%, seed 1 | `make test-top-measure` (measure-isolation) | b1faceb |
 | The same with the controller acting, per-thread and global mode, 21 epoch ends in each window | at least 85% | 95.8% per-thread and 98.6% global (both `l2`), lowest of seeds 1 to 3 | `make measure-isolation` | 914ff8f |
 | Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes on the worst seed | 5 of 10 on each of seeds 1 to 3 (missed) | `make measure-caps` | 914ff8f |
-| Line coverage of `rtl/` | 90% | 99.8% | `make coverage` | 56ee0ec, exclusions of the next commit |
-| Branch coverage of `rtl/` | 90% | 99.1% | `make coverage` | 56ee0ec, exclusions of the next commit |
-| Test-plan cover points | every point | 147 of 150, 3 listed in `dv/coverage/known_missed.txt` | `make coverage` | 56ee0ec |
+| Line coverage of `rtl/` | 90% | 99.8% | `make coverage` | 1810f83 |
+| Branch coverage of `rtl/` | 90% | 99.1% | `make coverage` | 1810f83 |
+| Test-plan cover points | every point | 150 of 150 | `make coverage` | 1810f83 |
 
 ## Checks
 
@@ -127,7 +127,7 @@ check and top-level runs use the synthesized small-build netlist.
 | Unit layouts to detailed route | 5 of 11 pass every check with the logic of the present RTL (gw_freelist, gw_acct, gw_capctl, gw_flush, gw_replay), gw_csr on an earlier RTL, gw_tsel, gw_rat, gw_rob, gw_busy and gw_sched not finished | `make pnr-units`, `make pnr-check` | 65d21ae to aecee5a, see `doc/implementation.rst` |
 | Top-level runs on the synthesized small netlist | 12 of 12 pass, 93,779 cycles | `make gate-top` | f776c1e |
 | Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | f776c1e |
-| CI wall time | 56 minutes (3,363 s) on a clean clone with an empty cache, eight cores, four parts at once: 18 of 19 parts passed, coverage failed on stale exclusion lines, fixed in the next commit and passed when rerun on that run's coverage files (lines 99.8%, branches 99.1%, 147 of 150 cover points) | `bash .ci/run` | 56ee0ec |
+| CI wall time | 51 minutes (3,070 s) on a clean clone with an empty cache, eight cores, four parts at once, 19 of 19 parts passed | `bash .ci/run` | 1810f83 |
 
 Missed targets, unfinished checks and their reasons are listed in
 `doc/known_issues.rst`. Details of every figure are in `doc/`.
