@@ -11,29 +11,58 @@ results=${MUTANT_RESULTS:-$out/results.tsv}
 jobs=${MUTANT_JOBS:-1}
 limit=${MUTANT_TIMEOUT:-1800}
 
-# Each row compiles the model again, so the model is built without optimization. Its tests run
-# a few times slower, which costs far less than an optimized compile.
+# Each row compiles its model again, so every model is built without optimization. Its tests run
+# a few times slower, which costs far less than an optimized compile. The caps and rename
+# testbenches set -O1 through -CFLAGS, which Verilator keeps in VM_USER_CFLAGS, so their rows
+# clear it on the command line, and the command line reaches the make that Verilator starts.
 export TOP_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+export SCHED_OPT="$TOP_OPT"
+unit_opt="$TOP_OPT VM_USER_CFLAGS="
 
-# A gw_sched row builds and runs the small configuration of the testbench alone, whose seeds kill
-# every such row. The full configuration is taken as built (make -o) and given no seeds.
+# Each row builds the smallest model that holds the runs that kill its faults, and those runs go
+# one at a time through the make variable of run_var, stopping at the first failure, since any
+# failing run is a kill. A row that survives still runs every one of them. The other builds of the
+# row's target are taken as built (make -o) and given no runs.
 declare -A build_target=(
   [test-top-smoke]=top-build
   [test-top-small]=top-small-build
-  [test-rename]=test-rename-build
+  [test-rename]=build/vrename/small/Vgw_freelist_tb
   [test-sched]=build/vsched/small/Vgw_sched_tb
-  [test-capctl]=test-capctl-build
+  [test-capctl]=build/caps/capctl_small/Vgw_capctl_tb
   [test-csr]=test-csr-build
 )
 declare -A test_args=(
+  [test-rename]="-o build/vrename/full/Vgw_rename_tb -o build/vrename/small/Vgw_rename_tb \
+    -o build/vrename/full/Vgw_freelist_tb RENAME_SEEDS= RENAME_SMALL_SEEDS= FREELIST_SEEDS="
   [test-sched]="-o build/vsched/full/Vgw_sched_tb SCHED_SEEDS="
+  [test-capctl]="-o build/caps/capctl_full/Vgw_capctl_tb CAPS_SEEDS="
+)
+declare -A build_args=(
+  [test-rename]=$unit_opt
+  [test-capctl]=$unit_opt
+  [test-csr]=$unit_opt
+)
+declare -A run_var=(
+  [test-top-small]=TOP_SMALL
+  [test-rename]=FREELIST_SMALL_SEEDS
+  [test-sched]=SCHED_SMALL_SEEDS
 )
 
-# rows to run, in table order
+# the rows of the slowest builds start first
+declare -A start_order=(
+  [test-capctl]=1
+  [test-sched]=2
+  [test-rename]=3
+  [test-top-smoke]=4
+  [test-csr]=5
+  [test-top-small]=6
+)
+
+# rows to run, slowest builds first
 queue=$out/queue.$$
-tail -n +2 "$table" | cut -f1 | while read -r id; do
-  if [ $# -eq 0 ] || printf '%s\n' "$@" | grep -qx "$id"; then echo "$id"; fi
-done > "$queue"
+tail -n +2 "$table" | cut -f1,7 | while IFS=$'\t' read -r id test; do
+  if [ $# -eq 0 ] || printf '%s\n' "$@" | grep -qx "$id"; then echo "${start_order[$test]:-9} $id"; fi
+done | sort -s -n -k1,1 | cut -d' ' -f2 > "$queue"
 for id in "$@"; do
   grep -qx "$id" "$queue" || printf '%s\tmissing\t-\tno such row\n' "$id" >> "$queue.missing"
 done
@@ -59,26 +88,25 @@ run_row() {
     return
   fi
 
-  if ! make -C "$work" -s GW_ROOT="$work" ${build_target[$test]} > "$log/build.log" 2>&1; then
+  if ! make -C "$work" -s GW_ROOT="$work" ${build_args[$test]:-} ${build_target[$test]} > "$log/build.log" 2>&1; then
     printf '%s\tno-build\t%s\tsee %s\n' "$id" "$test" "$log/build.log"
     return
   fi
 
   # a time-out is not a kill, while the testbench's own cycle watchdog is
-  local status first runs="" run
-  [ "$test" != test-top-small ] ||
-    runs=$(make -C "$work" -s --no-print-directory GW_ROOT="$work" --eval 'list-runs: ; @echo $(TOP_SMALL)' list-runs)
+  local status first runs="" run variable=${run_var[$test]:-}
+  [ -z "$variable" ] ||
+    runs=$(make -C "$work" -s --no-print-directory GW_ROOT="$work" --eval "list-runs: ; @echo \$($variable)" list-runs)
 
-  # The runs of the small build go one at a time and stop at the first failure, since any failing
-  # run is a kill. A row that survives still runs every one of them.
+  : > "$log/test.log"
   if [ -n "$runs" ]; then
-    : > "$log/test.log"
     local start left
     start=$(date +%s)
     for run in $runs; do
       left=$((limit - ($(date +%s) - start)))
       [ $left -gt 0 ] || { status=124; break; }
-      timeout "$left" make -C "$work" -s GW_ROOT="$work" "$test" TOP_SMALL="$run" TOP_JOBS=1 >> "$log/test.log" 2>&1
+      timeout "$left" make -C "$work" -s GW_ROOT="$work" ${test_args[$test]:-} "$test" "$variable=$run" TOP_JOBS=1 \
+        >> "$log/test.log" 2>&1
       status=$?
       [ $status -eq 0 ] || break
     done
@@ -86,13 +114,17 @@ run_row() {
     timeout "$limit" make -C "$work" -s GW_ROOT="$work" ${test_args[$test]:-} "$test" > "$log/test.log" 2>&1
     status=$?
   fi
-  first=$(grep -m1 -E '^ *(FAIL|ERROR|%Error)|Assertion failed|check failed' "$log/test.log" | cut -c1-200)
+
+  # a kill needs a failing check in the log, so that a test that could not run is never a kill
+  first=$(grep -m1 -E '^ *(FAIL|ERROR|%Error)|Assertion failed|check failed|errors +FAIL$' "$log/test.log" | cut -c1-200)
   if [ $status -eq 124 ]; then
     printf '%s\ttimeout\t%s\tno result within %ss\n' "$id" "$test" "$limit"
   elif [ $status -eq 0 ]; then
     printf '%s\tsurvived\t%s\t-\n' "$id" "$test"
+  elif [ -n "$first" ]; then
+    printf '%s\tkilled\t%s\t%s\n' "$id" "$test" "$first"
   else
-    printf '%s\tkilled\t%s\t%s\n' "$id" "$test" "${first:-exit $status}"
+    printf '%s\tno-check\t%s\texit %s without a failing check, see %s\n' "$id" "$test" "$status" "$log/test.log"
   fi
 }
 
