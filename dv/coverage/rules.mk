@@ -3,8 +3,10 @@ COVERAGE_VFLAGS = --coverage-line --coverage-user
 
 # The slow files of a top-level coverage model are compiled without optimization. The largest is
 # one function that registers every coverage point and runs once, and gcc takes longest on it.
+# The fast files are compiled at -O1. At -O2 gcc takes about twenty times as long on the largest
+# evaluation functions, and the tests run no faster.
 ifneq ($(COVERAGE),)
-TOP_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+TOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 endif
 COVERAGE_BINDS := $(wildcard dv/coverage/gw_*_cover.sv)
 COVERAGE_OUT := build/coverage
