@@ -155,9 +155,14 @@ mutant-eqy:
 # CI runs every part below, several at once, and ends on the line "N passed, M failed".
 # Parts that share a build wait for it, and a part whose build failed counts as failed.
 CI_JOBS ?= 4
-# The three longest parts come first. The mutants build their models in their own copies of the
-# tree, so they start at once.
-CI_PARTS := top-build mutants-ci test-sched lint elab top-small-build $(filter-out test-sched,$(TEST_TARGETS)) formal
+# Parts start in the order of CI_PARTS as slots free up, longest first. The caps and rename parts
+# build their configurations side by side in their own two jobs, because a part's make can
+# otherwise take a second job only when another part has ended. The top-level tests follow the
+# full coverage model, and the mutants build their models in their own copies of the tree.
+CI_FIRST := test-capctl test-rename top-build mutants-ci test-sched test-top-caps test-top-measure-known \
+  test-top-random
+CI_PARTS := $(CI_FIRST) top-small-build formal elab lint $(filter-out $(CI_FIRST),$(TEST_TARGETS))
+CI_PART_JOBS := test-capctl test-rename
 CI_TOP_PARTS := $(filter test-top-%,$(filter-out test-top-small%,$(CI_PARTS)))
 
 $(addprefix ci-,$(CI_TOP_PARTS)): ci-top-build
@@ -175,7 +180,7 @@ ci:
 	@rm -rf $(BUILD)/ci
 	@mkdir -p $(BUILD)/ci
 	@start=$$(date +%s); \
-	$(MAKE) -k -j$(CI_JOBS) --no-print-directory $(addprefix ci-,$(CI_PARTS)); \
+	CI_START=$$start $(MAKE) -k -j$(CI_JOBS) --no-print-directory $(addprefix ci-,$(CI_PARTS)); \
 	passed=$$(ls $(BUILD)/ci | grep -c '\.pass$$'); \
 	echo "wall time $$(( $$(date +%s) - start ))s"; \
 	echo "$$passed passed, $$(( $(words $(CI_PARTS)) - passed )) failed"; \
@@ -183,11 +188,11 @@ ci:
 
 ci-%:
 	@mkdir -p $(BUILD)/ci
-	@start=$$(date +%s); \
-	if $(MAKE) --no-print-directory $* >$(BUILD)/ci/$*.log 2>&1; then \
-	  touch $(BUILD)/ci/$*.pass; echo "PASS $* $$(( $$(date +%s) - start ))s"; \
+	@start=$$(date +%s); from="from $$(( start - $${CI_START:-$$start} ))s"; \
+	if $(MAKE) $(if $(filter $*,$(CI_PART_JOBS)),-j2) --no-print-directory $* >$(BUILD)/ci/$*.log 2>&1; then \
+	  touch $(BUILD)/ci/$*.pass; echo "PASS $* $$(( $$(date +%s) - start ))s $$from"; \
 	else \
-	  echo "FAIL $* $$(( $$(date +%s) - start ))s, last lines of $(BUILD)/ci/$*.log:"; \
+	  echo "FAIL $* $$(( $$(date +%s) - start ))s $$from, last lines of $(BUILD)/ci/$*.log:"; \
 	  tail -n 15 $(BUILD)/ci/$*.log; exit 1; \
 	fi
 

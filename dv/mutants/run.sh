@@ -48,17 +48,18 @@ declare -A run_var=(
   [test-sched]=SCHED_SMALL_SEEDS
 )
 
-# the rows of the slowest builds start first
+# The unit testbench rows start first, because each compiles its whole testbench again, while the
+# top-level rows after the first in a lane get most objects from ccache.
 declare -A start_order=(
-  [test-capctl]=1
-  [test-sched]=2
+  [test-sched]=1
+  [test-capctl]=2
   [test-rename]=3
   [test-top-smoke]=4
   [test-csr]=5
   [test-top-small]=6
 )
 
-# rows to run, slowest builds first
+# rows to run, in start order
 queue=$out/queue.$$
 tail -n +2 "$table" | cut -f1,7 | while IFS=$'\t' read -r id test; do
   if [ $# -eq 0 ] || printf '%s\n' "$@" | grep -qx "$id"; then echo "${start_order[$test]:-9} $id"; fi
