@@ -8,9 +8,9 @@ bank conflict, commits up to four per cycle and recovers each thread on its own.
 The behavior at the ports is specified in :doc:`interface`, and each unit has a
 document of its own.
 
-Every size is a parameter of ``gw_pkg``. The package reads a configuration
-header (``rtl/cfg/full/gw_cfg.svh`` or ``rtl/cfg/small/gw_cfg.svh``), which is
-chosen by the file list (``rtl/gw_full.f`` or ``rtl/gw_small.f``).
+Every size is a parameter of ``gw_pkg``, which reads the configuration header
+``rtl/cfg/full/gw_cfg.svh`` or ``rtl/cfg/small/gw_cfg.svh`` chosen by the file
+list (``rtl/gw_full.f`` or ``rtl/gw_small.f``).
 
 .. table:: Build sizes
 
@@ -30,112 +30,83 @@ chosen by the file list (``rtl/gw_full.f`` or ``rtl/gw_small.f``).
 Pipeline
 --------
 
-======  ==========================  ===============================================================
-Stage   Units                       Work
-======  ==========================  ===============================================================
-queue   gw_tsel                     Decode writes each thread's rename queue of 8 entries. Ready is
-                                    a register computed from the free count and the park input.
-R1      gw_tsel, gw_acct,           Thread order from flops, share sizing against caps and pools,
-        gw_freelist, gw_rob         group assembly, resource allocation at the end of the cycle.
-R2      gw_rat                      Map read results with bypass, map writes, checkpoint snapshots.
-DS      gw_rat (stage register),    Reorder buffer entry completion of the write, scheduler entry
-        gw_rob, gw_sched, gw_busy   write, ready lookup.
-select  gw_sched                    One picker per port, issue register, wakeup broadcast.
-======  ==========================  ===============================================================
+======  =========================  ================================================================
+Stage   Units                      Work
+======  =========================  ================================================================
+queue   ``gw_tsel``                Decode writes each thread's rename queue of 8 entries. Ready is
+                                   a register computed from the free count and the park input.
+R1      ``gw_tsel``, ``gw_acct``,  Thread order from flops, share sizing against caps and pools,
+        ``gw_freelist``,           group assembly, allocation of every resource at the end of the
+        ``gw_rob``                 cycle.
+R2      ``gw_rat``                 Map reads with bypass, map writes, checkpoint snapshots.
+DS      ``gw_rat``, ``gw_rob``,    Reorder buffer write of the old register, scheduler entry write,
+        ``gw_sched``, ``gw_busy``  ready lookup.
+select  ``gw_sched``               One picker per port, issue register, wakeup broadcast.
+======  =========================  ================================================================
 
-A micro-op in R1 in cycle c is in R2 in c+1, in DS in c+2 and can be selected
-in c+3. It appears on its issue port in the cycle after it is selected.
+A micro-op in R1 in cycle c is in R2 in c+1 and in DS in c+2, can be selected in
+c+3 and appears on its issue port in the cycle after it is selected.
 
 Rename
 ------
 
-``gw_tsel`` presents, from flops, the first four queue entries of each thread,
-a priority order of the threads and an ``eligible`` bit per thread
-(:doc:`units/gw_tsel`). ``gw_acct`` gives the first eligible thread the longest
-share that fits its caps and the free pools, and the next thread the rest of
-the four slots as far as both shares fit the pools together
-(:doc:`units/gw_acct`). The grant is built from registered state only, so the
-path from the queue heads to the slots stays short. The group ``r1_slot[0..3]``
-holds the first share in slots ``0..n1-1`` and the second in ``n1..n1+n2-1``
-(``second`` set). Each valid slot carries the decoded fields and the resources
-allocated to it.
+``gw_tsel`` presents from flops the first four queue entries of each thread, a
+priority order of the threads and an eligible bit per thread. ``gw_acct`` gives
+the first eligible thread the longest share that fits its caps and the free
+pools, and the next thread the rest of the four slots as far as both shares fit
+the pools together. The group ``r1_slot[0..3]`` holds the first share in slots
+``0..n1-1`` and the second in ``n1..n1+n2-1`` (``second`` set). Each valid slot
+carries the decoded fields and the resources allocated to it.
 
-=======================================  ==============================================================
-Field                                    Source
-=======================================  ==============================================================
-``seq``                                  ``seq_next`` of the thread plus the position within its share
-``int_dst``, ``fp_dst``                  destination valid, no decode exception, and for integer not
-                                         ``x0``
-``is_load``, ``is_store``,               class and checkpoint request, all cleared by a decode
-``needs_sched``, ``takes_ckpt``          exception (``needs_sched`` is set for every micro-op without
-                                         one)
-``preg``, ``offer``                      the k-th integer (or FP) destination of the group takes
-                                         pre-selected register k of ``gw_freelist``, and ``offer`` is k
-``rob``                                  bank ``seq mod 4``, row from ``gw_rob``'s pre-selected row 0 of
-                                         that bank, or row 1 when the first thread of the group already
-                                         uses the bank
-``ckpt``                                 the k-th checkpoint request of the group takes pre-selected
-                                         checkpoint k of ``gw_acct``
-=======================================  ==============================================================
+===============================  ===============================================================
+Field                            Source
+===============================  ===============================================================
+``seq``                          ``seq_next`` of the thread plus the position within its share
+``int_dst``, ``fp_dst``          destination valid, no decode exception, and for integer not
+                                 ``x0``
+``is_load``, ``is_store``,       class and checkpoint request, all cleared by a decode exception
+``needs_sched``, ``takes_ckpt``  (``needs_sched`` is set for every micro-op without one)
+``preg``, ``offer``              the k-th integer (or FP) destination of the group takes
+                                 pre-selected register k of ``gw_freelist``, and ``offer`` is k
+``rob``                          bank ``seq mod 4``, row from ``gw_rob``'s offered row 0 of that
+                                 bank, or row 1 when the first thread of the group already uses
+                                 the bank
+``ckpt``                         the k-th checkpoint request of the group takes pre-selected
+                                 checkpoint k of ``gw_acct``
+===============================  ===============================================================
 
-Every resource is allocated at the end of R1 by the unit that owns it.
-``gw_freelist`` takes the registers into the thread's in-flight mask and the
-allocation masks of its live checkpoints, ``gw_rob`` claims the entries,
-``gw_acct`` advances its pointers and credits and writes the new checkpoints,
-and ``gw_busy`` clears the ready bit and poison of every allocated destination.
-
-In R2 ``gw_rat`` applies the intra-group bypass, writes the speculative maps
-and takes the checkpoint snapshots (:doc:`units/gw_rat`). In DS ``gw_rob``
-writes the old register, ``gw_busy`` looks up every source with the tag buses
-and the clears and cancels of the same cycle (:doc:`units/gw_busy`), and
-``gw_sched`` writes every ``needs_sched`` slot into a free entry bound to one
-port (:doc:`units/gw_sched`).
+Every resource is allocated at the end of R1 by the unit that owns it. In R2
+``gw_rat`` applies the intra-group bypass, writes the speculative maps and takes
+the snapshots. In DS ``gw_rob`` writes the old register, ``gw_busy`` looks up
+every source, and ``gw_sched`` writes every ``needs_sched`` slot into a free
+entry bound to one port.
 
 Commit and recovery
 -------------------
 
-``gw_rob`` commits in two stages (:doc:`units/gw_rob`). The decide stage, from
-flops, takes up to four completed micro-ops from at most two threads and frees
-their entries. The apply stage register ``commit[0..3]`` drives, in the next
-cycle, the committed map writes in ``gw_rat``, the register release in
-``gw_freelist``, the commit pointers in ``gw_acct``, the committed-micro-op
-counts in ``gw_capctl`` and ``gw_csr``, and the commit port. A head that
-completed with an exception raises a trap request instead.
+``gw_rob`` commits in two stages. The decide stage takes up to four completed
+micro-ops from at most two threads from flops and frees their entries. The apply
+stage register ``commit[0..3]`` drives in the next cycle the committed map
+writes of ``gw_rat``, the register release of ``gw_freelist``, the commit
+pointers of ``gw_acct``, the committed-micro-op counts of ``gw_capctl`` and
+``gw_csr``, and the commit port. A head that completed with an exception raises
+a trap request instead.
 
 ``gw_flush`` registers the branch resolutions, trap requests and park inputs,
-and in the next cycle, the flush cycle, applies at most one event per thread
-(:doc:`units/gw_flush`). Every unit then acts on ``flush[t]`` and the
-``restore`` ports at the end of the flush cycle, as its own document gives.
-``gw_tsel`` empties the rename queue, ``gw_rat`` restores the speculative maps
-and kills R2 and DS, ``gw_freelist`` frees the registers of the killed path,
-``gw_acct`` restores its pointers and frees checkpoints, ``gw_rob`` frees
-entries and tails, ``gw_sched`` kills entries and ``gw_replay`` forgets the
-shadow slots of killed loads. A full flush is computed from the state after
-that cycle's commits. Every micro-op of t in R2 and DS is younger than any
-branch that can resolve, so a mispredict kills them all.
+and in the next cycle, the flush cycle, applies at most one event per thread.
+Every unit then acts on ``flush[t]`` and the ``restore`` ports at the end of the
+flush cycle, as its own document gives. A full flush is computed from the state
+after that cycle's commits. Every micro-op of a thread in R2 and DS is younger
+than any branch of the thread that can resolve, so a mispredict kills them all.
 
-Load speculation and caps
--------------------------
-
-The dependents of a load are woken at the hit latency with the bit of the
-load's shadow slot. ``gw_replay`` applies the LSU status in the cycle it
-arrives, and ``gw_sched`` and ``gw_busy`` apply its clear or cancel to every
-entry, register, delay-line stage, broadcast and lookup of the same cycle. The
-protocol is specified in :doc:`replay_protocol`.
-
-``gw_acct`` keeps every thread's occupancy of the seven capped structures and
-checks each share against its caps (:doc:`units/gw_acct`). ``gw_capctl``
-produces each thread's level and the registered caps in fixed, global or
-per-thread mode (:doc:`units/gw_capctl`). The caps and the miss hold seen at
-the ports are specified in :doc:`interface` (Cap levels, Cap timing).
-
-Unit signals
-------------
-
-The signals between units are the ports of ``gw_top``'s instances. Their types
-are in ``gw_pkg``: ``r1_slot_t``, ``ds_slot_t``, ``commit_t``,
-``flush_ctl_t``, ``restore_t``, ``trap_req_t``, ``miss_mark_t`` and
-``csr_cfg_t``.
+The dependents of a load are woken at the hit latency with the bit of the load's
+shadow slot, as given in :doc:`replay_protocol`. ``gw_acct`` keeps every
+thread's occupancy of the seven capped structures and checks each share against
+its caps, and ``gw_capctl`` produces each thread's level and the registered caps
+in fixed, global or per-thread mode. The signals between units are the ports of
+the instances in ``gw_top``, with the types ``r1_slot_t``, ``ds_slot_t``,
+``commit_t``, ``flush_ctl_t``, ``restore_t``, ``trap_req_t``, ``miss_mark_t``
+and ``csr_cfg_t`` of ``gw_pkg``.
 
 .. toctree::
    :maxdepth: 1
