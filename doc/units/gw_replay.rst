@@ -3,110 +3,81 @@ gw_replay
 
 ``gw_replay`` holds the shadow slots of the loads in flight and turns each LSU
 status into the engine's clear and cancel masks, the release or reissue of the
-load's scheduler entry and the miss mark of its reorder buffer entry. There are
-``NUM_SLOTS`` slots, ``SHADOW_DEPTH`` (5) per load port. A load selected in
-cycle S on load port p (0 for P3, 1 for P4) takes slot
-``SHADOW_DEPTH * p + phase(S)`` from S to S+4, where the phase is a
-free-running count from 0 to ``SHADOW_DEPTH - 1`` driven on ``o_phase``. The
-engine's own count gives the slot back in S+4, whatever the LSU reports, so a
-flushed load never keeps a slot.
+load's scheduler entry and the miss mark of its reorder buffer entry. The
+protocol it implements is given in :doc:`../replay_protocol`.
 
-===================================  ========  ==========================================================
-Register                             Per       Content
-===================================  ========  ==========================================================
-``phase_r``                          unit      current phase, driven on ``o_phase`` (reset to 0)
-``held_r``                           slot      a load was selected into the slot and its status is still
-                                               due (reset to 0)
-``live_r``                           slot      the load has been neither cancelled nor killed (reset to
-                                               0)
-``shadow_r``                         slot      thread, sequence number, ROB entry, scheduler entry and
-                                               the poison bits the load was selected with (not reset,
-                                               every output taken from it is gated by ``live_r``)
-``spec_cancel_r``, ``spec_clear_r``  unit      the cycle's cancel and clear masks, driven on
-                                               ``o_spec_cancel`` and ``o_spec_clear`` (reset to 0)
-===================================  ========  ==========================================================
+==========================================================  ===================================
+Port                                                        Use
+==========================================================  ===================================
+``o_phase``                                                 shadow slot phase, to ``gw_sched``
+``i_load_sel_valid``, ``i_load_sel_entry``, ``i_load_sel``  load selected on P3 (index 0) or P4
+                                                            (index 1)
+``i_lsu_valid``, ``i_lsu_status``                           LSU status of each load port
+``o_clear_mask``, ``o_cancel_mask``                         masks of this cycle
+``o_load_release_*``, ``o_load_retry_*``                    scheduler entry of the load
+``o_miss``                                                  miss mark to ``gw_rob``
+``o_spec_clear``, ``o_spec_cancel``                         masks of the previous cycle
+``o_slot_live``                                             slots held by a live load
+``i_flush``                                                 flush commands
+==========================================================  ===================================
 
-``o_slot_live`` is ``held_r & live_r``. It feeds only the poison assertions of
-``gw_sched`` and ``gw_busy``.
+There are ``NUM_SLOTS`` slots, ``SHADOW_DEPTH`` (5) per load port. The phase is
+a free-running count from 0 to 4. A load selected in cycle S on port p is
+written into slot ``5 p + o_phase`` and reports in S+4, so the slot that reports
+on port p in a cycle is ``5 p + ((o_phase + 1) mod 5)``. The slot is freed at
+the end of S+4 whatever the LSU reports, so a flushed load never keeps a slot.
+``o_clear_mask`` and ``o_cancel_mask`` are combinational from ``i_lsu_valid``,
+``i_lsu_status`` and ``i_flush`` and are used in the same cycle by ``gw_sched``
+and ``gw_busy``. They are registered onto ``o_spec_clear`` and
+``o_spec_cancel``. ``o_slot_live`` (held and live) feeds only the poison
+assertions of ``gw_sched`` and ``gw_busy``.
 
-==========  ========================================================================================
-Cycle       Event
-==========  ========================================================================================
-S           ``i_load_sel_valid[p]`` writes slot ``SHADOW_DEPTH * p + o_phase``
-S+1 to S+3  the slot is held, and becomes dead on a cancel or a flush
-S+4         ``i_lsu_valid[p]`` reports the status, the outcome is driven in the same cycle and the
-            slot is freed at the end of it
-S+5         the outcome masks appear on ``o_spec_cancel`` and ``o_spec_clear``
-==========  ========================================================================================
-
-The slot that reports on port p in a cycle is
-``SHADOW_DEPTH * p + ((o_phase + 1) mod 5)``. ``o_clear_mask`` and
-``o_cancel_mask`` are combinational from ``i_lsu_valid``, ``i_lsu_status`` and
-``i_flush`` and are used in the same cycle by ``gw_sched`` and ``gw_busy``.
+Each slot holds the thread, sequence number, reorder buffer entry, scheduler
+entry and poison of its load. These fields are not reset, and every output taken
+from them is gated by the slot's live flag, which is.
 
 Status outcome
 --------------
 
-A status acts only if its slot is live when it arrives, and drives nothing
-otherwise.
+A status acts only if its slot is live when it arrives. An encoding other than
+hit or miss is handled as a conflict, so the load is issued again. The entry,
+ROB and sequence fields of the outputs are zero when their valid is low.
 
 ========  ==================  =================================  =================================
 Status    Mask                Scheduler entry                    Reorder buffer
 ========  ==================  =================================  =================================
-hit       slot bit on         ``o_load_release_valid`` and
-          ``o_clear_mask``    ``o_load_release_entry``
-miss      slot bit on         ``o_load_release_valid`` and       ``o_miss`` with thread, ROB entry
-          ``o_cancel_mask``   ``o_load_release_entry``           and sequence number
-conflict  slot bit on         ``o_load_retry_valid`` and
-          ``o_cancel_mask``   ``o_load_retry_entry``
+hit       ``o_clear_mask``    ``o_load_release_valid``
+miss      ``o_cancel_mask``   ``o_load_release_valid``           ``o_miss`` (thread, entry, seq)
+conflict  ``o_cancel_mask``   ``o_load_retry_valid``
 ========  ==================  =================================  =================================
-
-An encoding other than hit or miss is handled as a conflict, so the load is
-issued again. The entry, ROB and sequence fields of these outputs are zero when
-their valid is low.
 
 Dead loads
 ----------
 
-A slot is written live unless the load's thread is killed by ``i_flush`` in the
-selection cycle or the load's poison has a bit in that cycle's cancel mask. The
-second case is a load selected in the cycle its producer load misses or
-conflicts. The scheduler applies that cancel to the entry at the same edge, so
-the issue is dropped and the entry waits again.
-
-A held slot becomes dead at the end of any cycle in which its poison has a bit
-in the cancel mask or its thread is flushed with ``full`` set or with a boundary
-older than the load. A flush in the status cycle itself also makes the status
-drive nothing.
+A slot is written live unless the load's thread is flushed in the selection
+cycle or the load's poison meets that cycle's cancel mask. The second case is a
+load selected in the cycle its producer's status cancels it, and the scheduler
+drops the issue at the same edge. A held slot becomes dead at the end of a cycle
+in which its poison meets the cancel mask, or its thread is flushed with
+``full`` set or with a boundary older than the load. A flush in the status cycle
+makes the status drive nothing.
 
 In the status cycle the load is also dead if its poison names the slot of the
-other port whose status is a miss or conflict in the same cycle. That slot's
-cancel is taken before the dead-load filtering, from its ``live_r``, its flush
-and its status only, so no combinational loop runs between the ports. This case
-does not arise from ``gw_sched``, because the other port's slot was written in
-the same cycle as the load and the bit would name a slot not held when the load
-was selected (``a_poison_names_live_slot``). The outcome is still defined for
-any input.
+other port whose status cancels in the same cycle. That slot's cancel is taken
+from its own live flag, flush and status only, before the dead-load filtering,
+so no combinational loop runs between the ports. ``gw_sched`` never produces
+this case (``a_poison_names_live_slot``), but the outcome is defined for any
+input.
 
-The poison held in a slot is not cleared by later hits. A slot that is cleared
-while another is held reports again five cycles after its previous status,
-which is after the held slot's own status, so a stale bit can never match a
-later cancel.
+The poison held in a slot is not cleared by later hits. A cleared slot reports
+again five cycles after its previous status, which is after the status of any
+slot held with it, so a stale bit never meets a later cancel.
 
 Assertions
 ----------
 
-============================  ======================================================================
-Assertion                     Checks
-============================  ======================================================================
-``a_status_when_selected``    ``i_lsu_valid[p]`` is high exactly when a load was selected on port p
-                              four cycles before
-``a_status_legal``            a reported status is hit, miss or conflict
-``a_slot_free_on_write``      a slot is never written while it is held
-``a_poison_names_live_slot``  every bit of a selected load's poison names a slot that is held by a
-                              live load
-``a_selected_is_load``        only loads are reported on ``i_load_sel``
-``a_masks_disjoint``          no slot is both cleared and cancelled in one cycle
-``a_live_is_held``            a live slot is always held
-``a_live_entries_distinct``   two live slots never name the same scheduler entry
-============================  ======================================================================
+The unit asserts that a status arrives exactly four cycles after each load
+selection (``a_status_when_selected``), that a status is legal, that a slot is
+never written while held, that a live slot is held, that two live slots never
+name one scheduler entry, that the masks are disjoint, and
+``a_poison_names_live_slot``.
