@@ -3,63 +3,43 @@ Implementation
 
 The engine is implemented with the OpenROAD flow scripts on the ASAP7 PDK at one
 clock of 384 MHz (2604 ps). The full build is synthesized and timed at full
-size. The small build maps to about 130,000 cells, well past the size that
-routes in an hour on a 24 GB machine, so it is placed and timed as a whole and
-laid out to detailed route unit by unit. Every run reads the same
-``syn/config.mk`` and ``syn/constraint.sdc``.
+size. The small build maps to about 130,000 cells, far more than routes in an
+hour on a 24 GB machine, so it is placed and timed as a whole and laid out to
+detailed route unit by unit. Every run reads the same ``syn/config.mk`` and
+``syn/constraint.sdc``.
 
 Flow
 ----
 
-Synthesis reads the file list of the build through the slang front end of Yosys,
-which runs without its own ABC pass (``SYNTH_ARGS = -noabc``). The flow then
-maps the netlist with ABC against the slow corner. There are no RAM macros.
-Every array needs more ports than a fakeram macro offers, so it stays in flops
-and the flow's memory size limit is lifted.
+Synthesis reads the file list of the build through the slang front end of Yosys
+without its own ABC pass (``SYNTH_ARGS = -noabc``), and the flow maps the
+netlist with ABC against the slow corner. There are no RAM macros, because every
+array needs more ports than a fakeram macro offers, so arrays stay in flops and
+the flow's memory size limit is lifted. The full build is synthesized unit by
+unit, because one flat run hands over a million gates to a single ABC process.
+Each of the eleven units is its own flat top with the ABC area script
+(``ABC_AREA = 1``), ``gw_top`` is synthesized with every unit as an empty box
+(``SYNTH_BLACKBOXES``), and the twelve netlists are read together and timed as
+one engine. The small build keeps its units as modules
+(``SYNTH_HIERARCHICAL = 1``), so it is reported per unit, and unit layout runs
+are flat.
 
-The full build is synthesized unit by unit, because one flat run hands over a
-million gates to a single ABC process. Each of the eleven units goes through the
-flow's synthesis step as its own flat top with the ABC area script
-(``ABC_AREA = 1``), ``gw_top`` goes through it with every unit left as an empty
-box (``SYNTH_BLACKBOXES``), and the twelve netlists are read together and timed
-as one engine. The small build keeps its units as modules
-(``SYNTH_HIERARCHICAL = 1``), so that it is reported per unit. Layout runs of
-single units are flat.
-
-=======  ===============  =======  ===========  =============================
-Corner   Libraries        Voltage  Temperature  Used for
-=======  ===============  =======  ===========  =============================
-WC       RVT, SS, NLDM    0.63 V   100 C        mapping, setup and hold
-BC       RVT, FF, NLDM    0.77 V   25 C         setup and hold
-=======  ===============  =======  ===========  =============================
+======  =============  =======  ===========  =======================
+Corner  Libraries      Voltage  Temperature  Used for
+======  =============  =======  ===========  =======================
+WC      RVT, SS, NLDM  0.63 V   100 C        mapping, setup and hold
+BC      RVT, FF, NLDM  0.77 V   25 C         setup and hold
+======  =============  =======  ===========  =======================
 
 Constraints
 -----------
 
 ``syn/constraint.sdc`` is used unchanged by synthesis, by the timing of the
-synthesized netlists and by every layout run. Every port other than the clock
-has its own minimum and maximum delay.
-
-==============================  =========================================
-Item                            Value
-==============================  =========================================
-Clock ``core_clock``            2604 ps on ``i_clk``
-Input delay, maximum            651 ps (a quarter cycle) unless a unit
-                                budget is given
-Input delay, minimum            260 ps
-Output delay, maximum           651 ps unless a unit budget is given
-Output delay, minimum           52 ps
-Input driver, output load       ``BUFx2_ASAP7_75t_R``, 2 fF
-==============================  =========================================
-
-The minimum input delay stands for a neighbor on the same clock tree, whose
-earliest launch is its own insertion delay plus a clock-to-output. Measured
-against the ideal clock alone, every input would need hold buffers that only
-make up for the insertion delay of the block. The reset ``i_rst_n`` has the
-input delays of a data input. Before placement it is a single unbuffered net
-that loads every flop, so ``syn/sta.tcl`` disables timing through the port and
-only data paths are timed. The layout flow buffers the reset during placement,
-and from then on reset paths are timed like any other input.
+netlists and by every layout run, and gives every port other than the clock its
+own minimum and maximum delay with its reason. Before placement the reset is a
+single unbuffered net that loads every flop, so ``syn/sta.tcl`` disables timing
+through ``i_rst_n`` and only data paths are timed. The layout flow buffers the
+reset during placement, and from then on it is timed like any other input.
 
 A unit laid out as its own top sees its neighbors only through its port delays.
 A quarter cycle on each side is too little for a path that runs straight through
@@ -69,18 +49,16 @@ engine. ``make port-budgets`` reads the synthesized small build with
 ``syn/port_budgets.tcl`` and follows every port of every unit instance to the
 cells that drive and load it. The maximum input delay of a port is the latest
 arrival at its driver, and the maximum output delay is the cycle less the
-earliest required time at any receiver outside the unit, both taken at WC over
-every bit of the port and both with ``WIRE_PS`` (100 ps) added for the wire that
-the synthesized netlist does not have. A path from one unit into the next is
-therefore checked with 100 ps less slack than it has in the engine, and a path
-through a unit with 200 ps less. The script writes the SDC lines of every unit,
-which ``syn/constraint.sdc`` selects by ``current_design``, so the engine and
-the full-build runs of ``gw_top`` keep the quarter-cycle budgets. Where
-gw_freelist or gw_sched is dissolved by synthesis, its ports are followed
-through the ports of its parts, which the script lists. Minimum delays are not
-derived, because the engine is timed with ideal clocks, and a port with no timed
-neighbor keeps the default. The budgets in the SDC are those of the engine of
-commit 7f12961.
+earliest required time at any receiver outside the unit, both at WC over every
+bit of the port and both with ``WIRE_PS`` (100 ps) added for the wire that the
+netlist does not have. A path from one unit into the next is therefore checked
+with 100 ps less slack than it has in the engine, and a path through a unit with
+200 ps less. Where synthesis dissolves ``gw_freelist`` or ``gw_sched``, the
+ports of its parts are followed instead. The script writes the SDC lines of
+every unit, selected by ``current_design``, so the engine and the full build
+keep the quarter-cycle defaults. Minimum delays are not derived, because the
+engine is timed with ideal clocks, and a port with no timed neighbor keeps the
+default. The present budgets are derived from the small build of commit c2c65c1.
 
 Make targets
 ------------
@@ -88,187 +66,159 @@ Make targets
 The targets are in ``syn/rules.mk`` and run from the repository root, with run
 directories under ``build/syn`` (``SYN_OUT``). Every flow step runs under
 ``nice`` with ``SYN_CORES`` (2) threads and an address-space limit of
-``SYN_MEM_KB``, and the flow reruns every step when the RTL or the SDC changes.
-A target fails when a report, a unit row or a slack is missing or cannot be
-read, or when a checked slack is negative. The flow is called with ``-j1``,
-because its copy rules for the floorplan and global-route SDCs name files that
-have no rule of their own and stop a parallel make in a fresh run directory.
-Units are laid out in parallel, one serial flow call each.
+``SYN_MEM_KB``. A target fails when a report, a unit row or a slack is missing
+or cannot be read, or when a checked slack is negative. The flow is called with
+``-j1``, because its copy rules for the floorplan and global-route SDCs name
+files that have no rule of their own and stop a parallel make in a fresh run
+directory. Units are laid out in parallel, one serial flow call each.
 
-================================  ==================================================================
+================================  ======================================================================
 Target                            Work
-================================  ==================================================================
-``synth``                         ``synth-netlist`` (every unit of ``SYNTH_UNITS`` and ``gw_top``,
-                                  ``SYNTH_JOBS`` at a time), then OpenSTA on the assembled full
-                                  build at WC and BC
-``synth-unit-UNIT``               one unit of the full build through the flow's synthesis step
-``synth-unit-sta-UNIT``           that unit timed as its own top
-``synth-sta``, ``small-sta``      timing of the existing full or small netlist
-``gate-netlist``                  the small build through synthesis
-``port-budgets``                  unit port budgets from the small netlist, written to
-                                  ``budgets.txt`` and ``budgets.sdc``
-``small-place``                   the small build as one block through global placement, resizing
-                                  and detailed placement, then ``small-place-sta``
-``small-place-sta``               OpenROAD timing of the placed small build at WC and BC with
-                                  placement parasitics and ideal clocks
+================================  ======================================================================
+``synth``                         every unit of ``SYNTH_UNITS`` and ``gw_top`` (``synth-netlist``,
+                                  ``SYNTH_JOBS`` at a time), then OpenSTA on the assembled full build at
+                                  WC and BC
+``synth-unit-UNIT``,              one unit of the full build through synthesis, and timed as its own top
+``synth-unit-sta-UNIT``
+``port-budgets``                  unit port budgets from the small netlist (``budgets.txt``,
+                                  ``budgets.sdc``)
+``small-place``                   the small build through global placement, resizing and detailed
+                                  placement, then OpenROAD timing with placement parasitics and ideal
+                                  clocks (``small-place-sta``)
 ``pnr``                           ``pnr-units``, ``pnr-check``, ``gate-reset`` and ``gate-top``
-``pnr-units``, ``pnr-unit-UNIT``  small-build units of ``PNR_UNITS`` through the flow to detailed
-                                  route
-``pnr-check``                     extraction and timing of every routed unit, fails on an unrouted
+``pnr-units``, ``pnr-unit-UNIT``  units of ``PNR_UNITS`` of the small build through detailed route
+``pnr-check``                     extraction and timing of every routed unit, failing on an unrouted
                                   net, a router DRC violation or a negative setup or hold slack
-``gate-reset``                    reset from X on the small netlist in Icarus
-``gate-top``                      the top-level harness on the small netlist in Verilator
-                                  (``GATE_RUNS``)
-``unit-sizes``                    Yosys gate and flop counts of every unit of ``SIZE_UNITS``
-                                  synthesized alone
-``unit-structures-UNIT``          the RTL lines of one unit with the most gates, and its largest
-                                  registers
-================================  ==================================================================
+``gate-reset``, ``gate-top``      gate-level checks below
+================================  ======================================================================
 
 Each timing run writes ``summary.txt`` (cells, flops, area, worst slack and
-failing endpoints per check and corner), ``units.txt`` (the same per unit,
-where a cell belongs to the unit whose instance contains it and a unit's slack
-is that of its worst capturing endpoint), the worst path groups of each check
-and corner by start and end register, and the worst full paths.
+failing endpoints per check and corner), ``units.txt`` (the same per unit, a
+unit's slack being that of its worst capturing endpoint), the worst path groups
+by start and end register, and the worst full paths.
 
 Results
 -------
 
-=========================================  ========================================  ====================  ========
-Item                                       Result                                    Make target           Commit
-=========================================  ========================================  ====================  ========
-Full build, cells, flops, area             1,073,917, 60,674, 122,708 um2            ``make synth``        fd66d05
-Full build, worst setup, WC / BC           +110.5 / +1061.8 ps, no failing endpoint  ``make synth``        fd66d05
-Full build, worst hold, WC / BC            +73.8 / +36.7 ps                          ``make synth``        fd66d05
-Small build placed, cells, flops, area     120,120, 8,497, 14,630.7 um2              ``make small-place``  df9fdb6
-Small build placed, worst setup, WC / BC   +123.1 / +937.5 ps, 0 failing endpoints   ``make small-place``  df9fdb6
-Small build placed, worst hold, WC / BC    +73.9 / +36.7 ps                          ``make small-place``  df9fdb6
-Unit layouts passing every check           5 of 11 with the logic of the present     ``make pnr-units``,   see below
-                                           RTL, gw_csr on an earlier RTL             ``make pnr-check``
-Reset from X on the small netlist          pass, 195 checks, 0 errors                ``make gate-reset``   c2c65c1
-Top-level runs on the small netlist        12 of 12 pass, 93,779 cycles              ``make gate-top``     df9fdb6
-=========================================  ========================================  ====================  ========
+======================================  ========================================  ====================  =======
+Item                                    Result                                    Make target           Commit
+======================================  ========================================  ====================  =======
+Full build, cells, flops, area          1,073,917, 60,674, 122,708 um2            ``make synth``        fd66d05
+Full build, worst setup, WC / BC        +110.5 / +1061.8 ps, no failing endpoint  ``make synth``        fd66d05
+Full build, worst hold, WC / BC         +73.8 / +36.7 ps                          ``make synth``        fd66d05
+Small build placed, cells, flops, area  120,120, 8,497, 14,630.7 um2              ``make small-place``  df9fdb6
+Small build placed, worst setup, WC /   +123.1 / +937.5 ps, 0 failing endpoints   ``make small-place``  df9fdb6
+BC
+Small build placed, worst hold, WC /    +73.9 / +36.7 ps                          ``make small-place``  df9fdb6
+BC
+Unit layouts passing every check        5 of 11 with the logic of the present     ``make pnr-units``,   see
+                                        RTL, ``gw_csr`` on an earlier RTL         ``make pnr-check``    below
+Reset from X on the small netlist       pass, 195 checks, 0 errors                ``make gate-reset``   c2c65c1
+Top-level runs on the small netlist     12 of 12 pass, 93,779 cycles              ``make gate-top``     df9fdb6
+======================================  ========================================  ====================  =======
 
-The full-build figures are of the RTL of commit fd66d05, and ``make synth`` is
-not completed on the present RTL (see :doc:`known_issues`). The units whose RTL
-changed since then and that were synthesized again are given with their commit
-below. Slacks are in ps.
+``make synth`` is not completed on the present RTL (see :doc:`known_issues`), so
+the full-build figures are of the RTL of commit fd66d05. In that engine the
+worst path runs from the flush restore of ``gw_flush`` (``o_restore``) through
+``gw_replay`` into the miss marks of ``gw_rob``, 62 logic levels and 2,472 ps,
+and the ALU wakeup and select loop of ``gw_sched`` closes in one cycle. Wire
+load is not counted before placement, and the full build is not placed. The
+units whose RTL changed since were synthesized again, each as its own top under
+the port budgets (``make synth-unit-UNIT`` and ``make synth-unit-sta-UNIT``), so
+a path through a unit is charged the budgets of both neighbors. Slacks are in
+ps. ``synth-unit-gw_sched`` and ``synth-unit-gw_rob`` need about 4.7 GB and 5.4
+GB.
 
-=============  =========  ======  ==========  ===============  ============  =========
-Unit           Cells      Flops   Area (um2)  Setup WC / BC    Hold WC / BC  Commit
-=============  =========  ======  ==========  ===============  ============  =========
-gw_rob         253,368    14,058  28,471      110.5 / 1266.7   99.8 / 49.4   fd66d05
-gw_sched       222,445    11,903  26,063      288.0 / 1319.8   96.0 / 47.7   fd66d05
-gw_rat         210,674    13,432  23,893      461.6 / 1571.2   73.8 / 36.7   fd66d05
-gw_busy        162,654    4,917   17,902      513.7 / 1454.4   126.2 / 61.9  fd66d05
-gw_freelist    102,170    9,480   12,392      266.9 / 1470.6   103.5 / 51.5  fd66d05
-gw_acct        47,507     1,827   5,235       199.9 / 503.5    109.7 / 54.3  2dfd967
-gw_tsel        41,194     2,874   4,691       529.7 / 576.4    96.2 / 47.7   2dfd967
-gw_capctl      27,361     1,480   3,159       637.9 / 694.2    99.3 / 49.1   2dfd967
-gw_csr         6,685      946     911         547.3 / 830.6    99.5 / 49.1   2dfd967
-gw_flush       5,457      312     588         279.1 / 363.9    107.1 / 52.4  2dfd967
-gw_replay      4,555      391     534         106.6 / 493.6    103.2 / 50.9  2dfd967
-=============  =========  ======  ==========  ===============  ============  =========
+===============  =======  ======  ==========  ==============  ============  =======
+Unit             Cells    Flops   Area (um2)  Setup WC / BC   Hold WC / BC  Commit
+===============  =======  ======  ==========  ==============  ============  =======
+``gw_rob``       253,368  14,058  28,471      110.5 / 1266.7  99.8 / 49.4   fd66d05
+``gw_sched``     222,445  11,903  26,063      288.0 / 1319.8  96.0 / 47.7   fd66d05
+``gw_rat``       210,674  13,432  23,893      461.6 / 1571.2  73.8 / 36.7   fd66d05
+``gw_busy``      162,654  4,917   17,902      513.7 / 1454.4  126.2 / 61.9  fd66d05
+``gw_freelist``  102,170  9,480   12,392      266.9 / 1470.6  103.5 / 51.5  fd66d05
+``gw_acct``      47,507   1,827   5,235       199.9 / 503.5   109.7 / 54.3  2dfd967
+``gw_tsel``      41,194   2,874   4,691       529.7 / 576.4   96.2 / 47.7   2dfd967
+``gw_capctl``    27,361   1,480   3,159       637.9 / 694.2   99.3 / 49.1   2dfd967
+``gw_csr``       6,685    946     911         547.3 / 830.6   99.5 / 49.1   2dfd967
+``gw_flush``     5,457    312     588         279.1 / 363.9   107.1 / 52.4  2dfd967
+``gw_replay``    4,555    391     534         106.6 / 493.6   103.2 / 50.9  2dfd967
+===============  =======  ======  ==========  ==============  ============  =======
 
-The rows of commit fd66d05 are from ``make synth``, where each unit is timed
-inside the whole engine. The rows of commit 2dfd967 are from ``make
-synth-unit-UNIT`` and ``make synth-unit-sta-UNIT``, each unit its own top under
-the port budgets of ``syn/constraint.sdc``, so a path through a unit is charged
-the budgets of both neighbors. In the whole engine of fd66d05 the worst path
-runs from the flush restore of gw_flush (``o_restore``) through gw_replay into
-the miss marks of gw_rob (``missed_r``), 62 logic levels and 2,472 ps, and the
-ALU wakeup and select loop of gw_sched closes in one cycle. Wire load is not
-counted before placement, and the full build is not placed.
-``synth-unit-gw_sched`` and ``synth-unit-gw_rob`` need about 4.7 GB and 5.4 GB.
+The rows of commit fd66d05 are timed inside the whole engine by ``make synth``.
 
 ``make small-place`` places and resizes the whole small engine and times it with
-placement parasitics. gw_flush drives its flush, flush-pending and restore
-commands and gw_rob its commit valids without a reset term, because every unit
-that reads them is in reset in the same cycle. Only the engine's own ports
+placement parasitics. ``gw_flush`` drives its flush, flush-pending and restore
+commands and ``gw_rob`` its commit valids without a reset term, because every
+unit that reads them is in reset in the same cycle. Only the engine's own ports
 (flush, trap, parked and commit valids) are gated with ``i_rst_n``, so the reset
 input, which arrives 651 ps into the cycle, does not run on through the head
-selection and the R1 grant. No endpoint fails at either corner. The worst path
-(38 logic levels) starts at the head sequence number of gw_rob and runs through
-gw_flush, the cancel mask of gw_replay and gw_busy into the wakeup poison flops
-of gw_sched. The port budgets of ``syn/constraint.sdc`` are derived from the
-small build of commit c2c65c1 (``make port-budgets``).
+selection and the R1 grant. The worst path (38 logic levels) starts at the head
+sequence number of ``gw_rob`` and runs through ``gw_flush``, the cancel mask of
+``gw_replay`` and ``gw_busy`` into the wakeup poison flops of ``gw_sched``.
 
 Each unit of the small build is the top of its own layout run, with its ports as
-pins and the budgets of the SDC. A unit is laid out with ``make
-pnr-unit-UNIT`` and checked with ``make -o pnr-unit-UNIT pnr-check
-PNR_UNITS=UNIT`` against the SDC of commit 2dfd967. Slacks are taken after
-extraction from the routed wires with propagated clocks. Cells after route
-include clock, hold and tap cells.
+pins and the budgets of the SDC. A unit is laid out with ``make pnr-unit-UNIT``
+and checked with ``make -o pnr-unit-UNIT pnr-check PNR_UNITS=UNIT`` against the
+SDC of commit 2dfd967. Slacks are taken after extraction from the routed wires
+with propagated clocks, and cells include clock, hold and tap cells.
 
-===========  =======  ===========  ==============  ============  =========
-Unit         Cells    Area (um2)   Setup WC / BC   Hold WC / BC  RTL
-===========  =======  ===========  ==============  ============  =========
-gw_freelist  4,979    642.0        568.4 / 767.3   110.0 / 53.8  65d21ae
-gw_acct      14,601   1,719.2      32.0 / 397.2    126.1 / 61.0  65d21ae
-gw_capctl    14,598   1,850.6      443.5 / 582.7   103.0 / 48.1  aecee5a
-gw_flush     2,048    251.9        133.4 / 302.8   105.3 / 50.6  aecee5a
-gw_replay    2,479    323.3        119.9 / 490.6   104.1 / 51.5  86c31cd
-gw_csr       4,214    569.2        293.0 / 725.1   110.2 / 54.2  86c31cd
-===========  =======  ===========  ==============  ============  =========
+===============  ======  ==========  =============  ============  =======
+Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC  RTL
+===============  ======  ==========  =============  ============  =======
+``gw_freelist``  4,979   642.0       568.4 / 767.3  110.0 / 53.8  65d21ae
+``gw_acct``      14,601  1,719.2     32.0 / 397.2   126.1 / 61.0  65d21ae
+``gw_capctl``    14,598  1,850.6     443.5 / 582.7  103.0 / 48.1  aecee5a
+``gw_flush``     2,048   251.9       133.4 / 302.8  105.3 / 50.6  aecee5a
+``gw_replay``    2,479   323.3       119.9 / 490.6  104.1 / 51.5  86c31cd
+``gw_csr``       4,214   569.2       293.0 / 725.1  110.2 / 54.2  86c31cd
+===============  ======  ==========  =============  ============  =======
 
-Every unit of the table has every net routed and no router DRC violation, and
-passes ``make pnr-check``. The logic of gw_freelist, gw_acct and gw_replay is
-the same in the present RTL (gw_pkg only gains configuration fields that they do
-not read). gw_csr is laid out without the SETTLE and GUARD registers. The
-layouts of gw_freelist and gw_acct used the budgets of an earlier SDC, tighter
-than the present lines by at most 31 ps and 116 ps, and the layouts of gw_flush
-and gw_capctl those of commit 6427690. gw_tsel was stopped in detailed route
-(+419.5 ps at WC after global route), and gw_rat, gw_rob, gw_busy and gw_sched
-are not laid out on this RTL (see :doc:`known_issues`).
+Every unit of the table has every net routed, no router DRC violation and passes
+``make pnr-check``. The logic of ``gw_freelist``, ``gw_acct`` and ``gw_replay``
+is the same in the present RTL (``gw_pkg`` only gains configuration fields that
+they do not read). ``gw_csr`` is laid out without the SETTLE and GUARD
+registers. The layouts of ``gw_freelist`` and ``gw_acct`` used the budgets of an
+earlier SDC, tighter than the present lines by at most 31 ps and 116 ps, and
+those of ``gw_flush`` and ``gw_capctl`` the budgets of commit 6427690.
+``gw_tsel`` was stopped in detailed route (+419.5 ps at WC after global route),
+and ``gw_rat``, ``gw_rob``, ``gw_busy`` and ``gw_sched`` are not laid out on
+this RTL (see :doc:`known_issues`).
 
 Gate-level checks
 -----------------
 
-``make gate-reset`` drives the synthesized small build with the platform's
-``*RVT*.v`` and ``empty.v`` cell models in Icarus. Every flop starts unknown,
+``make gate-reset`` drives the synthesized small build in Icarus with the
+platform's ``*RVT*.v`` and ``empty.v`` cell models. Every flop starts unknown,
 and every input other than clock, reset, park and APB is held at zero. The
 expected values are those of :doc:`interface`.
 
-=================  ==========================================================
-Phase              Check
-=================  ==========================================================
-Reset, 4 cycles    every control output (``o_dec_ready``, ``o_iss_valid``,
-                   ``o_cmt_valid``, ``o_flush_valid``, ``o_trap_valid``,
-                   ``o_pready``, ``o_parked``) is known and low
-Idle, 20 cycles    every control output is known, ``o_dec_ready`` is high on
-                   every slot, the valid outputs and ``o_parked`` are low
-APB reads          ``ID`` reads 0x47570100 and ``LEVEL_LOW`` 8 with
-                   ``o_pready`` high and ``o_pslverr`` low, offset 0x080
-                   completes with ``o_pslverr`` high and reads zero
-Park of thread 0   a flush on thread 0 only, ``o_parked[0]`` high within 16
-                   cycles with its decode ready low, and low within two
-                   cycles of the release
-=================  ==========================================================
+================  ======================================================================
+Phase             Check
+================  ======================================================================
+Reset, 4 cycles   every control output (``o_dec_ready``, ``o_iss_valid``,
+                  ``o_cmt_valid``, ``o_flush_valid``, ``o_trap_valid``, ``o_pready``,
+                  ``o_parked``) is known and low
+Idle, 20 cycles   every control output is known, ``o_dec_ready`` is high on every slot,
+                  the valid outputs and ``o_parked`` are low
+APB reads         ``ID`` reads 0x47570100 and ``LEVEL_LOW`` 8 with ``o_pready`` high and
+                  ``o_pslverr`` low, offset 0x080 completes with ``o_pslverr`` high and
+                  reads zero
+Park of thread 0  a flush on thread 0 only, ``o_parked[0]`` high within 16 cycles with
+                  its decode ready low, and low within two cycles of the release
+================  ======================================================================
 
 ``make gate-top`` runs the top-level harness of :doc:`verification_top` on the
 same netlist. The platform models are built from UDPs and specify blocks, which
 Verilator does not accept, so ``syn/gate_models.py`` writes a model of every
 cell type in the netlist from its Liberty ``function``, ``ff`` and ``latch``
 groups, and stops on a ``statetable`` cell. The testbench is built with
-``GW_GATE`` and reads only ``gw_pkg`` from ``rtl/``. Its internal vectors are
-taken from the ports of the units that drive them, because the netlist splits
-the nets of ``gw_top``.
-
-=================================  =======================================================
-Testbench port                     Netlist port
-=================================  =======================================================
-``o_r1_slot``                      ``u_acct.o_r1``
-``o_int_free``, ``o_fp_free``      ``u_freelist.u_int.o_free``, ``u_freelist.u_fp.o_free``
-``o_int_mapped``, ``o_fp_mapped``  ``u_rat.o_int_mapped``, ``u_rat.o_fp_mapped``
-``o_occ``, ``o_stall``             ``u_acct.o_occ``, ``u_acct.o_stall``
-``o_level``                        ``u_capctl.o_level``
-=================================  =======================================================
-
-Synthesis ties ``o_int_mapped`` and ``o_fp_mapped`` to zero, because only
-assertions read them, so the register ownership check is turned off in the gate
-build (``--skip-check ownership``). The RTL assertions are not part of the
-netlist, and Verilator runs it with two states. Every other check of the
-harness and reference model runs as on the RTL, and the known-failing list is
-not read. On the netlist of commit df9fdb6 the twelve runs of ``make
-test-top-small`` pass, and each ends on the same cycle, with the same counts of
-commits, issues, replays and events, as on the RTL.
+``GW_GATE``, reads only ``gw_pkg`` from ``rtl/``, and takes its internal vectors
+from the ports of the units that drive them, because the netlist splits the nets
+of ``gw_top``. Synthesis ties ``o_int_mapped`` and ``o_fp_mapped`` to zero,
+because only assertions read them, so the register ownership check is turned off
+(``--skip-check ownership``). The RTL assertions are not part of the netlist,
+and Verilator runs it with two states. Every other check runs as on the RTL, and
+the known-failing list is not read. On the netlist of commit df9fdb6 the twelve
+runs of ``make test-top-small`` pass, each ending on the same cycle, with the
+same counts of commits, issues, replays and events, as on the RTL.
