@@ -2,7 +2,7 @@ gw_acct
 =======
 
 ``gw_acct`` sizes each thread's share of the rename group, builds the group
-(``o_r1``), keeps every thread's occupancy of the capped structures and owns the
+(``o_r1``), keeps each thread's occupancy of the capped structures and owns the
 checkpoint table. The share sizing is in ``gw_acct_share``, which has no state,
 and the checkpoint table in ``gw_acct_ckpt``.
 
@@ -32,13 +32,13 @@ Share sizing
 ------------
 
 Every input of the sizing is a flop. For each thread and each prefix length n =
-1 to 4 of its head entries the demand of every structure is computed in
-parallel. Entry k needs an integer register for a valid destination that is not
-FP and not x0, an FP register for a valid FP destination, a reorder buffer entry
-in bank ``(seq_next + k) mod 4``, a scheduler entry, a load or store queue entry
-by class, and a checkpoint when ``ckpt`` is set. An entry with a decode
-exception needs only its reorder buffer entry and sequence number. A prefix of
-length n fits its thread when:
+1 to 4 of its head entries the demand of each structure is computed in parallel.
+Entry k needs an integer register for a valid destination that is not FP and not
+x0, an FP register for a valid FP destination, a reorder buffer entry in bank
+``(seq_next + k) mod 4``, a scheduler entry, a load or store queue entry by
+class, and a checkpoint when ``ckpt`` is set. An entry with a decode exception
+needs only its reorder buffer entry and sequence number. A prefix of length n
+fits its thread when:
 
 * the thread is uncapped, or occupancy plus demand is within the integer, FP,
   reorder buffer, scheduler, load queue and store queue caps,
@@ -80,16 +80,16 @@ store queue        ``sq_alloc``                    ``sq_release``, by ``i_st_rel
 =================  ==============================  =========================================
 
 ``sq_commit`` also counts committed stores, because a full flush rewinds the
-store queue to it. Occupancy is the pointer difference, registered from the
-next-state pointers with the group's own counts added last, so no subtraction
-lies in R1. Scheduler occupancy is a counter that adds the accepted
-``needs_sched`` slots and subtracts ``i_sched_release``, ``i_sched_kill`` and
-``i_ds_kill``. The scheduler reports a freed entry one cycle late, so the
-counter and the free credits hold each entry one cycle longer than the scheduler
-does, which only errs on the safe side. Checkpoint occupancy is the number of
-live checkpoints naming the thread (DR-02). The free scheduler credits and load
-and store queue entries are the size less the sum of every thread's occupancy,
-registered the same way. Pointers reset to zero and pools to their sizes.
+store queue to it. Occupancy is the registered pointer difference. Scheduler
+occupancy is a counter that adds the accepted ``needs_sched`` slots and
+subtracts ``i_sched_release``, ``i_sched_kill`` and ``i_ds_kill``. The scheduler
+reports a freed entry one cycle late, so the counter and the free credits hold
+each entry one cycle longer than the scheduler does. The error is on the safe
+side, because a thread is never taken above its cap and dispatch never finds the
+scheduler full. Checkpoint occupancy is the number of live checkpoints naming
+the thread (DR-02). The free scheduler credits and load and store queue entries
+are the size less the sum of the occupancies of all threads, registered the same
+way. Pointers reset to zero and pools to their sizes.
 
 Checkpoint table
 ----------------
@@ -106,32 +106,27 @@ checkpoint is freed at the end of a cycle in which:
 * a full flush of its owner arrives.
 
 Four free checkpoints (``MAX_CKPT_PER_CYCLE``) are pre-selected in registers,
-and the k-th request of a group takes entry k. Unused entries move to the front,
-and the others are filled with the lowest, the highest, the second lowest and
-the second highest checkpoint that is free after this cycle's frees and not
-already selected. Entries 0 to 3 are selected after reset. At the start of every
-cycle the number of valid entries is the number of free checkpoints up to four.
-A checkpoint freed in cycle c can be taken in c+1, because taking it in its
-resolution cycle would put ``i_resolve`` in front of the grant.
+entries 0 to 3 after reset, and the k-th request of a group takes entry k. At
+the start of each cycle the number of valid entries is the number of free
+checkpoints up to four. A checkpoint freed in cycle c can be taken in c+1,
+because taking it in its resolution cycle would put ``i_resolve`` in front of
+the grant.
 
 At the end of a flush cycle the commit pointers first advance with the cycle's
 commits. A mispredict of checkpoint k then loads the thread's allocation
 pointers from k and frees k and every younger checkpoint of the thread. A full
 flush loads them from the commit pointers (``sq_commit`` for the store queue)
-and frees every checkpoint of the thread. The scheduler counter is not restored,
+and frees all checkpoints of the thread. The scheduler counter is not restored,
 because the killed credits arrive on ``i_sched_kill`` and ``i_ds_kill``.
 
 Caps in force
 -------------
 
-Caps apply while at least two threads have ``i_park_active`` low. A thread is
-held when ``miss_hold_en`` is set and its reorder buffer head has been a missed
-load for more than ``miss_delay`` consecutive cycles. The held flag is
-registered, so it follows ``i_head_missed`` one cycle late, and after the last
-cycle c in which the condition held the thread stays held through cycle
-``c + max(miss_hold, 1)``. A held thread is checked against ``i_miss_cap``, and
-when exactly one unparked thread is not held, that thread is uncapped. A cap
-change seen at ``i_cap`` applies to the group of that cycle.
+The caps and the miss hold follow :doc:`../interface` (Cap levels, Cap timing).
+Caps apply while at least two threads have ``i_park_active`` low. A held thread
+is checked against ``i_miss_cap``, and the held flag is registered, so it
+follows ``i_head_missed`` one cycle late. A cap change seen at ``i_cap`` applies
+to the group of that cycle.
 
 Stall report
 ------------
@@ -159,11 +154,8 @@ Assertions
 ----------
 
 The unit asserts that after an allocation each occupancy of a capped thread is
-within the cap it was checked against (``a_within_cap``), that no occupancy
-exceeds its structure or passes its allocation pointer, that the registered
-occupancies and pools equal the pointer differences, that the live checkpoint
-count equals the owner fields naming the thread, and that the pre-selected
-checkpoints keep the rules above. On the group it asserts that the slots are two
-prefixes of consecutive sequence numbers matching ``o_take``, that no entry or
-register is given twice and no pool is overdrawn, that the k-th destination of a
-file names offer k (``a_offer_named``), and ``a_flush_takes_nothing``.
+within the cap it was checked against (``a_within_cap``), that occupancies stay
+within their structures and match the pointers and owner fields, and that the
+group keeps the rules above: two prefixes of consecutive sequence numbers
+matching ``o_take``, no entry or register given twice, no pool overdrawn, and
+the k-th destination of a file on offer k (``a_offer_named``).

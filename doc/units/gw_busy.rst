@@ -5,15 +5,15 @@ gw_busy
 register has a ready bit and a poison vector of ``NUM_SLOTS`` bits, the shadow
 slots of the loads whose hit its value still depends on. The table is written by
 allocation in R1, by the eight tag buses and by the clear and cancel masks of
-``gw_replay``, and it is read in DS for every source of the group with a bypass
-from the buses of the same cycle. After reset every register is ready with no
+``gw_replay``, and it is read in DS for each source of the group with a bypass
+from the buses of the same cycle. After reset each register is ready with no
 poison. Integer register 0 has no flops and always reads ready with no poison.
 
 ===========================================  ==================================================
 Port                                         Use
 ===========================================  ==================================================
 ``i_r1``                                     allocated destinations
-``i_ds``, ``o_src_ready``, ``o_src_poison``  dispatch lookup of every source
+``i_ds``, ``o_src_ready``, ``o_src_poison``  dispatch lookup of each source
 ``i_wake_valid``, ``i_wake_tag``,            scheduled buses of P0 to P5, raw from ``gw_sched``
 ``i_wake_poison``
 ``i_late_valid``, ``i_late``                 late buses (fills, DIV and FDIV)
@@ -25,7 +25,7 @@ Port                                         Use
 Table update
 ------------
 
-The table is written at the end of every cycle in the order below, a later step
+The table is written at the end of each cycle in the order below, a later step
 overriding an earlier one on the same register.
 
 =============  ======================================  ========================================
@@ -33,7 +33,7 @@ Step           Condition                               Effect
 =============  ======================================  ========================================
 cancel         the register's poison meets             not ready, no poison
                ``i_cancel_mask``
-clear          every register                          the bits of ``i_clear_mask`` are removed
+clear          each register                           the bits of ``i_clear_mask`` are removed
                                                        from its poison
 scheduled bus  ``i_wake_valid[b]``, and                ready, poison ``i_wake_poison[b]``
                ``i_wake_poison[b]`` does not meet      without the bits of ``i_clear_mask``
@@ -53,11 +53,10 @@ contract and is flagged by ``a_wake_not_allocated`` and
 ``a_late_not_allocated``. A tag whose register number is not below the size of
 its file is ignored.
 
-Each of the twelve writers is decoded once, as the AND of two one-hot halves of
-the register number, and every register forms its next state in one level from
-its twelve hits. The poison of a register woken by a scheduled bus is the OR
-over the buses that hit it, which equals the step order only because two live
-scheduled buses never carry the same tag (``a_wake_distinct``).
+Each register forms its next state in one level from the hits of the twelve
+writers. The poison of a register woken by a scheduled bus is the OR over the
+buses that hit it, which equals the step order only because two live scheduled
+buses never carry the same tag (``a_wake_distinct``).
 
 Dispatch lookup
 ---------------
@@ -88,8 +87,8 @@ Assertions
 
 Besides the assertions named above, the unit asserts that a register that is not
 ready holds no poison, that the masks are disjoint, that allocations and tags
-name existing registers of one file, and ``a_poison_live``: every poison bit of
-a register that is not free names a slot held by a live load. A free register
-can keep the bits of a load killed by a flush, because the status of a dead slot
+name existing registers of one file, and ``a_poison_live``: each poison bit of a
+register that is not free names a slot held by a live load. A free register can
+keep the bits of a load killed by a flush, because the status of a dead slot
 clears nothing. ``a_lookup_poison_live`` checks the same for every dispatch
 lookup.

@@ -36,7 +36,7 @@ decisions of t. Of the pending events of a thread one is applied:
 The owner and sequence number of the checkpoint, and the order of two
 resolutions, are compared in the registration cycle (``match_r``, ``beaten_r``).
 The flush cycle reads only the checkpoint valid bit, which keeps the flush
-decision, fanned out to every entry of the window, a few gates deep. The outcome
+decision, fanned out to each entry of the window, a few gates deep. The outcome
 is the same as a check of the whole table in the flush cycle
 (``a_live_as_table``). A checkpoint freed in the registration cycle is invalid
 in the flush cycle and drops the event. Its owner and sequence number cannot
@@ -86,7 +86,7 @@ handler.
 Events that arrive in reset are not registered. ``o_flush_valid``,
 ``o_trap_valid`` and ``o_parked`` are gated with ``i_rst_n``, so they are low in
 every reset cycle, the first included. The commands to the units are not,
-because every unit that reads them is in reset in the same cycle.
+because each unit that reads them is in reset in the same cycle.
 
 Assertions
 ----------

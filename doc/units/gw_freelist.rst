@@ -30,30 +30,26 @@ Pre-selection
 -------------
 
 Each file offers a buffer of four pre-selected registers. The valid entries form
-a prefix, and at the start of every cycle their number is the smaller of four
-and the number of free registers, however the free registers are spread. The R1
-pool check of ``gw_acct`` uses this number (DR-12). R1 can take any subset of
-the offers in any slot order, and each slot names the entry it took in
-``offer``. Offered registers stay in the free vector until they are taken. The
-buffer is reset to the four lowest free registers, so registers are offered from
-the first cycle after reset.
+a prefix, and at the start of each cycle their number is the smaller of four and
+the number of free registers, however the free registers are spread. The R1 pool
+check of ``gw_acct`` uses this number (DR-12). R1 can take any subset of the
+offers in any slot order, and each slot names the entry it took in ``offer``.
+Offered registers stay in the free vector until they are taken. The buffer is
+reset to the four lowest free registers, so registers are offered from the first
+cycle after reset.
 
-At the end of every cycle the untaken offers move to the front of the buffer in
+At the end of each cycle the untaken offers move to the front of the buffer in
 their old order, and the entries behind them are filled from four picks made in
 the same cycle over the candidates: the free vector without the offers, the old
 registers released by commit and the registers returned by recovery. The
 candidates do not depend on the R1 group, so the late R1 signals reach only the
-merge into the buffer, and the taken entries are an OR of decoded two-bit
-indices with no compare of register numbers.
+merge into the buffer.
 
-Two pickers take the lowest and second-lowest candidate and two the highest and
-second-highest, each pair from a binary tree in which every node keeps the two
-lowest set positions of its span (eight levels in the full build). With fewer
-than four candidates a high pick is used only if it differs from both low picks.
-A pick that finds no free entry is found again in the next cycle. Every
-candidate and every untaken offer is free after the edge, so the buffer holds
-four registers while four or more are free, and a register released at an edge
-is offered from the next cycle.
+The picks are the two lowest and the two highest candidates, a high pick being
+used only if it differs from both low picks. Every candidate and every untaken
+offer is free after the edge, so the buffer holds four registers while four or
+more are free, and a register released at an edge is offered from the next
+cycle.
 
 Allocation and commit
 ---------------------
@@ -97,11 +93,11 @@ the recovery decision off the path from the R1 grant to the pre-selection.
 Assertions
 ----------
 
-``a_owner_unique`` checks that every register is exactly one of free,
+``a_owner_unique`` checks that each register is exactly one of free,
 committed-mapped or in the in-flight mask of one thread, and ``make formal``
 proves it with the assertions of ``gw_rat`` on the small build
 (:doc:`../verification_formal`). The unit also asserts that the in-flight masks
-are disjoint, that every register taken is a valid offer (``a_take_free``,
+are disjoint, that each register taken is a valid offer (``a_take_free``,
 DR-12), that no register is released while free or twice, that the offers keep
 the rules above, that a checkpoint taken is not live, and that integer register
 0 is never allocated or released.

@@ -1,7 +1,7 @@
 gw_rat
 ======
 
-``gw_rat`` holds the register maps of every thread and carries the rename group
+``gw_rat`` holds the register maps of each thread and carries the rename group
 through R2 into DS. Each thread has a speculative and a committed map of each
 file. The speculative maps are read in R1, written at the end of R2 and restored
 on recovery. The committed maps are written by the apply stage of commit and are
@@ -53,30 +53,29 @@ other fields               copied from the R1 slot
 =========================  =====================================================================
 
 Every ``takes_ckpt`` slot in R2 writes checkpoint ``ckpt`` with its thread's
-speculative maps plus the writes of every slot of that thread up to and
-including the branch, so the branch's own destination is part of its snapshot.
-Slot s uses write port s, so a group of four branches writes four snapshots in
-one cycle. The snapshot write does not look at ``i_flush``, which keeps the
-flush off the four-way snapshot path. A slot killed in R2 still writes its
-snapshot, but the same flush frees that checkpoint and a new owner writes it two
-cycles later at the earliest, so the value is never read. A killed slot writes
-no map.
+speculative maps plus the writes of each slot of that thread up to and including
+the branch, so the branch's own destination is part of its snapshot. Slot s uses
+write port s, so a group of four branches writes four snapshots in one cycle.
+The snapshot write does not look at ``i_flush``, which keeps the flush off the
+four-way snapshot path. A slot killed in R2 still writes its snapshot, but the
+same flush frees that checkpoint and a new owner writes it two cycles later at
+the earliest, so the value is never read. A killed slot writes no map.
 
 Commit and recovery
 -------------------
 
 Every valid ``i_commit`` slot with ``dst_valid`` writes ``dst_preg`` into the
 committed map of its thread, the highest slot winning for one register.
-``o_int_mapped`` and ``o_fp_mapped`` are the OR of every committed mapping of
-every thread, with integer register 0 always set.
+``o_int_mapped`` and ``o_fp_mapped`` are the OR of the committed mappings of all
+threads, with integer register 0 always set.
 
 Recovery of thread t is applied at the end of the flush cycle. A mispredict
 loads the speculative maps of t from checkpoint ``i_flush[t].ckpt``, read
 through the ``i_restore`` port that names t. A full flush loads them from the
-committed maps of t, including the commit writes of the same cycle. Every slot
-of t in R2 and DS is killed, and ``o_ds_kill[t]`` counts the killed
+committed maps of t, including the commit writes of the same cycle. All slots of
+t in R2 and DS are killed, and ``o_ds_kill[t]`` counts the killed
 ``needs_sched`` slots of both stages, up to eight. ``o_ds`` masks the valid of
-every slot whose thread is flushed in the same cycle. ``gw_tsel`` blocks rename
+each slot whose thread is flushed in the same cycle. ``gw_tsel`` blocks rename
 of a thread in its flush cycle, so the R2 register takes every valid R1 slot
 without looking at ``i_flush``.
 

@@ -1,10 +1,10 @@
 gw_rob
 ======
 
-``gw_rob`` is the reorder buffer. Its ``ROB_ENTRIES`` entries are shared by
-every thread and split into ``ROB_BANKS`` (4) banks of ``ROB_ROWS`` rows. The
-entry index is ``{row, bank}``, and a micro-op with sequence number s sits in
-bank ``s mod 4``. Within a bank the entries of one thread are linked in program
+``gw_rob`` is the reorder buffer. Its ``ROB_ENTRIES`` entries are shared by all
+threads and split into ``ROB_BANKS`` (4) banks of ``ROB_ROWS`` rows. The entry
+index is ``{row, bank}``, and a micro-op with sequence number s sits in bank
+``s mod 4``. Within a bank the entries of one thread are linked in program
 order, so each thread has a chain per bank and its next four micro-ops to commit
 are the heads of its four chains. ``gw_rob_commit.sv`` holds the decide stage of
 commit, and ``gw_rob.sv`` everything else.
@@ -25,7 +25,7 @@ Port                                 Use
 ===================================  ======================================================
 
 Owner and sequence number are kept apart from the other entry fields, because
-the flush reads them for every entry and Yosys merges such reads of one array
+the flush reads them for each entry and Yosys merges such reads of one array
 into a single wide port rounded up to a power of two.
 
 ======  ==========================================================================================
@@ -95,9 +95,7 @@ thread is committed. The request comes from flops, is never raised while
 ``i_flush_pend[t]`` is set, and is registered by ``gw_flush``.
 
 Every field of a commit slot is read when it is decided, so the entry can be
-reused before the slot is applied. The slots of one thread have consecutive
-sequence numbers and read each bank at most once, so each bank has two read
-ports, one for the thread in commit slot 0 and one for the other thread.
+reused before the slot is applied.
 
 Recovery
 --------
@@ -117,8 +115,8 @@ append.
 
 ``o_head_valid[t]`` is set when ``head_seq`` differs from ``seq_next``, and
 ``o_head_missed[t]`` when the oldest micro-op is a load marked missed and not
-completed. Reset frees every entry and clears every pointer and the apply
-register. ``o_commit`` is not gated with ``i_rst_n``, because every unit that
+completed. Reset frees each entry and clears every pointer and the apply
+register. ``o_commit`` is not gated with ``i_rst_n``, because each unit that
 reads it is in reset in the same cycle, and ``gw_top`` gates the commit port.
 
 Assertions
@@ -127,8 +125,5 @@ Assertions
 Besides ``a_ds_holds``, the unit asserts that an R1 slot claims a free offered
 entry of bank ``seq mod 4`` once, that the head of every non-empty chain holds
 the oldest live sequence number of its bank (``a_head_holds_oldest``), that
-every decided entry is valid, owned, complete and free of exception, that
-nothing is appended, trapped or committed for a thread in its flush cycle, that
-a full flush empties the thread, and that offered rows are distinct and free.
-``gw_rob_commit`` asserts that commit slots form a prefix of at most two
-threads.
+every decided entry is valid, owned, complete and free of exception, and that
+nothing is appended, trapped or committed for a thread in its flush cycle.

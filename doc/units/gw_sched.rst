@@ -3,7 +3,7 @@ gw_sched
 
 ``gw_sched`` is the unified scheduler. It holds ``SCHED_ENTRIES`` micro-ops
 between dispatch and release, binds each one to an issue port when it is
-written, and selects on every port the oldest ready micro-op, which appears on
+written, and selects on each port the oldest ready micro-op, which appears on
 the port in the next cycle. It drives one wakeup bus per port and compares every
 waiting source with those six buses and the two late buses.
 
@@ -26,15 +26,12 @@ Port                                         Use
 ``i_slot_live``                              read by the assertions only
 ===========================================  ============================================================
 
-``gw_sched_write`` chooses free entries, binds ports and writes the entries.
-``gw_sched_ready`` forms the requests of every port around ``gw_sched_wakeup``,
-which holds the ready and poison state of every source and the tag compare.
-``gw_sched_select`` holds the age matrix and pickers (``gw_sched_age``), the
-delay lines (``gw_sched_delay``), the bus merge, the read-out and the issue
-register. ``gw_sched_release`` holds the valid and issued bits, the flush kill
-and entry release. An entry is waiting when it is valid and not issued. Entry
-contents, poison and age bits are not reset, because they are written at
-dispatch before use.
+The unit is split into ``gw_sched_write`` (entry choice, binding),
+``gw_sched_ready`` with ``gw_sched_wakeup`` (source state, requests),
+``gw_sched_select`` with ``gw_sched_age`` and ``gw_sched_delay`` (pickers,
+broadcast, issue) and ``gw_sched_release``. An entry is waiting when it is valid
+and not issued. Entry contents, poison and age bits are not reset, because they
+are written at dispatch before use.
 
 Dispatch and port binding
 -------------------------
@@ -148,31 +145,20 @@ and counted in the next cycle, with the thread read from the freed entry.
 Timing
 ------
 
-The select, broadcast and wakeup loop closes in one cycle. It runs from the
-source, valid, issued, port, stage and unit registers through the request AND,
-the picker of P0, P1 or P2, the one-hot mux of tag and poison, and the eight-bus
-compare with its cancel test, back to the source ready flops. The store check
-applies only to P3 and P4, whose picks never broadcast in the select cycle, so
-its 64-wide OR stays off the loop. The count of waiting entries per port ends at
-``bind_count_r``, off the dispatch path.
+The select, broadcast and wakeup loop closes in one cycle. It runs from
+registers through the request AND, the picker of P0, P1 or P2, the one-hot mux
+of tag and poison, and the eight-bus compare with its cancel test, back to the
+source ready flops. The store check applies only to P3 and P4, whose picks never
+broadcast in the select cycle, so its 64-wide OR stays off the loop.
 
 Assertions
 ----------
 
-``gw_sched_write`` asserts that dispatch never writes more slots than there are
-free entries or over a valid entry, that every valid entry is bound to one port
-its class can use, that the entries of a cycle rise with the slot number and
-that every slot keeps the operand rules of its class. ``gw_sched_ready`` asserts
-that each port grants at most one waiting, ready entry bound to it (for DIV and
-FDIV, not held) and that the masks are disjoint, and ``gw_sched_age`` that a
-port with a request grants exactly one. ``gw_sched_select`` asserts that the age
-order is antisymmetric and agrees with the sequence order within each thread,
-and that each bus carries at most one broadcast per cycle. ``gw_sched_wakeup``
-asserts that no source ends a cycle ready with a cancelled bit or holding a
-cleared bit, or is written not ready with poison, ``gw_sched_delay`` that a
-stage is written only when free with a delay within the port's depth, and
-``gw_sched_release`` that load release and retry name a valid, issued load.
-``gw_sched`` asserts that the releases and kills counted for a thread are
-exactly the entries that left the valid set, none counted twice.
-``a_poison_live`` in ``gw_sched_ready`` and ``gw_sched_delay`` checks that every
-poison bit of a valid entry or stage names a slot held by a live load.
+The parts assert the rules above: dispatch only into free entries, one legal
+port per entry, at most one grant per port and exactly one when a port has a
+request, an age order that is antisymmetric and agrees with the sequence order
+within each thread, one broadcast per bus and cycle, no source left ready with a
+cancelled bit or holding a cleared bit, the operand rules of each class, and
+release and kill counts that match the entries that left. ``a_poison_live`` in
+``gw_sched_ready`` and ``gw_sched_delay`` checks that each poison bit of a valid
+entry or stage names a slot held by a live load.

@@ -1,7 +1,7 @@
 gw_tsel
 =======
 
-``gw_tsel`` holds the rename queue of every thread, presents the first four
+``gw_tsel`` holds the rename queue of each thread, presents the first four
 entries of each queue to R1, orders the threads for ``gw_acct`` and drives the
 fetch-gating hints. Share sizing is done in ``gw_acct``, which returns the
 entries it took from each thread on ``i_take`` in the same cycle.
@@ -37,17 +37,17 @@ that cycle.
 The register is set when more than s entries will be free after this cycle's
 enqueue and dequeue and ``i_park[t]`` is low, so the path from ``i_dec_valid``
 ends at the register. In reset it takes ``~i_park[t]``, and the first cycle
-after reset accepts four slots on every thread whose park input was low.
+after reset accepts four slots on each thread whose park input was low.
 
 The head entries are reset, although the count is zero after reset, because R1
-reads them in every cycle. In a netlist started from X their data would
-otherwise pass through the R1 grant of ``gw_acct_share`` into the pool counts of
+reads them in each cycle. In a netlist started from X their data would otherwise
+pass through the R1 grant of ``gw_acct_share`` into the pool counts of
 ``gw_acct``. The other entries are not reset.
 
 Thread order
 ------------
 
-Every thread appears once in ``o_prio_order``, eligible or not, in this order:
+Each thread appears once in ``o_prio_order``, eligible or not, in this order:
 
 1. threads whose starvation age has reached ``starve_limit``, in round-robin
    order,
@@ -82,5 +82,4 @@ Assertions
 The unit asserts that decode valid and ready slots form prefixes, that the queue
 never overflows, that ``i_take`` stays within the count of an eligible thread,
 that ready and the fetch gate are low in reset and ready low after ``i_park``,
-that a flush empties the queue and that every thread appears in
-``o_prio_order``.
+that a flush empties the queue and that each thread appears in ``o_prio_order``.
