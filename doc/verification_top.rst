@@ -17,7 +17,7 @@ Wrapper output                       Signal                                  Use
                                      and ``STALL_*``
 ===================================  ======================================  ==========================================
 
-A test is a random or program-driven run with a fixed seed. It passes once every
+A test is a random or program-driven run with a fixed seed. It passes once each
 thread has committed its whole program, all stores are released and the final
 register reads agree with the reference, and fails on a failed check, an RTL
 assertion, a hang or the cycle limit. Each cycle the outputs are read first,
@@ -39,10 +39,10 @@ from a base learned at the first sequence number after reset.
 A random program is a list of micro-ops whose values the reference computes in
 program order. Results are a 64-bit hash of the thread, the index, the class and
 the source values. A load reads 1 to 8 bytes at ``(src0 + imm) mod 256`` of the
-thread's own memory, and a store writes the low bytes of ``src1``. Every
-register starts at a value of its own and every free register at a marker, so a
-read of a wrong or unwritten register is seen. A branch requests a checkpoint
-with probability 0.9, and a test can turn aligned quads into groups of four (or
+thread's own memory, and a store writes the low bytes of ``src1``. Each register
+starts at a value of its own and every free register at a marker, so a read of a
+wrong or unwritten register is seen. A branch requests a checkpoint with
+probability 0.9, and a test can turn aligned quads into groups of four (or
 three) checkpointed branches. A few micro-ops carry a decode or execution
 exception, which traps without writing the destination, the next index being the
 handler. In ISS mode each thread runs the commit log of one test program
@@ -96,40 +96,63 @@ Checks
 The reference keeps per thread the live micro-ops in program order, the
 speculative and committed maps from architectural register to producing micro-op
 and the store queue, and the owner of every physical register and reorder buffer
-entry. At the ports it checks every rule of :doc:`interface` that shows there:
-the issue rules and result-bus spacing, the slot announcement, the load order,
-commit order and content, the flush, trap and park ports, decode ready, parked,
-reset and the register block. It also checks the following.
+entry. These checks run at the ports.
 
-==============  ================================================================================================
-Check           Rule
-==============  ================================================================================================
-Issue identity  the payload names a live instance, and thread, class, port, ``seq``, bank and row agree with it,
-                never after the instance's flush cycle or while it is in a unit
-Source tags     each valid source carries the destination tag of the youngest older producer of its thread or
-                the reset mapping
-Source values   for a correct-path micro-op not cancelled in its issue cycle, the value read through the tag
-                equals the reference, and so does the committed value of ``dst_preg``
-Poison          every bit names a slot whose load issued one to four cycles earlier, and a load never carries
-                its own bit
-Hang            a commit, trap or park flush at least every ``watchdog`` cycles while any thread holds work
-Counters        every 97 cycles the ``OCC_*`` and ``COMMITTED`` of one thread lie between the issued and the
-                transferred live micro-ops of the last five cycles, and at the end of a drained test ``OCC_*``
-                read zero and ``COMMITTED`` and ``STALL_*`` equal the testbench's counts
-==============  ================================================================================================
+==================  ================================================================================================
+Check               Rule
+==================  ================================================================================================
+Issue identity      the payload names a live instance, and thread, class, port, ``seq``, bank ``seq mod 4`` and row
+                    agree with it
+Killed micro-op     never issued after its flush cycle, never committed
+Double issue        none while the micro-op is in a unit or after completion
+Source tags         each valid source carries the destination tag of the youngest older producer of its thread or
+                    the reset mapping
+Source values       for a correct-path micro-op not cancelled in its issue cycle, the value read through the tag
+                    equals the reference
+Register ownership  a destination is neither mapped nor the destination of another live micro-op when first seen
+Reorder buffer      an entry is held by one live micro-op at a time
+Poison              each bit names a slot whose load issued one to four cycles earlier, and a load never carries its
+                    own bit
+Load ordering       a load issues only after every older store of its thread issued in an earlier cycle and lost its
+                    poison
+DIV and FDIV        no issue two cycles after busy was high, none within two cycles of the unit's previous issue
+Result bus          no two issues on one port with the same I+L, at most one completion per port per cycle
+Slot announcement   in I+4 the slot bit is set in ``o_spec_clear`` for a hit, in ``o_spec_cancel`` for a miss or
+                    conflict, in neither for a cancelled or killed load
+Commit              correct path, program order, at most two threads per cycle, no exception, fields and
+                    ``dst_preg`` as issued, and the value in ``dst_preg`` equal to the reference
+MISPREDICT flush    in the cycle after the resolution, for the oldest mispredict of that cycle, with the resolved
+                    target
+TRAP flush          the oldest uncommitted micro-op, with an exception and its cause, and ``o_trap`` in the same
+                    cycle
+PARK flush          in the cycle after ``i_park`` is first seen high (one later after a trap), naming the oldest
+                    uncommitted micro-op, or with ``redirect`` clear when the thread holds nothing
+Decode ready        a prefix, low in the cycle after ``i_park`` was high, all high in the first cycle after reset
+Parked              rises only after the park flush with the thread empty, falls in the cycle after ``i_park``
+                    falls, and has the fetch gate high
+Reset               every valid and ready output low in each reset cycle, ``o_parked``, ``o_fetch_gate``,
+                    ``o_spec_cancel`` and ``o_spec_clear`` zero, with traffic presented
+Register block      reset values of ID, CTRL, RATIO0 and LEVEL, PSLVERR and zero data on an unmapped address, PREADY
+                    in every access
+Hang                a commit, trap or park flush at least every ``watchdog`` cycles while any thread holds work
+Counters            every 97 cycles the ``OCC_*`` and ``COMMITTED`` of one thread lie between the issued and the
+                    transferred live micro-ops of the last five cycles (for the scheduler, zero and the live
+                    micro-ops not completed), and at the end of a drained test ``OCC_*`` read zero and ``COMMITTED``
+                    and ``STALL_*`` equal the testbench's counts
+==================  ================================================================================================
 
-The reference also follows every micro-op from its R1 cycle on ``o_r1_slot``
+The reference also follows each micro-op from its R1 cycle on ``o_r1_slot``
 until it commits or is killed. A resource counts as allocated at the end of its
 R1 cycle and as returned at the end of the cycle in which its commit, flush or
-store release is seen. These checks run in every cycle.
+store release is seen. These checks run in each cycle.
 
 ==================  ================================================================================================
 Check               Rule
 ==================  ================================================================================================
 R1 group            every valid slot holds the next queued micro-op of its thread with the expected ``seq`` and
                     resources, an entry in bank ``seq mod 4`` that no tracked micro-op holds, and a free destination
-Register ownership  every register is exactly one of free, committed-mapped or the destination of a live micro-op,
-                    as both stood at the end of the previous cycle
+Register ownership  each register is exactly one of free, committed-mapped or the destination of a live micro-op, as
+                    both stood at the end of the previous cycle
 Occupancy           ``OCC_INT``, ``OCC_FP``, ``OCC_ROB``, ``OCC_LQ`` and ``OCC_SQ`` equal the reference,
                     ``OCC_CKPT`` lies within the checkpoints taken and freed in the previous cycle, and
                     ``OCC_SCHED`` is at least the renamed micro-ops not yet issued
@@ -160,14 +183,14 @@ less one.
 Tests
 -----
 
-The random tests are ``idle`` (reset and register block checks, no traffic),
+The test kinds are ``idle`` (reset and register block checks, no traffic),
 ``smoke`` (four threads of 1,500 micro-ops, 10% mispredicts, 5% misses and
 conflicts), ``single`` (thread 0 alone with 15% mispredicts, traps, park and
 unpark), ``stress`` (four threads, 15% mispredicts, 10% misses and conflicts,
 pair conflicts, parks, 12 architectural registers), ``reset`` (reset in
-mid-traffic for three cycles, every lane presenting in the first cycle after
-it), ``caps`` (four threads with 100 to 300 cycle misses), ``parks`` (each
-thread parked every 300 cycles on average) and ``iss`` (four log programs with
+mid-traffic for three cycles, each lane presenting in the first cycle after it),
+``caps`` (four threads with 100 to 300 cycle misses), ``parks`` (each thread
+parked every 300 cycles on average) and ``iss`` (four log programs with
 mispredicts, misses and conflicts). The ``caps-*`` and ``isolation-*`` runs are
 described in :doc:`verification_caps`.
 
@@ -204,7 +227,7 @@ Make target                 Runs
 ==========================  =====================================================================================
 
 The small build has every size of its ``gw_cfg.svh`` and random programs on
-architectural registers 0 to 7, and runs every check. ``iss`` and the
+architectural registers 0 to 7, and runs each check. ``iss`` and the
 measurements need 32 registers and four threads. ``build/top/soak/summary.txt``
 gives the commit (with ``-dirty`` when tracked files differed, which does not
 count), the runs, cycles, failures and any shortfall. The soak is run once on
@@ -214,13 +237,13 @@ Directed tests
 --------------
 
 A directed test writes its own program per thread and steers the neighbor models
-through hooks. The reference and every check run unchanged, and each test adds
+through hooks. The reference and each check run unchanged, and each test adds
 the checks of its own rule and fails if its case was never reached. Where a case
 needs events of several threads in one cycle, the test repeats it in rounds and
 sweeps the release times of held results, so it does not depend on the pipeline
-depth. Every directed test clears ``MISS_HOLD_EN`` and checks in every cycle
-that a micro-op is in R1 at most once and never in its transfer cycle, that no
-two unresolved branches carry the same ``ckpt``, and that a waiting checkpoint
+depth. Every directed test clears ``MISS_HOLD_EN`` and checks in each cycle that
+a micro-op is in R1 at most once and never in its transfer cycle, that no two
+unresolved branches carry the same ``ckpt``, and that a waiting checkpoint
 request renames in the cycle after a checkpoint is freed while all 16 were held.
 
 =======================  ==============================================================================================
@@ -277,7 +300,7 @@ Name                          Setting                                           
                               branch quads, failing without a group of three or four
                               checkpoints
 ``rename_1t_lost_with_room``  the same run, slots lost in window cycles in which a full       0
-                              group waited and every structure had room for it in the
+                              group waited and each structure had room for it in the
                               reference
 ``rename_1t_free``            48% ALU, 10% branch, 2% MUL, 24% loads, 1% stores, 12% FPU,     at least 4.0
                               failing in any cycle in which a structure of the reference has
@@ -364,7 +387,7 @@ Soak on the present  seeds 1001 to 1008 pass (8,002,419 cycles), the     ``soak`
 RTL                  others not run
 ===================  ==================================================  =====================  ================
 
-The soak of commits 8a5dd54 and 665b9e4 ran without the cap model in every run,
+The soak of commits 8a5dd54 and 665b9e4 ran without the cap model in each run,
 the isolation check and the bound assertions of ``dv/sva``. On seed 1
 ``corner-meet`` met the three events in 3 cycles over 40 rounds,
 ``corner-ckpt-full`` resumed after 4 resolutions, 1 restore and 1 full flush,
@@ -372,7 +395,7 @@ the isolation check and the bound assertions of ``dv/sva``. On seed 1
 below the holdings and 6 (7) both (commit 9ed91b0), ``corner-replay-flush``
 killed 15 waiting dependents in 6 flushes with 19 replays in flight,
 ``dr05-trap-park-t1`` to ``-t3`` met 3 trap and park pairs and 3 idle parks
-each, and ``caps-thread-bounds`` put every thread on each bound twice in 4,227
+each, and ``caps-thread-bounds`` put each thread on each bound twice in 4,227
 cycles.
 
 Each check below was also shown to fail on a copy of the harness, outside the
