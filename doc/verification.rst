@@ -12,39 +12,21 @@ bookkeeping invariants are proved with SymbiYosys (:doc:`verification_formal`).
 Every testbench is written without reading the RTL of the units it tests, and
 its expected values come from its own model.
 
-===========================================  ========================================================  ===
-Make target                                  Content                                                   CI
-===========================================  ========================================================  ===
-``lint``                                     Verilator ``-Wall``, slang and the Verible format check   yes
-                                             on both builds
-``elab``                                     Yosys reads both builds and fails on a latch, a loop, or  yes
-                                             an undriven or multiply driven net
-``iss-check``                                FP results of the ISS against an independent model,       yes
-                                             decoder table
-``test-rename``, ``test-sched``,             unit testbenches on both builds, fixed seeds, random      yes
-``test-capctl``, ``test-csr``                initial state
-``test-top-*`` (``smoke``, ``random``,       top-level tests on fixed seeds, random initial state,     yes
-``iss``, ``small``, ``directed``, ``caps``)  reset under traffic
-``test-top-measure-known``                   the measured targets, a listed miss reported as a known   yes
-                                             issue
-``formal``                                   SymbiYosys proofs on the small build with their cover     yes
-                                             points
-``mutants-ci``                               the mutant table, four rows at a time                     yes
-``coverage``                                 lines, branches and cover points over every run of        yes
-                                             ``make test``
-``measure-caps``, ``measure-isolation``,     long runs                                                 no
-``measure-rate-saturated``, ``soak``
-``model``                                    Murphi models of the replay protocol                      no
-``mutant-eqy``, ``sched-eqy``                equivalence checks                                        no
-``synth``, ``pnr``                           the targets of :doc:`implementation`                      no
-===========================================  ========================================================  ===
-
-``make ci`` runs every CI part, four at a time (``CI_JOBS``), and ends with the
-line ``N passed, M failed``. In CI the models and unit testbenches are the
-coverage builds, and the ``coverage`` part reads the files that the test parts
-leave, so no test runs twice. Every assumption of a formal harness and every
-proved property is also a concurrent assertion in ``dv/sva``, bound into both
-top-level builds.
+``make ci`` runs the CI parts four at a time (``CI_JOBS``) and ends with the
+line ``N passed, M failed``. They are ``lint`` (Verilator ``-Wall``, slang and
+the Verible format check on both builds), ``elab`` (Yosys reads both builds and
+fails on a latch, a loop, or an undriven or multiply driven net), ``iss-check``
+(FP results of the ISS against an independent model), the unit testbenches
+(``test-rename``, ``test-sched``, ``test-capctl``, ``test-csr``), the top-level
+tests (``test-top-*``), ``test-top-measure-known``, ``formal``, ``mutants-ci``
+and ``coverage``. The tests run on fixed seeds, with random initial state and
+reset under traffic. The long measurements (``measure-caps``,
+``measure-isolation``, ``measure-rate-saturated``), ``soak``, ``model``,
+``mutant-eqy``, ``sched-eqy`` and the targets of :doc:`implementation` run
+outside CI. In CI the models and unit testbenches are the coverage builds, and
+the ``coverage`` part reads the files that the test parts leave, so no test runs
+twice. Every assumption of a formal harness and every proved property is also a
+concurrent assertion in ``dv/sva``, bound into both top-level builds.
 
 Mutants
 -------
@@ -168,7 +150,7 @@ Coverage
 --------
 
 ``make coverage`` builds the top-level models and unit testbenches with
-``--coverage-line`` and ``--coverage-user`` (``COVERAGE=1``), runs every run of
+``--coverage-line`` and ``--coverage-user`` (``COVERAGE=1``), runs each run of
 ``make test`` with assertions and the every-cycle checks on, merges the files
 with ``verilator_coverage`` and checks the result with
 ``dv/coverage/report.py``. The cover points of the test plan are cover
