@@ -15,9 +15,10 @@ The model renames every valid R1 slot in program order when the group is
 accepted, which gives the intra-group and R2 bypasses without modelling them. It
 keeps per thread a speculative and a committed map of both files and an
 in-flight set per file, and per checkpoint its owner, age, map snapshot and
-allocation masks, with the free sets completing the partition. The end of a
-cycle applies commits, then full flushes and restores, then correct resolutions.
-Fields without meaning in a cycle are driven with random values.
+allocation masks, with the free sets completing the partition, which it checks
+in each cycle. The end of a cycle applies commits, then full flushes and
+restores, then correct resolutions. Fields without meaning in a cycle are driven
+with random values.
 
 ==================  ==========================================================================================
 Event               Rule of the testbench
@@ -33,7 +34,7 @@ Flushed thread      no R1 slot and no commit decided in the flush cycle, R1 allo
 Reset               one or two cycles, idle or random inputs, anywhere in the traffic
 ==================  ==========================================================================================
 
-In every cycle the testbench checks ``o_ds`` field by field against the model
+In each cycle the testbench checks ``o_ds`` field by field against the model
 (except DS slots of a thread flushed in that cycle, and source tags of a slot
 with a decode exception), ``o_ds_kill[t]`` against the ``needs_sched`` slots of
 t in R2 and DS in flush cycles and zero otherwise, the free vectors against the
@@ -48,12 +49,12 @@ Tests
 -----
 
 Each run starts with the directed tests, each from a reset, and continues with
-the random phases. Every test ends by committing or flushing all micro-ops.
+the random phases. Each test ends by committing or flushing all micro-ops.
 
-========================  =====================================================================================
+========================  ======================================================================================
 Test                      Case
-========================  =====================================================================================
-``reset_mapping``         probes of every thread right after reset
+========================  ======================================================================================
+``reset_mapping``         probes of each thread right after reset
 ``dr02_ckpt_order``       checkpoints k1 and k2, k1 restored after k2 resolved and with k2 live, the free count
                           equal in both orders
 ``dr03_ds_kill``          groups in R2 and DS killed by a mispredict and a full flush, with a full flush of
@@ -62,16 +63,15 @@ Test                      Case
                           others
 ``dr13_flush_commit``     four commits in the cycle of a full flush and of a mispredict of the same thread
 ``nested_restore``        three checkpoints per thread, two restores in one cycle, then an older restore
-``ckpt_exhaustion``       every checkpoint held, a branch refused, then restores
-``four_branch_groups``    groups of four dependent branches in back-to-back cycles until every checkpoint is
-                          held
+``ckpt_exhaustion``       each checkpoint held, a branch refused, then restores
+``four_branch_groups``    groups of four dependent branches in back-to-back cycles until each checkpoint is held
 ``four_branch_restores``  a restore of each slot of a group of four, and two such restores in one cycle
 ``acct_ckpt_exhaustion``  ``gw_acct`` taking four checkpoints a cycle until all are held, resuming one cycle
                           after frees, then 400 cycles of 60% branches
 ``acct_ckpt_cap``         the same with a checkpoint cap of three eighths, lowered below the holdings halfway
 ``reset_first_cycle``     reset in traffic, a two-thread group in the first cycle after reset
 ``reset_active_inputs``   the same with random valid inputs during reset
-========================  =====================================================================================
+========================  ======================================================================================
 
 The random phases at ``RENAME_SCALE`` 1 are ``random_mixed`` (6,000 cycles,
 two-thread groups and restores), ``random_ckpt_storm`` (3,000, checkpoints
@@ -87,16 +87,16 @@ free registers, a decode exception and a group in the first cycle after reset.
 ``gw_freelist_tb.sv`` drives ``gw_freelist`` alone to load the pre-selection
 harder. Its model keeps the free sets, per thread a window of micro-ops, the
 maps and the live checkpoints, and a group can take the offers in any order and
-up to four checkpoints. Every cycle it checks the free vectors, that the number
+up to four checkpoints. Each cycle it checks the free vectors, that the number
 of valid offers is the smaller of four and the free count, that the offers are a
-prefix, distinct and free, that every register taken is free (DR-12), the
-model's partition and the RTL assertions. ``commit_one_bank`` and
-``restore_one_bank`` put every free register or every release into one bank
-(register number modulo four), ``park_all`` flushes a thread holding the whole
-file, ``pool_race`` takes every offer while four commits release others, and
-``random`` runs three phases of 2,000 cycles times ``RENAME_SCALE``. The bank
-tests fail unless a cycle had four or more free registers in fewer than four
-banks, which the small build cannot reach.
+prefix, distinct and free, that each register taken is free (DR-12), the model's
+partition and the RTL assertions. ``commit_one_bank`` and ``restore_one_bank``
+put every free register or every release into one bank (register number modulo
+four), ``park_all`` flushes a thread holding the whole file, ``pool_race`` takes
+every offer while four commits release others, and ``random`` runs three phases
+of 2,000 cycles times ``RENAME_SCALE``. The bank tests fail unless a cycle had
+four or more free registers in fewer than four banks, which the small build
+cannot reach.
 
 The testbenches take these readings of the specification.
 
