@@ -65,7 +65,7 @@ Field                            Source
 ``int_dst``, ``fp_dst``          destination valid, no decode exception, and for integer not
                                  ``x0``
 ``is_load``, ``is_store``,       class and checkpoint request, all cleared by a decode exception
-``needs_sched``, ``takes_ckpt``  (``needs_sched`` is set for every micro-op without one)
+``needs_sched``, ``takes_ckpt``  (``needs_sched`` is set for each micro-op without one)
 ``preg``, ``offer``              the k-th integer (or FP) destination of the group takes
                                  pre-selected register k of ``gw_freelist``, and ``offer`` is k
 ``rob``                          bank ``seq mod 4``, row from ``gw_rob``'s offered row 0 of that
@@ -78,7 +78,7 @@ Field                            Source
 Every resource is allocated at the end of R1 by the unit that owns it. In R2
 ``gw_rat`` applies the intra-group bypass, writes the speculative maps and takes
 the snapshots. In DS ``gw_rob`` writes the old register, ``gw_busy`` looks up
-every source, and ``gw_sched`` writes every ``needs_sched`` slot into a free
+each source, and ``gw_sched`` writes every ``needs_sched`` slot into a free
 entry bound to one port.
 
 Commit and recovery
@@ -94,17 +94,17 @@ a trap request instead.
 
 ``gw_flush`` registers the branch resolutions, trap requests and park inputs,
 and in the next cycle, the flush cycle, applies at most one event per thread.
-Every unit then acts on ``flush[t]`` and the ``restore`` ports at the end of the
-flush cycle, as its own document gives. A full flush is computed from the state
-after that cycle's commits. Every micro-op of a thread in R2 and DS is younger
-than any branch of the thread that can resolve, so a mispredict kills them all.
+Each unit acts on ``flush[t]`` and the ``restore`` ports at the end of the flush
+cycle. A full flush is computed from the state after that cycle's commits, and a
+mispredict kills all micro-ops of its thread in R2 and DS, because they are
+younger than any branch that can resolve.
 
 The dependents of a load are woken at the hit latency with the bit of the load's
-shadow slot, as given in :doc:`replay_protocol`. ``gw_acct`` keeps every
-thread's occupancy of the seven capped structures and checks each share against
-its caps, and ``gw_capctl`` produces each thread's level and the registered caps
-in fixed, global or per-thread mode. The signals between units are the ports of
-the instances in ``gw_top``, with the types ``r1_slot_t``, ``ds_slot_t``,
+shadow slot, as given in :doc:`replay_protocol`. ``gw_acct`` keeps each thread's
+occupancy of the seven capped structures and checks each share against its caps,
+and ``gw_capctl`` produces each thread's level and the registered caps in fixed,
+global or per-thread mode. The signals between units are the ports of the
+instances in ``gw_top``, with the types ``r1_slot_t``, ``ds_slot_t``,
 ``commit_t``, ``flush_ctl_t``, ``restore_t``, ``trap_req_t``, ``miss_mark_t``
 and ``csr_cfg_t`` of ``gw_pkg``.
 
