@@ -5,7 +5,7 @@ The engine is implemented with the OpenROAD flow scripts on the ASAP7 PDK at one
 clock of 384 MHz (2604 ps). The full build is synthesized and timed at full
 size. The small build maps to about 130,000 cells, far more than routes in an
 hour on a 24 GB machine, so it is placed and timed as a whole and laid out to
-detailed route unit by unit. Every run reads the same ``syn/config.mk`` and
+detailed route unit by unit. Each run reads the same ``syn/config.mk`` and
 ``syn/constraint.sdc``.
 
 Flow
@@ -18,7 +18,7 @@ array needs more ports than a fakeram macro offers, so arrays stay in flops and
 the flow's memory size limit is lifted. The full build is synthesized unit by
 unit, because one flat run hands over a million gates to a single ABC process.
 Each of the eleven units is its own flat top with the ABC area script
-(``ABC_AREA = 1``), ``gw_top`` is synthesized with every unit as an empty box
+(``ABC_AREA = 1``), ``gw_top`` is synthesized with each unit as an empty box
 (``SYNTH_BLACKBOXES``), and the twelve netlists are read together and timed as
 one engine. The small build keeps its units as modules
 (``SYNTH_HIERARCHICAL = 1``), so it is reported per unit, and unit layout runs
@@ -35,9 +35,9 @@ Constraints
 -----------
 
 ``syn/constraint.sdc`` is used unchanged by synthesis, by the timing of the
-netlists and by every layout run, and gives every port other than the clock its
+netlists and by every layout run, and gives each port other than the clock its
 own minimum and maximum delay with its reason. Before placement the reset is a
-single unbuffered net that loads every flop, so ``syn/sta.tcl`` disables timing
+single unbuffered net that loads each flop, so ``syn/sta.tcl`` disables timing
 through ``i_rst_n`` and only data paths are timed. The layout flow buffers the
 reset during placement, and from then on it is timed like any other input.
 
@@ -46,19 +46,19 @@ A quarter cycle on each side is too little for a path that runs straight through
 a unit late in the cycle and too much for an input that a neighbor drives from a
 flop, so the maximum delays of unit ports are derived from the whole small
 engine. ``make port-budgets`` reads the synthesized small build with
-``syn/port_budgets.tcl`` and follows every port of every unit instance to the
+``syn/port_budgets.tcl`` and follows each port of each unit instance to the
 cells that drive and load it. The maximum input delay of a port is the latest
 arrival at its driver, and the maximum output delay is the cycle less the
-earliest required time at any receiver outside the unit, both at WC over every
+earliest required time at any receiver outside the unit, both at WC over each
 bit of the port and both with ``WIRE_PS`` (100 ps) added for the wire that the
 netlist does not have. A path from one unit into the next is therefore checked
 with 100 ps less slack than it has in the engine, and a path through a unit with
 200 ps less. Where synthesis dissolves ``gw_freelist`` or ``gw_sched``, the
-ports of its parts are followed instead. The script writes the SDC lines of
-every unit, selected by ``current_design``, so the engine and the full build
-keep the quarter-cycle defaults. Minimum delays are not derived, because the
-engine is timed with ideal clocks, and a port with no timed neighbor keeps the
-default. The present budgets are derived from the small build of commit c2c65c1.
+ports of its parts are followed instead. The script writes the SDC lines of each
+unit, selected by ``current_design``, so the engine and the full build keep the
+quarter-cycle defaults. Minimum delays are not derived, because the engine is
+timed with ideal clocks, and a port with no timed neighbor keeps the default.
+The present budgets are derived from the small build of commit c2c65c1.
 
 Make targets
 ------------
@@ -75,7 +75,7 @@ directory. Units are laid out in parallel, one serial flow call each.
 ================================  ======================================================================
 Target                            Work
 ================================  ======================================================================
-``synth``                         every unit of ``SYNTH_UNITS`` and ``gw_top`` (``synth-netlist``,
+``synth``                         each unit of ``SYNTH_UNITS`` and ``gw_top`` (``synth-netlist``,
                                   ``SYNTH_JOBS`` at a time), then OpenSTA on the assembled full build at
                                   WC and BC
 ``synth-unit-UNIT``,              one unit of the full build through synthesis, and timed as its own top
@@ -149,7 +149,7 @@ The rows of commit fd66d05 are timed inside the whole engine by ``make synth``.
 
 ``make small-place`` places and resizes the whole small engine and times it with
 placement parasitics. ``gw_flush`` drives its flush, flush-pending and restore
-commands and ``gw_rob`` its commit valids without a reset term, because every
+commands and ``gw_rob`` its commit valids without a reset term, because each
 unit that reads them is in reset in the same cycle. Only the engine's own ports
 (flush, trap, parked and commit valids) are gated with ``i_rst_n``, so the reset
 input, which arrives 651 ps into the cycle, does not run on through the head
@@ -174,22 +174,21 @@ Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC  RTL
 ``gw_csr``       4,214   569.2       293.0 / 725.1  110.2 / 54.2  86c31cd
 ===============  ======  ==========  =============  ============  =======
 
-Every unit of the table has every net routed, no router DRC violation and passes
+Each unit of the table has every net routed, no router DRC violation and passes
 ``make pnr-check``. The logic of ``gw_freelist``, ``gw_acct`` and ``gw_replay``
 is the same in the present RTL (``gw_pkg`` only gains configuration fields that
 they do not read). ``gw_csr`` is laid out without the SETTLE and GUARD
 registers. The layouts of ``gw_freelist`` and ``gw_acct`` used the budgets of an
 earlier SDC, tighter than the present lines by at most 31 ps and 116 ps, and
 those of ``gw_flush`` and ``gw_capctl`` the budgets of commit 6427690.
-``gw_tsel`` was stopped in detailed route (+419.5 ps at WC after global route),
-and ``gw_rat``, ``gw_rob``, ``gw_busy`` and ``gw_sched`` are not laid out on
-this RTL (see :doc:`known_issues`).
+``gw_tsel``, ``gw_rat``, ``gw_rob``, ``gw_busy`` and ``gw_sched`` are not laid
+out on this RTL (see :doc:`known_issues`).
 
 Gate-level checks
 -----------------
 
 ``make gate-reset`` drives the synthesized small build in Icarus with the
-platform's ``*RVT*.v`` and ``empty.v`` cell models. Every flop starts unknown,
+platform's ``*RVT*.v`` and ``empty.v`` cell models. Each flop starts unknown,
 and every input other than clock, reset, park and APB is held at zero. The
 expected values are those of :doc:`interface`.
 
@@ -199,7 +198,7 @@ Phase             Check
 Reset, 4 cycles   every control output (``o_dec_ready``, ``o_iss_valid``,
                   ``o_cmt_valid``, ``o_flush_valid``, ``o_trap_valid``, ``o_pready``,
                   ``o_parked``) is known and low
-Idle, 20 cycles   every control output is known, ``o_dec_ready`` is high on every slot,
+Idle, 20 cycles   every control output is known, ``o_dec_ready`` is high on each slot,
                   the valid outputs and ``o_parked`` are low
 APB reads         ``ID`` reads 0x47570100 and ``LEVEL_LOW`` 8 with ``o_pready`` high and
                   ``o_pslverr`` low, offset 0x080 completes with ``o_pslverr`` high and
