@@ -3,9 +3,9 @@ Load speculation and replay protocol
 
 A load's dependents are woken before its status is known, on the assumption that
 it hits. Every speculative wakeup carries the bit of the load's shadow slot, and
-every value woken from it inherits the bit. When the status arrives the bit is
-cleared everywhere (hit), or every micro-op holding it is cancelled and waits
-for a correct wakeup (miss or bank conflict). The engine and the execution units
+each value woken from it inherits the bit. When the status arrives the bit is
+cleared everywhere (hit), or each micro-op holding it is cancelled and waits for
+a correct wakeup (miss or bank conflict). The engine and the execution units
 agree on the outcome through ``o_spec_clear`` and ``o_spec_cancel``. The port
 view is specified in :doc:`interface` (Speculative issue and cancel), and each
 unit's part is in :doc:`units/gw_sched`, :doc:`units/gw_busy` and
@@ -61,11 +61,11 @@ nothing.
 ========  ==================================================================  ======================================
 Status    Engine in S+4                                                       Execution units in S+5
 ========  ==================================================================  ======================================
-hit       The slot bit is set in ``clear_mask`` and removed from every        ``o_spec_clear`` removes the bit from
-          source, busy-table register and delay-line stage. The load          every micro-op in flight, the bundle
-          completes and its entry is released.                                on the issue port and missed loads in
-                                                                              the LSU included.
-miss      The slot bit is set in ``cancel_mask``. Every source holding it     ``o_spec_cancel`` drops every micro-op
+hit       The slot bit is set in ``clear_mask`` and removed from each         ``o_spec_clear`` removes the bit from
+          source, busy-table register and delay-line stage. The load          each micro-op in flight, the bundle on
+          completes and its entry is released.                                the issue port and missed loads in the
+                                                                              LSU included.
+miss      The slot bit is set in ``cancel_mask``. Each source holding it      ``o_spec_cancel`` drops each micro-op
           returns to not ready, and every issued entry holding it returns to  in flight whose poison holds the bit,
           waiting, its destination not ready and, for a load, its slot dead.  the bundle on the issue port included.
           Every busy-table register holding the bit and the load's            The LSU keeps the missed load and
@@ -75,12 +75,12 @@ conflict  As for a miss, except that the load's entry returns to waiting      As
           with its sources still ready and can be selected again from S+5.    load.
 ========  ==================================================================  ======================================
 
-A load's sources carry no poison when its own status arrives, because every load
+A load's sources carry no poison when its own status arrives, because each load
 they depend on reported at least four cycles before it was selected. The load
 therefore leaves the scheduler on a hit or a miss without waiting for any other
 status.
 
-The ``clear_mask`` and ``cancel_mask`` of a cycle act on every value written at
+The ``clear_mask`` and ``cancel_mask`` of a cycle act on each value written at
 the end of that cycle, not only on the state at its start: on the dispatch
 lookup and its bypass (DR-04), on every tag broadcast of the cycle, so a
 broadcast holding a cancelled bit wakes nothing and cleared bits are not written
@@ -96,14 +96,13 @@ Release, slots and flush
 ------------------------
 
 An entry is released when its micro-op has issued and no source holds a poison
-bit, that is when every load it speculatively depended on has hit. A load's
-entry is held until its own status and released on a hit or a miss (DR-11). A
-released entry holds no poison, so no cancel can reach a micro-op whose entry is
-gone.
+bit, that is when each load it speculatively depended on has hit. A load's entry
+is held until its own status and released on a hit or a miss (DR-11). A released
+entry holds no poison, so no cancel can reach a micro-op whose entry is gone.
 
 A slot is held from S to S+4 and freed by the engine's delay line at the end of
 S+4, whatever the LSU reports and whether or not the issue was cancelled or
-killed (DR-09). The LSU reports a status for every load issue, and the engine
+killed (DR-09). The LSU reports a status for each load issue, and the engine
 ignores those of cancelled or killed issues. A bit that outlives the hit that
 retired it can be cancelled by the next load in the slot. Without
 ``o_spec_clear`` a DIV selected in S+4 on a hit, whose entry is then released,
@@ -112,12 +111,10 @@ same holds for a missed load in the LSU issued with the bit of a load that hit.
 
 A flush of thread t in cycle F kills t's waiting, issued and cancelled entries
 at the end of F, clears the live flag of the slot of every killed load and drops
-the delay-line stages of killed loads. A micro-op of t in DS in F is not
-written, and one selected in F and killed is not issued, so it takes no slot and
-owes no status. The models issue such a micro-op anyway, the more general case,
-since its status is then ignored like that of any killed load. From F+1 no
-completion, wakeup or fill is sent for a killed micro-op, and reports for killed
-micro-ops that arrive in F are dropped by the engine.
+the delay-line stages of killed loads. A micro-op of t selected in F and killed
+is not issued, so it takes no slot and owes no status. The models issue it
+anyway, the more general case, since its status is then ignored like that of any
+killed load.
 
 A load is selected only after every older store of its thread has left the
 scheduler, and the LSU forwards store data to it. Stores have no destination and
@@ -132,16 +129,16 @@ Two Murphi models are in ``dv/model``. ``make model`` generates each verifier
 with rumur, compiles it with ``-O2 -mcx16`` and runs it on two threads. Both
 check that:
 
-* every micro-op that completes does so exactly once and never before its
+* each micro-op that completes does so exactly once and never before its
   producer,
 * no micro-op reads a source before the producer's data is valid (a ghost flag
   per value, set by a hit, a fill or an execution),
 * the execution units never drop a micro-op whose entry has been released,
-* every poison bit in the engine names a held, live slot,
+* each poison bit in the engine names a held, live slot,
 * a slot is free when its cycle comes round (cycle model), and a status always
   finds its slot held by its load,
-* from every reachable state a state is reachable in which every micro-op has
-  completed or been flushed, every entry is released, every slot is free and
+* from every reachable state a state is reachable in which each micro-op has
+  completed or been flushed, each entry is released, each slot is free and
   nothing is in flight (rumur's liveness). A hang or a leaked slot is found
   without fairness assumptions, while an environment that conflicts forever is
   not reported.
