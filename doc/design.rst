@@ -30,19 +30,21 @@ list (``rtl/gw_full.f`` or ``rtl/gw_small.f``).
 Pipeline
 --------
 
-======  =========================  ================================================================
-Stage   Units                      Work
-======  =========================  ================================================================
-queue   ``gw_tsel``                Decode writes each thread's rename queue of 8 entries. Ready is
-                                   a register computed from the free count and the park input.
-R1      ``gw_tsel``, ``gw_acct``,  Thread order from flops, share sizing against caps and pools,
-        ``gw_freelist``,           group assembly, allocation of every resource at the end of the
-        ``gw_rob``                 cycle.
-R2      ``gw_rat``                 Map reads with bypass, map writes, checkpoint snapshots.
-DS      ``gw_rat``, ``gw_rob``,    Reorder buffer write of the old register, scheduler entry write,
-        ``gw_sched``, ``gw_busy``  ready lookup.
-select  ``gw_sched``               One picker per port, issue register, wakeup broadcast.
-======  =========================  ================================================================
+======  =====================================================  ======================================================
+Stage   Units                                                  Work
+======  =====================================================  ======================================================
+queue   ``gw_tsel``                                            Decode writes each thread's rename queue of 8 entries.
+                                                               Ready is a register computed from the free count and
+                                                               the park input.
+R1      ``gw_tsel``, ``gw_acct``, ``gw_freelist``, ``gw_rob``  Thread order from flops, share sizing against caps and
+                                                               pools, group assembly, allocation of every resource at
+                                                               the end of the cycle.
+R2      ``gw_rat``                                             Map reads with bypass, map writes, checkpoint
+                                                               snapshots.
+DS      ``gw_rat``, ``gw_rob``, ``gw_sched``, ``gw_busy``      Reorder buffer write of the old register, scheduler
+                                                               entry write, ready lookup.
+select  ``gw_sched``                                           One picker per port, issue register, wakeup broadcast.
+======  =====================================================  ======================================================
 
 A micro-op in R1 in cycle c is in R2 in c+1 and in DS in c+2, can be selected in
 c+3 and appears on its issue port in the cycle after it is selected.
@@ -58,22 +60,25 @@ the pools together. The group ``r1_slot[0..3]`` holds the first share in slots
 ``0..n1-1`` and the second in ``n1..n1+n2-1`` (``second`` set). Each valid slot
 carries the decoded fields and the resources allocated to it.
 
-===============================  ===============================================================
-Field                            Source
-===============================  ===============================================================
-``seq``                          ``seq_next`` of the thread plus the position within its share
-``int_dst``, ``fp_dst``          destination valid, no decode exception, and for integer not
-                                 ``x0``
-``is_load``, ``is_store``,       class and checkpoint request, all cleared by a decode exception
-``needs_sched``, ``takes_ckpt``  (``needs_sched`` is set for each micro-op without one)
-``preg``, ``offer``              the k-th integer (or FP) destination of the group takes
-                                 pre-selected register k of ``gw_freelist``, and ``offer`` is k
-``rob``                          bank ``seq mod 4``, row from ``gw_rob``'s offered row 0 of that
-                                 bank, or row 1 when the first thread of the group already uses
-                                 the bank
-``ckpt``                         the k-th checkpoint request of the group takes pre-selected
-                                 checkpoint k of ``gw_acct``
-===============================  ===============================================================
+==========================================================  ==========================================================
+Field                                                       Source
+==========================================================  ==========================================================
+``seq``                                                     ``seq_next`` of the thread plus the position within its
+                                                            share
+``int_dst``, ``fp_dst``                                     destination valid, no decode exception, and for integer
+                                                            not ``x0``
+``is_load``, ``is_store``, ``needs_sched``, ``takes_ckpt``  class and checkpoint request, all cleared by a decode
+                                                            exception (``needs_sched`` is set for each micro-op
+                                                            without one)
+``preg``, ``offer``                                         the k-th integer (or FP) destination of the group takes
+                                                            pre-selected register k of ``gw_freelist``, and ``offer``
+                                                            is k
+``rob``                                                     bank ``seq mod 4``, row from ``gw_rob``'s offered row 0 of
+                                                            that bank, or row 1 when the first thread of the group
+                                                            already uses the bank
+``ckpt``                                                    the k-th checkpoint request of the group takes
+                                                            pre-selected checkpoint k of ``gw_acct``
+==========================================================  ==========================================================
 
 Every resource is allocated at the end of R1 by the unit that owns it. In R2
 ``gw_rat`` applies the intra-group bypass, writes the speculative maps and takes
