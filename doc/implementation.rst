@@ -72,25 +72,24 @@ or cannot be read, or when a checked slack is negative. The flow is called with
 files that have no rule of their own and stop a parallel make in a fresh run
 directory. Units are laid out in parallel, one serial flow call each.
 
-================================  ======================================================================
-Target                            Work
-================================  ======================================================================
-``synth``                         each unit of ``SYNTH_UNITS`` and ``gw_top`` (``synth-netlist``,
-                                  ``SYNTH_JOBS`` at a time), then OpenSTA on the assembled full build at
-                                  WC and BC
-``synth-unit-UNIT``,              one unit of the full build through synthesis, and timed as its own top
-``synth-unit-sta-UNIT``
-``port-budgets``                  unit port budgets from the small netlist (``budgets.txt``,
-                                  ``budgets.sdc``)
-``small-place``                   the small build through global placement, resizing and detailed
-                                  placement, then OpenROAD timing with placement parasitics and ideal
-                                  clocks (``small-place-sta``)
-``pnr``                           ``pnr-units``, ``pnr-check``, ``gate-reset`` and ``gate-top``
-``pnr-units``, ``pnr-unit-UNIT``  units of ``PNR_UNITS`` of the small build through detailed route
-``pnr-check``                     extraction and timing of every routed unit, failing on an unrouted
-                                  net, a router DRC violation or a negative setup or hold slack
-``gate-reset``, ``gate-top``      gate-level checks below
-================================  ======================================================================
+============================================  =======================================================================
+Target                                        Work
+============================================  =======================================================================
+``synth``                                     each unit of ``SYNTH_UNITS`` and ``gw_top`` (``synth-netlist``,
+                                              ``SYNTH_JOBS`` at a time), then OpenSTA on the assembled full build at
+                                              WC and BC
+``synth-unit-UNIT``, ``synth-unit-sta-UNIT``  one unit of the full build through synthesis, and timed as its own top
+``port-budgets``                              unit port budgets from the small netlist (``budgets.txt``,
+                                              ``budgets.sdc``)
+``small-place``                               the small build through global placement, resizing and detailed
+                                              placement, then OpenROAD timing with placement parasitics and ideal
+                                              clocks (``small-place-sta``)
+``pnr``                                       ``pnr-units``, ``pnr-check``, ``gate-reset`` and ``gate-top``
+``pnr-units``, ``pnr-unit-UNIT``              units of ``PNR_UNITS`` of the small build through detailed route
+``pnr-check``                                 extraction and timing of every routed unit, failing on an unrouted net,
+                                              a router DRC violation or a negative setup or hold slack
+``gate-reset``, ``gate-top``                  gate-level checks below
+============================================  =======================================================================
 
 Each timing run writes ``summary.txt`` (cells, flops, area, worst slack and
 failing endpoints per check and corner), ``units.txt`` (the same per unit, a
@@ -100,22 +99,25 @@ by start and end register, and the worst full paths.
 Results
 -------
 
-======================================  ========================================  ====================  =======
-Item                                    Result                                    Make target           Commit
-======================================  ========================================  ====================  =======
-Full build, cells, flops, area          1,073,917, 60,674, 122,708 um2            ``make synth``        fd66d05
-Full build, worst setup, WC / BC        +110.5 / +1061.8 ps, no failing endpoint  ``make synth``        fd66d05
-Full build, worst hold, WC / BC         +73.8 / +36.7 ps                          ``make synth``        fd66d05
-Small build placed, cells, flops, area  120,120, 8,497, 14,630.7 um2              ``make small-place``  df9fdb6
-Small build placed, worst setup, WC /   +123.1 / +937.5 ps, 0 failing endpoints   ``make small-place``  df9fdb6
-BC
-Small build placed, worst hold, WC /    +73.9 / +36.7 ps                          ``make small-place``  df9fdb6
-BC
-Unit layouts passing every check        5 of 11 with the logic of the present     ``make pnr-units``,   see
-                                        RTL, ``gw_csr`` on an earlier RTL         ``make pnr-check``    below
-Reset from X on the small netlist       pass, 195 checks, 0 errors                ``make gate-reset``   c2c65c1
-Top-level runs on the small netlist     12 of 12 pass, 93,779 cycles              ``make gate-top``     df9fdb6
-======================================  ========================================  ====================  =======
+===================================  ==============================  ======================================  =========
+Item                                 Result                          Make target                             Commit
+===================================  ==============================  ======================================  =========
+Full build, cells, flops, area       1,073,917, 60,674, 122,708 um2  ``make synth``                          fd66d05
+Full build, worst setup, WC / BC     +110.5 / +1061.8 ps, no         ``make synth``                          fd66d05
+                                     failing endpoint
+Full build, worst hold, WC / BC      +73.8 / +36.7 ps                ``make synth``                          fd66d05
+Small build placed, cells, flops,    120,120, 8,497, 14,630.7 um2    ``make small-place``                    df9fdb6
+area
+Small build placed, worst setup, WC  +123.1 / +937.5 ps, 0 failing   ``make small-place``                    df9fdb6
+/ BC                                 endpoints
+Small build placed, worst hold, WC   +73.9 / +36.7 ps                ``make small-place``                    df9fdb6
+/ BC
+Unit layouts passing every check     5 of 11 with the logic of the   ``make pnr-units``, ``make pnr-check``  see below
+                                     present RTL, ``gw_csr`` on an
+                                     earlier RTL
+Reset from X on the small netlist    pass, 195 checks, 0 errors      ``make gate-reset``                     c2c65c1
+Top-level runs on the small netlist  12 of 12 pass, 93,779 cycles    ``make gate-top``                       df9fdb6
+===================================  ==============================  ======================================  =========
 
 ``make synth`` is not completed on the present RTL (see :doc:`known_issues`), so
 the full-build figures are of the RTL of commit fd66d05. In that engine the
@@ -192,20 +194,18 @@ platform's ``*RVT*.v`` and ``empty.v`` cell models. Each flop starts unknown,
 and every input other than clock, reset, park and APB is held at zero. The
 expected values are those of :doc:`interface`.
 
-================  ======================================================================
+================  ==================================================================================================
 Phase             Check
-================  ======================================================================
-Reset, 4 cycles   every control output (``o_dec_ready``, ``o_iss_valid``,
-                  ``o_cmt_valid``, ``o_flush_valid``, ``o_trap_valid``, ``o_pready``,
-                  ``o_parked``) is known and low
-Idle, 20 cycles   every control output is known, ``o_dec_ready`` is high on each slot,
-                  the valid outputs and ``o_parked`` are low
-APB reads         ``ID`` reads 0x47570100 and ``LEVEL_LOW`` 8 with ``o_pready`` high and
-                  ``o_pslverr`` low, offset 0x080 completes with ``o_pslverr`` high and
-                  reads zero
-Park of thread 0  a flush on thread 0 only, ``o_parked[0]`` high within 16 cycles with
-                  its decode ready low, and low within two cycles of the release
-================  ======================================================================
+================  ==================================================================================================
+Reset, 4 cycles   every control output (``o_dec_ready``, ``o_iss_valid``, ``o_cmt_valid``, ``o_flush_valid``,
+                  ``o_trap_valid``, ``o_pready``, ``o_parked``) is known and low
+Idle, 20 cycles   every control output is known, ``o_dec_ready`` is high on each slot, the valid outputs and
+                  ``o_parked`` are low
+APB reads         ``ID`` reads 0x47570100 and ``LEVEL_LOW`` 8 with ``o_pready`` high and ``o_pslverr`` low, offset
+                  0x080 completes with ``o_pslverr`` high and reads zero
+Park of thread 0  a flush on thread 0 only, ``o_parked[0]`` high within 16 cycles with its decode ready low, and low
+                  within two cycles of the release
+================  ==================================================================================================
 
 ``make gate-top`` runs the top-level harness of :doc:`verification_top` on the
 same netlist. The platform models are built from UDPs and specify blocks, which
