@@ -15,18 +15,18 @@ was written, and the rules below include what the models showed to be necessary.
 Cycles are counted from S, the cycle in which the picker selects the load. The
 load appears on its issue port in S+1, the cycle I of :doc:`interface`.
 
-=====  ===================================================================================================
+=====  ===============================================================================================================
 Cycle  Event
-=====  ===================================================================================================
-S      The load is selected on P3 (l = 0) or P4 (l = 1), takes shadow slot ``5 l + (S mod 5)`` and is
-       written into the load delay line.
+=====  ===============================================================================================================
+S      The load is selected on P3 (l = 0) or P4 (l = 1), takes shadow slot ``5 l + (S mod 5)`` and is written into the
+       load delay line.
 S+1    The load is on the issue port with the poison of its sources.
 S+3    The delay line broadcasts the load's destination tag.
-S+4    Dependents can be selected. The LSU reports the status, the engine applies the clear or the cancel,
-       and the delay line frees the slot at the end of the cycle whatever the status.
-S+5    ``o_spec_clear`` or ``o_spec_cancel`` carries the slot bit to the execution units. A load selected
-       on the same port takes the slot again.
-=====  ===================================================================================================
+S+4    Dependents can be selected. The LSU reports the status, the engine applies the clear or the cancel, and the
+       delay line frees the slot at the end of the cycle whatever the status.
+S+5    ``o_spec_clear`` or ``o_spec_cancel`` carries the slot bit to the execution units. A load selected on the same
+       port takes the slot again.
+=====  ===============================================================================================================
 
 Only the dependents selected in S+4 can be in flight with the bit, so exactly
 one cycle of dependents is cancelled by a miss or a conflict.
@@ -58,22 +58,23 @@ reissue). Each slot holds the load's entry and a live flag, cleared when the
 issue is cancelled or killed. A status for a slot that is not live drives
 nothing.
 
-========  ==================================================================  ======================================
-Status    Engine in S+4                                                       Execution units in S+5
-========  ==================================================================  ======================================
-hit       The slot bit is set in ``clear_mask`` and removed from each         ``o_spec_clear`` removes the bit from
-          source, busy-table register and delay-line stage. The load          each micro-op in flight, the bundle on
-          completes and its entry is released.                                the issue port and missed loads in the
-                                                                              LSU included.
-miss      The slot bit is set in ``cancel_mask``. Each source holding it      ``o_spec_cancel`` drops each micro-op
-          returns to not ready, and every issued entry holding it returns to  in flight whose poison holds the bit,
-          waiting, its destination not ready and, for a load, its slot dead.  the bundle on the issue port included.
-          Every busy-table register holding the bit and the load's            The LSU keeps the missed load and
-          destination return to not ready. The load's entry is released and   later fills it on late bus 0.
-          its reorder buffer entry marked missed.
-conflict  As for a miss, except that the load's entry returns to waiting      As for a miss. The LSU forgets the
-          with its sources still ready and can be selected again from S+5.    load.
-========  ==================================================================  ======================================
+========  ====================================================  =====================================================
+Status    Engine in S+4                                         Execution units in S+5
+========  ====================================================  =====================================================
+hit       The slot bit is set in ``clear_mask`` and removed     ``o_spec_clear`` removes the bit from each micro-op
+          from each source, busy-table register and delay-line  in flight, the bundle on the issue port and missed
+          stage. The load completes and its entry is released.  loads in the LSU included.
+miss      The slot bit is set in ``cancel_mask``. Each source   ``o_spec_cancel`` drops each micro-op in flight whose
+          holding it returns to not ready, and every issued     poison holds the bit, the bundle on the issue port
+          entry holding it returns to waiting, its destination  included. The LSU keeps the missed load and later
+          not ready and, for a load, its slot dead. Every       fills it on late bus 0.
+          busy-table register holding the bit and the load's
+          destination return to not ready. The load's entry is
+          released and its reorder buffer entry marked missed.
+conflict  As for a miss, except that the load's entry returns   As for a miss. The LSU forgets the load.
+          to waiting with its sources still ready and can be
+          selected again from S+5.
+========  ====================================================  =====================================================
 
 A load's sources carry no poison when its own status arrives, because each load
 they depend on reported at least four cycles before it was selected. The load
@@ -187,26 +188,27 @@ Each fault below was planted on a copy of a model outside the repository, and
 every one was found. Where two findings are given, the second is the data or
 progress failure found with the structural checks removed.
 
-===================  ============================================  ================================  =======================
-Fault                Change                                        Cycle model                       Message model
-===================  ============================================  ================================  =======================
-DR-04, lookup        The dispatch lookup ignores the cycle's       stale poison, then operand read   the same
-                     clears and cancels.                           before its data is valid
-DR-04, broadcast     An ALU broadcast in its select cycle is not   stale poison, then operand read   the same
-                     filtered.                                     before its data is valid
-DR-09                No status for a killed load, and the slot     slot still held when its cycle    liveness, the slot is
-                     freed only by a status.                       comes round                       never freed
-DR-11                A load's entry is released at issue.          liveness, the conflicting load    status for a load whose
-                                                                   never completes                   entry is released
-DR-14                The delay-line stage written in the status    stale poison, then operand read   stale poison, then
-                     cycle is not filtered (in the message model,  before its data is valid          liveness
-                     load wakeups in flight).
-no ``o_spec_clear``  The units keep cleared bits (in the message   released micro-op with poison in  cancel of a micro-op
-                     model a clear still ends the wait).           the units, then cancel of a       with no entry
-                                                                   micro-op with no entry
-own slot bit         A load's issue bundle carries its own slot    cancel of the missed load, which  the same
-                     bit.                                          has no entry
-===================  ============================================  ================================  =======================
+===================  ================================  ================================  =============================
+Fault                Change                            Cycle model                       Message model
+===================  ================================  ================================  =============================
+DR-04, lookup        The dispatch lookup ignores the   stale poison, then operand read   the same
+                     cycle's clears and cancels.       before its data is valid
+DR-04, broadcast     An ALU broadcast in its select    stale poison, then operand read   the same
+                     cycle is not filtered.            before its data is valid
+DR-09                No status for a killed load, and  slot still held when its cycle    liveness, the slot is never
+                     the slot freed only by a status.  comes round                       freed
+DR-11                A load's entry is released at     liveness, the conflicting load    status for a load whose entry
+                     issue.                            never completes                   is released
+DR-14                The delay-line stage written in   stale poison, then operand read   stale poison, then liveness
+                     the status cycle is not filtered  before its data is valid
+                     (in the message model, load
+                     wakeups in flight).
+no ``o_spec_clear``  The units keep cleared bits (in   released micro-op with poison in  cancel of a micro-op with no
+                     the message model a clear still   the units, then cancel of a       entry
+                     ends the wait).                   micro-op with no entry
+own slot bit         A load's issue bundle carries     cancel of the missed load, which  the same
+                     its own slot bit.                 has no entry
+===================  ================================  ================================  =============================
 
 Counterexamples as directed tests
 ---------------------------------
@@ -217,27 +219,29 @@ counterexamples reduce to the same cases. ``status_by_slot`` was found while the
 cycle model kept one LSU record per micro-op, as an RTL tracking loads by entry
 would.
 
-==================  ==============================================================  ====================================
-Case                Stimulus                                                        Expected
-==================  ==============================================================  ====================================
-``dr04_lookup``     L1 is selected on P3 in S. DV (DIV on L1) reaches DS in S+4,    DV is written not ready and selected
-                    when L1's status is a miss.                                     only after L1's fill.
-``dr04_broadcast``  L1 is selected on P3 in S and hits. L2 (load on L1) is          AL returns to waiting, its broadcast
-                    selected in S+4. AL (ALU on L2) is selected in S+8, when L2's   wakes nothing and A2 is written not
-                    status is a miss, and A2 (ALU on AL) reaches DS in S+8.         ready.
-``dr09``            Thread 1's load L3 is selected on P3 in cycle F, in which       L3's status is ignored, the slot is
-                    thread 1 is flushed. Thread 0's L1 is selected on P3 in F+5.    freed at the end of F+4 and L1 takes
-                                                                                    it.
-``dr11``            Thread 1's load L3 has no sources, is selected on P4 in S, and  L3 is selected again from S+5 and
-                    conflicts in S+4.                                               completes.
-``dr14``            L1 is selected on P3 in S. L2 (load on L1) is selected in S+4,  L2's stage is dropped in S+4, and AL
-                    when L1's status is a miss. AL (ALU on L2) is dispatched in     waits for L2's reissue after L1's
-                    S+7.                                                            fill.
-``spec_clear``      L1 hits. DV (DIV on L1) is selected in S+4 and released by the  DV completes.
-                    hit. L2 takes L1's slot in S+5 and misses in S+9 while DV
-                    executes.
-``own_bit``         L1 is selected in S and misses in S+4.                          The LSU keeps L1 and fills it.
-``status_by_slot``  L2 (load on L1) is selected in S+4, when L1 misses, so that     The status in S+8 drives nothing,
-                    issue is cancelled. L1 fills in S+5 and L2 is selected again    and the reissue is decided by its
-                    in S+6. The cancelled issue's status in S+8 is a miss.          own status in S+10.
-==================  ==============================================================  ====================================
+==================  ================================================  ================================================
+Case                Stimulus                                          Expected
+==================  ================================================  ================================================
+``dr04_lookup``     L1 is selected on P3 in S. DV (DIV on L1)         DV is written not ready and selected only after
+                    reaches DS in S+4, when L1's status is a miss.    L1's fill.
+``dr04_broadcast``  L1 is selected on P3 in S and hits. L2 (load on   AL returns to waiting, its broadcast wakes
+                    L1) is selected in S+4. AL (ALU on L2) is         nothing and A2 is written not ready.
+                    selected in S+8, when L2's status is a miss, and
+                    A2 (ALU on AL) reaches DS in S+8.
+``dr09``            Thread 1's load L3 is selected on P3 in cycle F,  L3's status is ignored, the slot is freed at the
+                    in which thread 1 is flushed. Thread 0's L1 is    end of F+4 and L1 takes it.
+                    selected on P3 in F+5.
+``dr11``            Thread 1's load L3 has no sources, is selected    L3 is selected again from S+5 and completes.
+                    on P4 in S, and conflicts in S+4.
+``dr14``            L1 is selected on P3 in S. L2 (load on L1) is     L2's stage is dropped in S+4, and AL waits for
+                    selected in S+4, when L1's status is a miss. AL   L2's reissue after L1's fill.
+                    (ALU on L2) is dispatched in S+7.
+``spec_clear``      L1 hits. DV (DIV on L1) is selected in S+4 and    DV completes.
+                    released by the hit. L2 takes L1's slot in S+5
+                    and misses in S+9 while DV executes.
+``own_bit``         L1 is selected in S and misses in S+4.            The LSU keeps L1 and fills it.
+``status_by_slot``  L2 (load on L1) is selected in S+4, when L1       The status in S+8 drives nothing, and the
+                    misses, so that issue is cancelled. L1 fills in   reissue is decided by its own status in S+10.
+                    S+5 and L2 is selected again in S+6. The
+                    cancelled issue's status in S+8 is a miss.
+==================  ================================================  ================================================
