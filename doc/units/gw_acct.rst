@@ -6,27 +6,25 @@ gw_acct
 checkpoint table. The share sizing is in ``gw_acct_share``, which has no state,
 and the checkpoint table in ``gw_acct_ckpt``.
 
-======================================  ==============================================================
-Port                                    Use
-======================================  ==============================================================
-``i_head_valid``, ``i_head_uop``,       queue heads and thread order of ``gw_tsel``
-``i_prio_order``, ``i_eligible``
-``o_take``, ``o_r1``                    entries taken per thread, and the group in R1
-``i_int_pre*``, ``i_fp_pre*``,          registers and rows on offer
-``i_rob_pre*``
-``i_cap``, ``i_miss_cap``, ``i_cfg``    caps of ``gw_capctl`` and the miss hold settings
-``i_head_missed``, ``i_park_active``    missed reorder buffer heads, parked threads
-``i_commit``, ``i_st_release*``         commit and store release
-``i_sched_release``, ``i_sched_kill``,  scheduler entries returned per thread
-``i_ds_kill``
-``i_resolve*``, ``i_flush``             correct resolutions and recovery
-``o_ckpt_valid``, ``o_ckpt_owner``,     checkpoint table
-``o_ckpt_seq``, ``o_ckpt_ftag``
-``o_seq_next``                          next sequence number of each thread
-``o_occ``, ``o_thread_empty``           registered occupancy in ``res_e`` order, and threads that hold
-                                        nothing, unreleased stores included
-``o_cap_fail``, ``o_stall``             cap check failure and stall cause of R1
-======================================  ==============================================================
+====================================================  ====================================================
+Port                                                  Use
+====================================================  ====================================================
+``i_head_valid``, ``i_head_uop``, ``i_prio_order``,   queue heads and thread order of ``gw_tsel``
+``i_eligible``
+``o_take``, ``o_r1``                                  entries taken per thread, and the group in R1
+``i_int_pre*``, ``i_fp_pre*``, ``i_rob_pre*``         registers and rows on offer
+``i_cap``, ``i_miss_cap``, ``i_cfg``                  caps of ``gw_capctl`` and the miss hold settings
+``i_head_missed``, ``i_park_active``                  missed reorder buffer heads, parked threads
+``i_commit``, ``i_st_release*``                       commit and store release
+``i_sched_release``, ``i_sched_kill``, ``i_ds_kill``  scheduler entries returned per thread
+``i_resolve*``, ``i_flush``                           correct resolutions and recovery
+``o_ckpt_valid``, ``o_ckpt_owner``, ``o_ckpt_seq``,   checkpoint table
+``o_ckpt_ftag``
+``o_seq_next``                                        next sequence number of each thread
+``o_occ``, ``o_thread_empty``                         registered occupancy in ``res_e`` order, and threads
+                                                      that hold nothing, unreleased stores included
+``o_cap_fail``, ``o_stall``                           cap check failure and stall cause of R1
+====================================================  ====================================================
 
 Share sizing
 ------------
@@ -67,17 +65,15 @@ second and zero for the others.
 Accounting
 ----------
 
-=================  ==============================  =========================================
+=================  ==============================  ===================================================
 Structure          Allocation pointer              Return pointer
-=================  ==============================  =========================================
+=================  ==============================  ===================================================
 reorder buffer     ``seq_alloc`` (``o_seq_next``)  ``seq_commit``, every committed micro-op
-integer registers  ``int_alloc``                   ``int_commit``, commits with an integer
-                                                   destination
-FP registers       ``fp_alloc``                    ``fp_commit``, commits with an FP
-                                                   destination
+integer registers  ``int_alloc``                   ``int_commit``, commits with an integer destination
+FP registers       ``fp_alloc``                    ``fp_commit``, commits with an FP destination
 load queue         ``lq_alloc``                    ``lq_commit``, committed loads
 store queue        ``sq_alloc``                    ``sq_release``, by ``i_st_release_count``
-=================  ==============================  =========================================
+=================  ==============================  ===================================================
 
 ``sq_commit`` also counts committed stores, because a full flush rewinds the
 store queue to it. Occupancy is the registered pointer difference. Scheduler
@@ -135,16 +131,16 @@ Stall report
 reports a stall only while eligible. With m the entries it took, exactly one
 cause is given if head entry m is valid.
 
-==============  =====================================================================
+==============  ===================================================================================================
 Cause           Condition
-==============  =====================================================================
-``STALL_CKPT``  ``m = share_max`` and prefix m+1 failed its checkpoint check, or the
-                thread is second and the first share used up the offered checkpoints
+==============  ===================================================================================================
+``STALL_CKPT``  ``m = share_max`` and prefix m+1 failed its checkpoint check, or the thread is second and the first
+                share used up the offered checkpoints
 ``STALL_CAP``   ``m = share_max`` and prefix m+1 exceeded one of the six other caps
-``STALL_POOL``  ``m = share_max`` and prefix m+1 failed only a pool, or the thread is
-                second and the two shares ran out of a pool
+``STALL_POOL``  ``m = share_max`` and prefix m+1 failed only a pool, or the thread is second and the two shares ran
+                out of a pool
 ``STALL_SLOT``  any other case (not chosen, or the group was full)
-==============  =====================================================================
+==============  ===================================================================================================
 
 ``o_cap_fail[t]`` is high when the thread is eligible, head entry ``share_max``
 is valid and prefix ``share_max + 1`` exceeds one of its caps (the checkpoint
