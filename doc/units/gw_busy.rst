@@ -9,18 +9,16 @@ allocation in R1, by the eight tag buses and by the clear and cancel masks of
 from the buses of the same cycle. After reset each register is ready with no
 poison. Integer register 0 has no flops and always reads ready with no poison.
 
-===========================================  ==================================================
-Port                                         Use
-===========================================  ==================================================
-``i_r1``                                     allocated destinations
-``i_ds``, ``o_src_ready``, ``o_src_poison``  dispatch lookup of each source
-``i_wake_valid``, ``i_wake_tag``,            scheduled buses of P0 to P5, raw from ``gw_sched``
-``i_wake_poison``
-``i_late_valid``, ``i_late``                 late buses (fills, DIV and FDIV)
-``i_clear_mask``, ``i_cancel_mask``          masks of this cycle from ``gw_replay``
-``i_slot_live``, ``i_int_free``,             read by the assertions only
-``i_fp_free``
-===========================================  ==================================================
+===================================================  ==================================================
+Port                                                 Use
+===================================================  ==================================================
+``i_r1``                                             allocated destinations
+``i_ds``, ``o_src_ready``, ``o_src_poison``          dispatch lookup of each source
+``i_wake_valid``, ``i_wake_tag``, ``i_wake_poison``  scheduled buses of P0 to P5, raw from ``gw_sched``
+``i_late_valid``, ``i_late``                         late buses (fills, DIV and FDIV)
+``i_clear_mask``, ``i_cancel_mask``                  masks of this cycle from ``gw_replay``
+``i_slot_live``, ``i_int_free``, ``i_fp_free``       read by the assertions only
+===================================================  ==================================================
 
 Table update
 ------------
@@ -28,22 +26,18 @@ Table update
 The table is written at the end of each cycle in the order below, a later step
 overriding an earlier one on the same register.
 
-=============  ======================================  ========================================
-Step           Condition                               Effect
-=============  ======================================  ========================================
-cancel         the register's poison meets             not ready, no poison
-               ``i_cancel_mask``
-clear          each register                           the bits of ``i_clear_mask`` are removed
-                                                       from its poison
-scheduled bus  ``i_wake_valid[b]``, and                ready, poison ``i_wake_poison[b]``
-               ``i_wake_poison[b]`` does not meet      without the bits of ``i_clear_mask``
-               ``i_cancel_mask``
-late bus       ``i_late_valid[k]`` and                 ready, no poison
-               ``i_late[k].tag_valid``
-allocation     a valid ``i_r1`` slot with ``int_dst``  ``preg`` not ready, no poison
-               or ``fp_dst``
-zero register  integer register 0                      ready, no poison
-=============  ======================================  ========================================
+=============  ====================================================  ==============================================
+Step           Condition                                             Effect
+=============  ====================================================  ==============================================
+cancel         the register's poison meets ``i_cancel_mask``         not ready, no poison
+clear          each register                                         the bits of ``i_clear_mask`` are removed from
+                                                                     its poison
+scheduled bus  ``i_wake_valid[b]``, and ``i_wake_poison[b]`` does    ready, poison ``i_wake_poison[b]`` without the
+               not meet ``i_cancel_mask``                            bits of ``i_clear_mask``
+late bus       ``i_late_valid[k]`` and ``i_late[k].tag_valid``       ready, no poison
+allocation     a valid ``i_r1`` slot with ``int_dst`` or ``fp_dst``  ``preg`` not ready, no poison
+zero register  integer register 0                                    ready, no poison
+=============  ====================================================  ==============================================
 
 A register therefore never becomes ready on a value cancelled at the same edge,
 and a register that is not ready never holds poison. Allocation comes last, so a
