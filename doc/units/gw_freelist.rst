@@ -8,19 +8,19 @@ allocation mask). ``gw_freelist.sv`` instantiates ``gw_freelist_file.sv`` once
 per file, with its size and the destination flag it follows (``int_dst`` or
 ``fp_dst`` in R1, ``dst_fp`` on commit).
 
-===================================  =====================================================
-Port                                 Use
-===================================  =====================================================
-``o_int_pre_valid``, ``o_int_pre``,  four pre-selected registers per file
-``o_fp_pre_valid``, ``o_fp_pre``
-``i_r1``                             allocation, by ``int_dst``, ``fp_dst``, ``offer`` and
-                                     ``preg``
-``i_commit``                         release of ``old_preg``, commit of ``dst_preg``
-``i_flush``                          mispredict restores and full flushes
-``i_ckpt_valid``, ``i_ckpt_owner``   live checkpoints and their threads
-``o_int_free``, ``o_fp_free``        free vectors, pre-selected registers included
-``i_int_mapped``, ``i_fp_mapped``    committed mappings, read by the assertions only
-===================================  =====================================================
+=======================================================  =====================================================
+Port                                                     Use
+=======================================================  =====================================================
+``o_int_pre_valid``, ``o_int_pre``, ``o_fp_pre_valid``,  four pre-selected registers per file
+``o_fp_pre``
+``i_r1``                                                 allocation, by ``int_dst``, ``fp_dst``, ``offer`` and
+                                                         ``preg``
+``i_commit``                                             release of ``old_preg``, commit of ``dst_preg``
+``i_flush``                                              mispredict restores and full flushes
+``i_ckpt_valid``, ``i_ckpt_owner``                       live checkpoints and their threads
+``o_int_free``, ``o_fp_free``                            free vectors, pre-selected registers included
+``i_int_mapped``, ``i_fp_mapped``                        committed mappings, read by the assertions only
+=======================================================  =====================================================
 
 After reset the integer registers from ``1 + NUM_THREADS * (ARCH_REGS - 1)`` up
 and the FP registers from ``NUM_THREADS * ARCH_REGS`` up are free, and the masks
@@ -73,16 +73,15 @@ Recovery
 
 Recovery of thread t is applied at the end of the flush cycle.
 
-==========================  ===========================  ==============  ====================================
-Event                       Free vector                  In-flight mask  Allocation masks
-                                                         of t
-==========================  ===========================  ==============  ====================================
-mispredict of checkpoint k  mask k is freed              mask k is       mask k is removed from every mask,
-                                                         removed         including k
-full flush                  the in-flight mask of t is   cleared         the freed registers are removed from
-                            freed, except the registers                  every mask
-                            committed in the same cycle
-==========================  ===========================  ==============  ====================================
+==========================  =================================  ===================  ==================================
+Event                       Free vector                        In-flight mask of t  Allocation masks
+==========================  =================================  ===================  ==================================
+mispredict of checkpoint k  mask k is freed                    mask k is removed    mask k is removed from every mask,
+                                                                                    including k
+full flush                  the in-flight mask of t is freed,  cleared              the freed registers are removed
+                            except the registers committed in                       from every mask
+                            the same cycle
+==========================  =================================  ===================  ==================================
 
 The restored registers must leave every other allocation mask, because they can
 be allocated to another thread in the next cycle and an older restore must not
