@@ -10,17 +10,16 @@ the restore point of a full flush. ``gw_rat_ckpt.sv`` holds the
 maps, with a write port per rename slot (``MAX_CKPT_PER_CYCLE``, four) and a
 read port per restore (``RESTORES_PER_CYCLE``, two).
 
-=================================  =========================================================
+=================================  ==============================================================
 Port                               Use
-=================================  =========================================================
+=================================  ==============================================================
 ``i_r1``                           the group in R1
 ``o_ds``                           the DS stage register (``ds_slot_t``)
 ``i_commit``                       committed map writes
 ``i_flush``, ``i_restore``         recovery commands and snapshot reads
-``o_ds_kill[t]``                   ``needs_sched`` slots of t killed in R2 and DS, to
-                                   ``gw_acct``
+``o_ds_kill[t]``                   ``needs_sched`` slots of t killed in R2 and DS, to ``gw_acct``
 ``o_int_mapped``, ``o_fp_mapped``  committed mappings, read by the ownership assertions only
-=================================  =========================================================
+=================================  ==============================================================
 
 After reset both maps of thread t hold x0 at integer register 0, x1 to
 x(``ARCH_REGS`` - 1) at integer registers from ``1 + (ARCH_REGS - 1) t`` up, and
@@ -40,17 +39,15 @@ destination instead of the R1 read. The maps are then written, the youngest slot
 of a thread winning for each register. An integer destination of x0 is never
 written, so x0 stays at integer register 0.
 
-=========================  =====================================================================
+=========================  ==============================================================================
 ``ds_slot_t`` field        Value
-=========================  =====================================================================
+=========================  ==============================================================================
 ``src_valid[i]``           the decode source valid
-``src_tag[i]``             ``{fp, register}`` of the source, or 0 for a source that is not valid
-                           or is x0
+``src_tag[i]``             ``{fp, register}`` of the source, or 0 for a source that is not valid or is x0
 ``dst_valid``              ``int_dst`` or ``fp_dst`` of the R1 slot
-``dst_tag``, ``old_preg``  ``{fp_dst, preg}`` and the previous mapping, both 0 without a
-                           destination
+``dst_tag``, ``old_preg``  ``{fp_dst, preg}`` and the previous mapping, both 0 without a destination
 other fields               copied from the R1 slot
-=========================  =====================================================================
+=========================  ==============================================================================
 
 Every ``takes_ckpt`` slot in R2 writes checkpoint ``ckpt`` with its thread's
 speculative maps plus the writes of each slot of that thread up to and including
