@@ -6,12 +6,11 @@ status into the engine's clear and cancel masks, the release or reissue of the
 load's scheduler entry and the miss mark of its reorder buffer entry. The
 protocol it implements is given in :doc:`../replay_protocol`.
 
-==========================================================  ===================================
+==========================================================  =============================================
 Port                                                        Use
-==========================================================  ===================================
+==========================================================  =============================================
 ``o_phase``                                                 shadow slot phase, to ``gw_sched``
-``i_load_sel_valid``, ``i_load_sel_entry``, ``i_load_sel``  load selected on P3 (index 0) or P4
-                                                            (index 1)
+``i_load_sel_valid``, ``i_load_sel_entry``, ``i_load_sel``  load selected on P3 (index 0) or P4 (index 1)
 ``i_lsu_valid``, ``i_lsu_status``                           LSU status of each load port
 ``o_clear_mask``, ``o_cancel_mask``                         masks of this cycle
 ``o_load_release_*``, ``o_load_retry_*``                    scheduler entry of the load
@@ -19,7 +18,7 @@ Port                                                        Use
 ``o_spec_clear``, ``o_spec_cancel``                         masks of the previous cycle
 ``o_slot_live``                                             slots held by a live load
 ``i_flush``                                                 flush commands
-==========================================================  ===================================
+==========================================================  =============================================
 
 There are ``NUM_SLOTS`` slots, ``SHADOW_DEPTH`` (5) per load port. The phase is
 a free-running count from 0 to 4. A load selected in cycle S on port p is
