@@ -9,39 +9,36 @@ order, so each thread has a chain per bank and its next four micro-ops to commit
 are the heads of its four chains. ``gw_rob_commit.sv`` holds the decide stage of
 commit, and ``gw_rob.sv`` everything else.
 
-===================================  ======================================================
-Port                                 Use
-===================================  ======================================================
-``o_pre_valid``, ``o_pre_row``       two free rows per bank on offer to R1
-``i_r1``, ``i_seq_next``             entries claimed in R1, and each thread's next sequence
-                                     number from ``gw_acct``
-``i_ds``                             old register and decode exception
-``i_cmp*``, ``i_late*``, ``i_miss``  completions, late reports and miss marks
-``o_commit``                         the apply stage register
-``o_trap_req``                       trap request of each thread, to ``gw_flush``
-``o_head_valid``, ``o_head_seq``,    oldest micro-op of each thread not yet decided
-``o_head_ftag``, ``o_head_missed``
-``i_flush``, ``i_flush_pend``        recovery commands, and threads blocked from commit
-===================================  ======================================================
+==================================================  ======================================================
+Port                                                Use
+==================================================  ======================================================
+``o_pre_valid``, ``o_pre_row``                      two free rows per bank on offer to R1
+``i_r1``, ``i_seq_next``                            entries claimed in R1, and each thread's next sequence
+                                                    number from ``gw_acct``
+``i_ds``                                            old register and decode exception
+``i_cmp*``, ``i_late*``, ``i_miss``                 completions, late reports and miss marks
+``o_commit``                                        the apply stage register
+``o_trap_req``                                      trap request of each thread, to ``gw_flush``
+``o_head_valid``, ``o_head_seq``, ``o_head_ftag``,  oldest micro-op of each thread not yet decided
+``o_head_missed``
+``i_flush``, ``i_flush_pend``                       recovery commands, and threads blocked from commit
+==================================================  ======================================================
 
 Owner and sequence number are kept apart from the other entry fields, because
 the flush reads them for each entry and Yosys merges such reads of one array
 into a single wide port rounded up to a power of two.
 
-======  ==========================================================================================
+======  ===========================================================================================================
 Cycle   Work
-======  ==========================================================================================
-R1      ``i_r1`` slots claim their entries at the end of the cycle. Owner, sequence number, fetch
-        tag, destination fields and load and store flags are written, and the thread's chain in
-        the bank is appended.
-DS      ``i_ds`` writes the old register. A decode exception marks the entry complete with its
-        exception and cause.
-any     Completions, late reports and miss marks update the entry at the end of the cycle in which
-        they arrive.
-decide  Up to four micro-ops are chosen from flops. Their entries are freed and the heads advance
-        at the end of the cycle.
+======  ===========================================================================================================
+R1      ``i_r1`` slots claim their entries at the end of the cycle. Owner, sequence number, fetch tag, destination
+        fields and load and store flags are written, and the thread's chain in the bank is appended.
+DS      ``i_ds`` writes the old register. A decode exception marks the entry complete with its exception and cause.
+any     Completions, late reports and miss marks update the entry at the end of the cycle in which they arrive.
+decide  Up to four micro-ops are chosen from flops. Their entries are freed and the heads advance at the end of the
+        cycle.
 apply   ``o_commit`` shows the micro-ops decided in the previous cycle.
-======  ==========================================================================================
+======  ===========================================================================================================
 
 A completion in cycle c can be decided in c+1 and appears on ``o_commit`` in
 c+2. A row freed in cycle c can be offered in c+1 and claimed at the end of c+1.
