@@ -7,24 +7,23 @@ written, and selects on each port the oldest ready micro-op, which appears on
 the port in the next cycle. It drives one wakeup bus per port and compares every
 waiting source with those six buses and the two late buses.
 
-===========================================  ============================================================
-Port                                         Use
-===========================================  ============================================================
-``i_ds``, ``i_src_ready``, ``i_src_poison``  DS slots and their source state from ``gw_busy``
-``o_iss_valid``, ``o_iss``                   issue ports
-``i_div_busy``, ``i_fdiv_busy``              unit busy of :doc:`../interface`
-``o_wake_valid``, ``o_wake_tag``,            scheduled buses, raw
-``o_wake_poison``
-``i_late_valid``, ``i_late``                 late buses
-``i_phase``                                  shadow slot phase of ``gw_replay``
-``o_load_sel_valid``, ``o_load_sel_entry``,  load selected on P3 (index 0) or P4 (index 1)
-``o_load_sel``
-``i_clear_mask``, ``i_cancel_mask``          masks of this cycle
-``i_load_release_*``, ``i_load_retry_*``     status outcome of a load's entry
-``i_flush``                                  flush commands
-``o_release[t]``, ``o_kill[t]``              entries of thread t released or killed in the previous cycle
-``i_slot_live``                              read by the assertions only
-===========================================  ============================================================
+==========================================================  ======================================================
+Port                                                        Use
+==========================================================  ======================================================
+``i_ds``, ``i_src_ready``, ``i_src_poison``                 DS slots and their source state from ``gw_busy``
+``o_iss_valid``, ``o_iss``                                  issue ports
+``i_div_busy``, ``i_fdiv_busy``                             unit busy of :doc:`../interface`
+``o_wake_valid``, ``o_wake_tag``, ``o_wake_poison``         scheduled buses, raw
+``i_late_valid``, ``i_late``                                late buses
+``i_phase``                                                 shadow slot phase of ``gw_replay``
+``o_load_sel_valid``, ``o_load_sel_entry``, ``o_load_sel``  load selected on P3 (index 0) or P4 (index 1)
+``i_clear_mask``, ``i_cancel_mask``                         masks of this cycle
+``i_load_release_*``, ``i_load_retry_*``                    status outcome of a load's entry
+``i_flush``                                                 flush commands
+``o_release[t]``, ``o_kill[t]``                             entries of thread t released or killed in the previous
+                                                            cycle
+``i_slot_live``                                             read by the assertions only
+==========================================================  ======================================================
 
 The unit is split into ``gw_sched_write`` (entry choice, binding),
 ``gw_sched_ready`` with ``gw_sched_wakeup`` (source state, requests),
@@ -69,17 +68,16 @@ An entry requests its port when all of these hold, each from a register:
 
 Each picker grants the oldest request of its port, in dispatch order.
 
-===========  ==========  ===========================  ========================
+===========  ==========  ===========================  ===============================
 Class        Port        Broadcast on the port's bus  Dependent selectable
-===========  ==========  ===========================  ========================
+===========  ==========  ===========================  ===============================
 ALU, BRANCH  P0, P1, P2  S                            S+1
 MUL          P2          S+2                          S+3
 LOAD         P3, P4      S+3, speculative             S+4
 FPU          P5          S+3                          S+4
-DIV, FDIV    P2, P5      never (late bus 1)           one cycle after the late
-                                                      report
+DIV, FDIV    P2, P5      never (late bus 1)           one cycle after the late report
 STORE        P4          never
-===========  ==========  ===========================  ========================
+===========  ==========  ===========================  ===============================
 
 S is the select cycle. ALU and branch tags go onto the bus straight from the
 picker. A micro-op with delay d is written into stage d-1 of its port's delay
