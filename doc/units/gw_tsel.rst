@@ -6,21 +6,18 @@ entries of each queue to R1, orders the threads for ``gw_acct`` and drives the
 fetch-gating hints. Share sizing is done in ``gw_acct``, which returns the
 entries it took from each thread on ``i_take`` in the same cycle.
 
-============================================  =========================================
-Port                                          Use
-============================================  =========================================
-``i_dec_valid``, ``i_dec_uop``,               decode lanes of :doc:`../interface`
-``o_dec_ready``
-``o_head_valid[t][k]``, ``o_head_uop[t][k]``  queue entry k of thread t, from flops
-``o_prio_order[p]``                           thread at priority p, 0 highest
-``o_eligible[t]``                             thread t may rename
-``i_take[t]``                                 entries taken from thread t in R1
-``i_sched_occ``, ``i_cap_fail``,              inputs of the order and of the fetch gate
-``i_head_missed``
-``i_flush``, ``i_flush_pend``, ``i_park``,    recovery and park state
-``i_park_active``
-``o_fetch_gate[t]``                           fetch-gating hint
-============================================  =========================================
+============================================================  =========================================
+Port                                                          Use
+============================================================  =========================================
+``i_dec_valid``, ``i_dec_uop``, ``o_dec_ready``               decode lanes of :doc:`../interface`
+``o_head_valid[t][k]``, ``o_head_uop[t][k]``                  queue entry k of thread t, from flops
+``o_prio_order[p]``                                           thread at priority p, 0 highest
+``o_eligible[t]``                                             thread t may rename
+``i_take[t]``                                                 entries taken from thread t in R1
+``i_sched_occ``, ``i_cap_fail``, ``i_head_missed``            inputs of the order and of the fetch gate
+``i_flush``, ``i_flush_pend``, ``i_park``, ``i_park_active``  recovery and park state
+``o_fetch_gate[t]``                                           fetch-gating hint
+============================================================  =========================================
 
 Rename queues
 -------------
