@@ -55,38 +55,37 @@ registers and leaves its inputs free. A fault masked only by unreachable states
 gets a counterexample there and may be waived by reasoning, at most two rows in
 all.
 
-===============  ===========================================================  ==================  ===================
-Unit             Rows                                                         Test                Result
-===============  ===========================================================  ==================  ===================
-``gw_acct``      M05, M06, M07, M11, M14, M17, M18, M19, M23, M24, M26, M27,  ``test-top-small``  M19 and M31
-                 M28, M29, M31, M34 (6 control, 10 data)                                          equivalent, others
-                                                                                                  killed
-``gw_rob``       M02, M04 (control)                                           ``test-top-small``  killed
-``gw_tsel``      M01 (control)                                                ``test-top-small``  waived by reasoning
-``gw_flush``     M21 (data)                                                   ``test-top-small``  killed
-``gw_sched``     M09, M13 (control), M25 (data)                               ``test-sched``      killed
-``gw_busy``      M32, M37 (control)                                           ``test-sched``      killed
-``gw_freelist``  M20, M36 (data)                                              ``test-rename``     killed
-``gw_capctl``    M12, M38 (control), M39 (data)                               ``test-capctl``     killed
-===============  ===========================================================  ==================  ===================
+===============  =========================================  ==================  =====================================
+Unit             Rows                                       Test                Result
+===============  =========================================  ==================  =====================================
+``gw_acct``      M05, M06, M07, M11, M14, M17, M18, M19,    ``test-top-small``  M19 and M31 equivalent, others killed
+                 M23, M24, M26, M27, M28, M29, M31, M34 (6
+                 control, 10 data)
+``gw_rob``       M02, M04 (control)                         ``test-top-small``  killed
+``gw_tsel``      M01 (control)                              ``test-top-small``  waived by reasoning
+``gw_flush``     M21 (data)                                 ``test-top-small``  killed
+``gw_sched``     M09, M13 (control), M25 (data)             ``test-sched``      killed
+``gw_busy``      M32, M37 (control)                         ``test-sched``      killed
+``gw_freelist``  M20, M36 (data)                            ``test-rename``     killed
+``gw_capctl``    M12, M38 (control), M39 (data)             ``test-capctl``     killed
+===============  =========================================  ==================  =====================================
 
 M31 to M36 come from a second draw, for M03, M08, M15, M16 and M30, whose lines
 are gone, and M22, which does not build. M37 to M39 were drawn on commit 0c46b58
 for M10, M33 and M35, whose lines left ``gw_capctl`` with its per-thread rules.
 
-==============================  ===============================================  ==============  ============
-Check                           Result                                           Make target     Commit
-==============================  ===============================================  ==============  ============
-the 30 rows                     27 killed, M01, M19 and M31 survived, 2,099 s    ``mutants-ci``  56ee0ec
-                                within ``bash .ci/run``
-M01 on ``gw_tsel``, small       counterexample only from a queue count of 10     ``mutant-eqy``  not recorded
-                                with a take of 4, which the queue of 8 cannot
-                                hold, 982 of 990 partitions proved
-M19 on ``gw_acct_share``,       equivalent, 2,904 partitions by SAT              ``mutant-eqy``  not recorded
-small
-M31 on ``gw_acct_ckpt``, small  equivalent, 195 partitions by SAT                ``mutant-eqy``  not recorded
-M31 on ``gw_acct_ckpt``, full   stopped after 48 of 715 partitions, none failed  ``mutant-eqy``  not recorded
-==============================  ===============================================  ==============  ============
+===============================  =======================================================  ==============  ============
+Check                            Result                                                   Make target     Commit
+===============================  =======================================================  ==============  ============
+the 30 rows                      27 killed, M01, M19 and M31 survived, 2,099 s within     ``mutants-ci``  56ee0ec
+                                 ``bash .ci/run``
+M01 on ``gw_tsel``, small        counterexample only from a queue count of 10 with a      ``mutant-eqy``  not recorded
+                                 take of 4, which the queue of 8 cannot hold, 982 of 990
+                                 partitions proved
+M19 on ``gw_acct_share``, small  equivalent, 2,904 partitions by SAT                      ``mutant-eqy``  not recorded
+M31 on ``gw_acct_ckpt``, small   equivalent, 195 partitions by SAT                        ``mutant-eqy``  not recorded
+M31 on ``gw_acct_ckpt``, full    stopped after 48 of 715 partitions, none failed          ``mutant-eqy``  not recorded
+===============================  =======================================================  ==============  ============
 
 ``syn/eqy_rev.sh`` proves with eqy that one unit of the tree is equivalent to a
 gold version. Both sides are read through slang with ``SYNTHESIS`` defined, so
@@ -116,32 +115,20 @@ assertion, and ``make sva-faults FAULTS=F3`` runs one row. F3 runs with
 the run one cycle before the assertion samples. The integer out-of-range terms
 cannot fail in the full build (see :doc:`known_issues`).
 
-===  ========================  =======================  ======================================================
-Row  Assertion                 Fault                    Also fired
-===  ========================  =======================  ======================================================
-F1   ``a_rob_row_owned_once``  ``gw_rob.sv`` 402, a     none
-                               committed entry is
-                               released with
-                               ``1'b0`` instead of
-                               ``1'b1``
-F2   ``a_rob_chain_in_order``  ``gw_rob.sv`` 487,       none
-                               the link is written
-                               at ``head_r``
-                               instead of
-                               ``tail_r``
-F3   ``a_cmt_range``           ``gw_rat.sv`` 355,       ``a_cmt_unique``, ``a_owner_unique``, ``a_spec_owned``
-                               ``cmt_r[t]`` reset
-                               to ``'0`` instead of
-                               ``reset_maps(t)``
-F4   ``a_spec_range``          ``gw_rat.sv`` 354,       ``a_spec_x0``
-                               ``spec_r[t]`` reset
-                               to ``'1`` instead of
-                               ``reset_maps(t)``
-F5   ``a_pre_range``           ``gw_freelist_file.sv``  ``a_pre_prefix``
-                               356, ``pre_r`` reset
-                               to ``'1`` instead of
-                               ``PRE_RESET``
-===  ========================  =======================  ======================================================
+===  ========================  ============================================  =====================================
+Row  Assertion                 Fault                                         Also fired
+===  ========================  ============================================  =====================================
+F1   ``a_rob_row_owned_once``  ``gw_rob.sv`` 402, a committed entry is       none
+                               released with ``1'b0`` instead of ``1'b1``
+F2   ``a_rob_chain_in_order``  ``gw_rob.sv`` 487, the link is written at     none
+                               ``head_r`` instead of ``tail_r``
+F3   ``a_cmt_range``           ``gw_rat.sv`` 355, ``cmt_r[t]`` reset to      ``a_cmt_unique``, ``a_owner_unique``,
+                               ``'0`` instead of ``reset_maps(t)``           ``a_spec_owned``
+F4   ``a_spec_range``          ``gw_rat.sv`` 354, ``spec_r[t]`` reset to     ``a_spec_x0``
+                               ``'1`` instead of ``reset_maps(t)``
+F5   ``a_pre_range``           ``gw_freelist_file.sv`` 356, ``pre_r`` reset  ``a_pre_prefix``
+                               to ``'1`` instead of ``PRE_RESET``
+===  ========================  ============================================  =====================================
 
 On the small build at commit 07b3beb the baseline passes and all five rows fire
 (``make sva-faults``).
