@@ -20,19 +20,19 @@ in each cycle. The end of a cycle applies commits, then full flushes and
 restores, then correct resolutions. Fields without meaning in a cycle are driven
 with random values.
 
-==================  ==========================================================================================
+==================  ================================================================================================
 Event               Rule of the testbench
-==================  ==========================================================================================
-R1 group            up to four slots from at most two threads, a prefix of each share, destinations within the
-                    valid offers, at most four checkpoints not live in the cycle
-Commit              decided one cycle before it is applied, at least four cycles after R1, never for a branch
-                    with a live checkpoint or a decode exception
+==================  ================================================================================================
+R1 group            up to four slots from at most two threads, a prefix of each share, destinations within the valid
+                    offers, at most four checkpoints not live in the cycle
+Commit              decided one cycle before it is applied, at least four cycles after R1, never for a branch with a
+                    live checkpoint or a decode exception
 Correct resolution  at least three cycles after R1, freeing the checkpoint at the end of the cycle
 Mispredict          at least four cycles after R1, at most two per cycle on different threads
 Full flush          any cycle, always offered when the oldest micro-op has a decode exception
 Flushed thread      no R1 slot and no commit decided in the flush cycle, R1 allowed from the next cycle
 Reset               one or two cycles, idle or random inputs, anywhere in the traffic
-==================  ==========================================================================================
+==================  ================================================================================================
 
 In each cycle the testbench checks ``o_ds`` field by field against the model
 (except DS slots of a thread flushed in that cycle, and source tags of a slot
@@ -51,27 +51,26 @@ Tests
 Each run starts with the directed tests, each from a reset, and continues with
 the random phases. Each test ends by committing or flushing all micro-ops.
 
-========================  ======================================================================================
+========================  ===========================================================================================
 Test                      Case
-========================  ======================================================================================
+========================  ===========================================================================================
 ``reset_mapping``         probes of each thread right after reset
-``dr02_ckpt_order``       checkpoints k1 and k2, k1 restored after k2 resolved and with k2 live, the free count
-                          equal in both orders
-``dr03_ds_kill``          groups in R2 and DS killed by a mispredict and a full flush, with a full flush of
-                          another thread in the same cycle
-``dr12_low_pool``         six free integer registers, groups taking every offer while four commits release
-                          others
+``dr02_ckpt_order``       checkpoints k1 and k2, k1 restored after k2 resolved and with k2 live, the free count equal
+                          in both orders
+``dr03_ds_kill``          groups in R2 and DS killed by a mispredict and a full flush, with a full flush of another
+                          thread in the same cycle
+``dr12_low_pool``         six free integer registers, groups taking every offer while four commits release others
 ``dr13_flush_commit``     four commits in the cycle of a full flush and of a mispredict of the same thread
 ``nested_restore``        three checkpoints per thread, two restores in one cycle, then an older restore
 ``ckpt_exhaustion``       each checkpoint held, a branch refused, then restores
 ``four_branch_groups``    groups of four dependent branches in back-to-back cycles until each checkpoint is held
 ``four_branch_restores``  a restore of each slot of a group of four, and two such restores in one cycle
-``acct_ckpt_exhaustion``  ``gw_acct`` taking four checkpoints a cycle until all are held, resuming one cycle
-                          after frees, then 400 cycles of 60% branches
+``acct_ckpt_exhaustion``  ``gw_acct`` taking four checkpoints a cycle until all are held, resuming one cycle after
+                          frees, then 400 cycles of 60% branches
 ``acct_ckpt_cap``         the same with a checkpoint cap of three eighths, lowered below the holdings halfway
 ``reset_first_cycle``     reset in traffic, a two-thread group in the first cycle after reset
 ``reset_active_inputs``   the same with random valid inputs during reset
-========================  ======================================================================================
+========================  ===========================================================================================
 
 The random phases at ``RENAME_SCALE`` 1 are ``random_mixed`` (6,000 cycles,
 two-thread groups and restores), ``random_ckpt_storm`` (3,000, checkpoints
