@@ -51,23 +51,23 @@ of :doc:`replay_protocol` (Counterexamples as directed tests), and
 ``dr04_lookup_hit`` is the hit variant of the first, in which the DIV appears in
 S+6 without the bit. The others are below.
 
-============================  ===============================================================================
+============================  ========================================================================================
 Case                          Stimulus and expectation
-============================  ===============================================================================
-``latency``                   chains of ALU, MUL, FPU, load and DIV micro-ops, each dependent 1, 3, 4, 4 or
-                              (after the late bus) 2 cycles after its producer
+============================  ========================================================================================
+``latency``                   chains of ALU, MUL, FPU, load and DIV micro-ops, each dependent 1, 3, 4, 4 or (after the
+                              late bus) 2 cycles after its producer
 ``dr07``                      DIVs three cycles apart, none during busy, FPU still issuing on P5
-``dr08``, ``dr08_pair``       ALU micro-ops beside a MUL on P2 in each slot of the group (``dr08_pair`` needs
-                              32 entries)
-``bind_balance``              a burst of waiting ALU micro-ops issues on P0 to P2 within one of the
-                              reference's sequential binding, with and without P0 and P1 held
-``flush_replay_0`` to ``_2``  dependents of a missed load in replay when the thread is flushed at an older
-                              branch, at a branch between, or in full
+``dr08``, ``dr08_pair``       ALU micro-ops beside a MUL on P2 in each slot of the group (``dr08_pair`` needs 32
+                              entries)
+``bind_balance``              a burst of waiting ALU micro-ops issues on P0 to P2 within one of the reference's
+                              sequential binding, with and without P0 and P1 held
+``flush_replay_0`` to ``_2``  dependents of a missed load in replay when the thread is flushed at an older branch, at
+                              a branch between, or in full
 ``full_scheduler``            dependents of a 150-cycle miss fill each entry
 ``store_load``                a load waits for an older store of its thread, not for another thread's
-``reset``, ``reset_outputs``  resets of one and three cycles in traffic with a dispatch in the first cycle
-                              after, and no valid issue or mask in any reset cycle
-============================  ===============================================================================
+``reset``, ``reset_outputs``  resets of one and three cycles in traffic with a dispatch in the first cycle after, and
+                              no valid issue or mask in any reset cycle
+============================  ========================================================================================
 
 The four ``random`` phases run 10,000 cycles each with a reset about every 2,500
 cycles, stressing in turn a default mix, dense dependences with many misses and
