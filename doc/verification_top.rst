@@ -7,15 +7,16 @@ written from :doc:`interface` alone. The wrapper ``dv/tb/gw_tb_top.sv`` flattens
 the packed ports and brings out the signals below for the every-cycle checks. No
 other internal signal is read.
 
-===================================  ======================================  ==========================================
-Wrapper output                       Signal                                  Use
-===================================  ======================================  ==========================================
-``o_r1_slot``                        ``r1_slot``, the group in R1            allocation, mispredict latency, lost slots
-``o_int_free``, ``o_fp_free``        free vectors of ``gw_freelist``         register ownership
-``o_int_mapped``, ``o_fp_mapped``    committed-map vectors of ``gw_rat``     register ownership
-``o_occ``, ``o_level``, ``o_stall``  the values behind ``OCC_*``, ``LEVEL``  occupancy, caps, stall causes
-                                     and ``STALL_*``
-===================================  ======================================  ==========================================
+===================================  ==========================================  ====================================
+Wrapper output                       Signal                                      Use
+===================================  ==========================================  ====================================
+``o_r1_slot``                        ``r1_slot``, the group in R1                allocation, mispredict latency, lost
+                                                                                 slots
+``o_int_free``, ``o_fp_free``        free vectors of ``gw_freelist``             register ownership
+``o_int_mapped``, ``o_fp_mapped``    committed-map vectors of ``gw_rat``         register ownership
+``o_occ``, ``o_level``, ``o_stall``  the values behind ``OCC_*``, ``LEVEL`` and  occupancy, caps, stall causes
+                                     ``STALL_*``
+===================================  ==========================================  ====================================
 
 A test is a random or program-driven run with a fixed seed. It passes once each
 thread has committed its whole program, all stores are released and the final
@@ -98,15 +99,15 @@ speculative and committed maps from architectural register to producing micro-op
 and the store queue, and the owner of every physical register and reorder buffer
 entry. These checks run at the ports.
 
-==================  ================================================================================================
+==================  ==================================================================================================
 Check               Rule
-==================  ================================================================================================
+==================  ==================================================================================================
 Issue identity      the payload names a live instance, and thread, class, port, ``seq``, bank ``seq mod 4`` and row
                     agree with it
 Killed micro-op     never issued after its flush cycle, never committed
 Double issue        none while the micro-op is in a unit or after completion
-Source tags         each valid source carries the destination tag of the youngest older producer of its thread or
-                    the reset mapping
+Source tags         each valid source carries the destination tag of the youngest older producer of its thread or the
+                    reset mapping
 Source values       for a correct-path micro-op not cancelled in its issue cycle, the value read through the tag
                     equals the reference
 Register ownership  a destination is neither mapped nor the destination of another live micro-op when first seen
@@ -119,60 +120,59 @@ DIV and FDIV        no issue two cycles after busy was high, none within two cyc
 Result bus          no two issues on one port with the same I+L, at most one completion per port per cycle
 Slot announcement   in I+4 the slot bit is set in ``o_spec_clear`` for a hit, in ``o_spec_cancel`` for a miss or
                     conflict, in neither for a cancelled or killed load
-Commit              correct path, program order, at most two threads per cycle, no exception, fields and
-                    ``dst_preg`` as issued, and the value in ``dst_preg`` equal to the reference
+Commit              correct path, program order, at most two threads per cycle, no exception, fields and ``dst_preg``
+                    as issued, and the value in ``dst_preg`` equal to the reference
 MISPREDICT flush    in the cycle after the resolution, for the oldest mispredict of that cycle, with the resolved
                     target
-TRAP flush          the oldest uncommitted micro-op, with an exception and its cause, and ``o_trap`` in the same
-                    cycle
+TRAP flush          the oldest uncommitted micro-op, with an exception and its cause, and ``o_trap`` in the same cycle
 PARK flush          in the cycle after ``i_park`` is first seen high (one later after a trap), naming the oldest
                     uncommitted micro-op, or with ``redirect`` clear when the thread holds nothing
 Decode ready        a prefix, low in the cycle after ``i_park`` was high, all high in the first cycle after reset
-Parked              rises only after the park flush with the thread empty, falls in the cycle after ``i_park``
-                    falls, and has the fetch gate high
+Parked              rises only after the park flush with the thread empty, falls in the cycle after ``i_park`` falls,
+                    and has the fetch gate high
 Reset               every valid and ready output low in each reset cycle, ``o_parked``, ``o_fetch_gate``,
                     ``o_spec_cancel`` and ``o_spec_clear`` zero, with traffic presented
 Register block      reset values of ID, CTRL, RATIO0 and LEVEL, PSLVERR and zero data on an unmapped address, PREADY
                     in every access
 Hang                a commit, trap or park flush at least every ``watchdog`` cycles while any thread holds work
 Counters            every 97 cycles the ``OCC_*`` and ``COMMITTED`` of one thread lie between the issued and the
-                    transferred live micro-ops of the last five cycles (for the scheduler, zero and the live
-                    micro-ops not completed), and at the end of a drained test ``OCC_*`` read zero and ``COMMITTED``
-                    and ``STALL_*`` equal the testbench's counts
-==================  ================================================================================================
+                    transferred live micro-ops of the last five cycles (for the scheduler, zero and the live micro-ops
+                    not completed), and at the end of a drained test ``OCC_*`` read zero and ``COMMITTED`` and
+                    ``STALL_*`` equal the testbench's counts
+==================  ==================================================================================================
 
 The reference also follows each micro-op from its R1 cycle on ``o_r1_slot``
 until it commits or is killed. A resource counts as allocated at the end of its
 R1 cycle and as returned at the end of the cycle in which its commit, flush or
 store release is seen. These checks run in each cycle.
 
-==================  ================================================================================================
+==================  ==================================================================================================
 Check               Rule
-==================  ================================================================================================
+==================  ==================================================================================================
 R1 group            every valid slot holds the next queued micro-op of its thread with the expected ``seq`` and
                     resources, an entry in bank ``seq mod 4`` that no tracked micro-op holds, and a free destination
 Register ownership  each register is exactly one of free, committed-mapped or the destination of a live micro-op, as
                     both stood at the end of the previous cycle
-Occupancy           ``OCC_INT``, ``OCC_FP``, ``OCC_ROB``, ``OCC_LQ`` and ``OCC_SQ`` equal the reference,
-                    ``OCC_CKPT`` lies within the checkpoints taken and freed in the previous cycle, and
-                    ``OCC_SCHED`` is at least the renamed micro-ops not yet issued
-Caps                a thread that renames while capped holds no more of each structure than its cap in force less
-                    its share's demand (checkpoints only at a request)
+Occupancy           ``OCC_INT``, ``OCC_FP``, ``OCC_ROB``, ``OCC_LQ`` and ``OCC_SQ`` equal the reference, ``OCC_CKPT``
+                    lies within the checkpoints taken and freed in the previous cycle, and ``OCC_SCHED`` is at least
+                    the renamed micro-ops not yet issued
+Caps                a thread that renames while capped holds no more of each structure than its cap in force less its
+                    share's demand (checkpoints only at a request)
 Cap level           ``o_level`` equals the cap model's level of the previous cycle
 Isolation           in the cycle after a flush of one thread, every other thread shows the reference's occupancies
                     (``OCC_CKPT`` and ``OCC_SCHED`` within bounds), and its live destinations are neither free nor
                     mapped and its committed maps mapped
 Completion count    a committed micro-op completed exactly once, from one issue neither cancelled nor lost to a bank
                     conflict
-Stall cause         a thread with queued micro-ops, no recovery event and fewer taken than ``min(4, queued)``
-                    reports one cause, ``STALL_SLOT`` only when it took nothing or the group was full,
-                    ``STALL_CKPT`` only at a request, ``STALL_CAP`` or ``STALL_CKPT`` when its demand exceeds one of
-                    the six other caps, and never ``STALL_CAP`` when uncapped or within every cap (not checked while
-                    parked and for three cycles after ``i_park``)
+Stall cause         a thread with queued micro-ops, no recovery event and fewer taken than ``min(4, queued)`` reports
+                    one cause, ``STALL_SLOT`` only when it took nothing or the group was full, ``STALL_CKPT`` only at
+                    a request, ``STALL_CAP`` or ``STALL_CKPT`` when its demand exceeds one of the six other caps, and
+                    never ``STALL_CAP`` when uncapped or within every cap (not checked while parked and for three
+                    cycles after ``i_park``)
 Fetch gate          high in c when ``i_park`` was high in c-2 and c-1, or ``GATE_MISS_EN`` is set and the head was a
-                    missed load in c-3 to c, and low when from c-3 to c+1 the thread had no park, flush, mispredict
-                    or missed head, was not parked in c and reported no stall in c-2 or c-1
-==================  ================================================================================================
+                    missed load in c-3 to c, and low when from c-3 to c+1 the thread had no park, flush, mispredict or
+                    missed head, was not parked in c and reported no stall in c-2 or c-1
+==================  ==================================================================================================
 
 The cap model (``Climber`` and ``CapRegs``) follows :doc:`interface` (Cap
 levels, Cap timing) and :doc:`units/gw_capctl`. It takes each APB write with its
@@ -205,26 +205,26 @@ failed or missed, except a run listed in ``dv/harness/known_failing.txt``, which
 must have its line in :doc:`known_issues`. ``--skip-check=NAME`` turns one
 every-cycle check off.
 
-==========================  =====================================================================================
+==========================  ==========================================================================================
 Make target                 Runs
-==========================  =====================================================================================
+==========================  ==========================================================================================
 ``test-top-smoke``          ``idle`` 1, ``smoke`` 1 and 2
-``test-top-random``         22 runs of 40,000 or 50,000 cycles over every kind and 22 seeds, failing below a
-                            million cycles, twenty seeds or a kind
+``test-top-random``         22 runs of 40,000 or 50,000 cycles over every kind and 22 seeds, failing below a million
+                            cycles, twenty seeds or a kind
 ``test-top-iss``            ``iss`` 1 and 2, after building the logs
 ``test-top-small``          the small build: ``idle`` 1, ``smoke`` 1 and 2, ``single`` 1, ``stress`` 1,
-                            ``stress@rand`` 12, ``park`` 1 and 2 (a park every 250 cycles), ``reset`` 1, ``caps``
-                            1, and ``caps-low`` 1 and 2 (fixed level 8 with ``EPOCH`` 0, so both threads run
-                            against caps)
+                            ``stress@rand`` 12, ``park`` 1 and 2 (a park every 250 cycles), ``reset`` 1, ``caps`` 1,
+                            and ``caps-low`` 1 and 2 (fixed level 8 with ``EPOCH`` 0, so both threads run against
+                            caps)
 ``test-top-measure``        rate and mispredict measurements on seeds 1 to 3, isolation on seed 1
 ``test-top-directed``       the directed tests on seed 1
 ``test-top-caps``           the cap runs of :doc:`verification_caps` on seed 1
 ``measure-rate-saturated``  ``measure-1t-35`` and ``measure-1t-20`` on seeds 1 to 3, outside CI
-``soak``                    100 runs of a million cycles over ten kinds, seeds 1001 to 1100, outside CI, failing
-                            short of the runs, cycles, seeds or kinds
+``soak``                    100 runs of a million cycles over ten kinds, seeds 1001 to 1100, outside CI, failing short
+                            of the runs, cycles, seeds or kinds
 ``top-speed``               ``stress`` 3, ``smoke`` 3 and ``parks`` 10 for 20,000 cycles one at a time, printing
                             cycles per second
-==========================  =====================================================================================
+==========================  ==========================================================================================
 
 The small build has every size of its ``gw_cfg.svh`` and random programs on
 architectural registers 0 to 7, and runs each check. ``iss`` and the
@@ -246,9 +246,9 @@ a micro-op is in R1 at most once and never in its transfer cycle, that no two
 unresolved branches carry the same ``ckpt``, and that a waiting checkpoint
 request renames in the cycle after a checkpoint is freed while all 16 were held.
 
-=======================  ==============================================================================================
+=======================  =============================================================================================
 Test                     Case and checks
-=======================  ==============================================================================================
+=======================  =============================================================================================
 ``corner-meet``          Corner case 1. Thread A mispredicts on a held DIV behind a missed load, B traps on an FDIV, C
                          and D run streams, over 40 rounds. In a cycle with A's flush, a commit of A and B's trap, the
                          flush names the branch and target, B's trap names the FDIV after B committed exactly what
@@ -276,11 +276,11 @@ Test                     Case and checks
 ``r2-2-park-queue``      A park while the thread holds micro-ops only in its rename queue carries ``redirect`` and the
                          fetch tag of a micro-op that never reached R1, and nothing of the thread enters R1 after
                          ``i_park`` was high.
-``r2-4-div-bound``       Each DIV and FDIV beside MUL and FPU streams reports at most 80 cycles after its R1 cycle, and
-                         P2 and P5 issue in at least 95% of the cycles.
-``branch4-1t``           4,000 checkpointed branches of one thread in aligned groups of four, half with a mispredict on
-                         a random slot, at least 20 per slot.
-=======================  ==============================================================================================
+``r2-4-div-bound``       Each DIV and FDIV beside MUL and FPU streams reports at most 80 cycles after its R1 cycle,
+                         and P2 and P5 issue in at least 95% of the cycles.
+``branch4-1t``           4,000 checkpointed branches of one thread in aligned groups of four, half with a mispredict
+                         on a random slot, at least 20 per slot.
+=======================  =============================================================================================
 
 Measurements
 ------------
@@ -292,35 +292,30 @@ window closed. A miss makes an otherwise clean run exit with status 3.
 on a miss not listed in ``dv/harness/known_missed.txt``. Windows are cycles
 2,000 to 102,000 unless given.
 
-============================  ==============================================================  ============
-Name                          Setting                                                         Target
-============================  ==============================================================  ============
-``rename_1t``                 thread 0 alone, no mispredicts, misses or backpressure, 33%     at least 4.0
-                              ALU, 16% branch, 2% MUL, 28% loads, 4% stores, 17% FPU, 1%
-                              branch quads, failing without a group of three or four
-                              checkpoints
-``rename_1t_lost_with_room``  the same run, slots lost in window cycles in which a full       0
-                              group waited and each structure had room for it in the
-                              reference
-``rename_1t_free``            48% ALU, 10% branch, 2% MUL, 24% loads, 1% stores, 12% FPU,     at least 4.0
-                              failing in any cycle in which a structure of the reference has
-                              no room for the next group
-``rename_1t_35``              30% ALU, 35% branch, 3% MUL, 18% loads, 8% stores, 6% FPU, no   at least 4.0
-                              branch quads
-``rename_1t_20``              as ``rename_1t_35`` with 45% ALU and 20% branch                 at least 4.0
-``rename_4t``                 four threads, 55% ALU, 10% branch, 18% loads, 8% stores, 3%     at least 3.6
-                              MUL, 6% FPU
-``mispredict_to_r1``          the ``rename_4t`` mix with 20% of the checkpointed branches     at most 4
-                              mispredicted, from the mispredicting ``i_resolve`` to the
-                              first new-path micro-op of the thread in ``r1_slot``, largest
-                              and mean
-``mispredict_lost_slots``     the same run and ``measure-mispredict-2t`` (two threads),       0
-                              slots lost by other threads
-``isolation``                 threads 1 to 3 on the ``rename_4t`` mix, thread 0 on a chain    at least
-                              of loads each missing for 300 cycles, commits over cycles       0.85
-                              6,000 to 10,000 against cycles 1,000 to 5,000 with thread 0
-                              parked, smallest ratio
-============================  ==============================================================  ============
+============================  =========================================================================  =============
+Name                          Setting                                                                    Target
+============================  =========================================================================  =============
+``rename_1t``                 thread 0 alone, no mispredicts, misses or backpressure, 33% ALU, 16%       at least 4.0
+                              branch, 2% MUL, 28% loads, 4% stores, 17% FPU, 1% branch quads, failing
+                              without a group of three or four checkpoints
+``rename_1t_lost_with_room``  the same run, slots lost in window cycles in which a full group waited     0
+                              and each structure had room for it in the reference
+``rename_1t_free``            48% ALU, 10% branch, 2% MUL, 24% loads, 1% stores, 12% FPU, failing in     at least 4.0
+                              any cycle in which a structure of the reference has no room for the next
+                              group
+``rename_1t_35``              30% ALU, 35% branch, 3% MUL, 18% loads, 8% stores, 6% FPU, no branch       at least 4.0
+                              quads
+``rename_1t_20``              as ``rename_1t_35`` with 45% ALU and 20% branch                            at least 4.0
+``rename_4t``                 four threads, 55% ALU, 10% branch, 18% loads, 8% stores, 3% MUL, 6% FPU    at least 3.6
+``mispredict_to_r1``          the ``rename_4t`` mix with 20% of the checkpointed branches mispredicted,  at most 4
+                              from the mispredicting ``i_resolve`` to the first new-path micro-op of
+                              the thread in ``r1_slot``, largest and mean
+``mispredict_lost_slots``     the same run and ``measure-mispredict-2t`` (two threads), slots lost by    0
+                              other threads
+``isolation``                 threads 1 to 3 on the ``rename_4t`` mix, thread 0 on a chain of loads      at least 0.85
+                              each missing for 300 cycles, commits over cycles 6,000 to 10,000 against
+                              cycles 1,000 to 5,000 with thread 0 parked, smallest ratio
+============================  =========================================================================  =============
 
 The mix of ``rename_1t`` was chosen from the port table before it was run, so
 that at four per cycle each group of ports carries about two thirds of its issue
@@ -345,47 +340,42 @@ window.
 Results
 -------
 
-============================  ========  ================================================  ======  ========
-Name                          Seeds     Value                                             Result  Commit
-============================  ========  ================================================  ======  ========
-``rename_1t``                 1 to 3    3.999 on each seed (105, 97 and 110 slots short   missed  b1faceb
-                                        of 400,000), lost to a full scheduler (100, 89
-                                        and 107) or all 16 checkpoints held (5, 8 and 3)
-``rename_1t_lost_with_room``  1 to 3    0 on each seed                                    met     b1faceb
-``rename_1t_free``            1 to 3    4.000 on each seed                                met     b1faceb
-``rename_1t_35``              1 to 3    3.970, 3.972, 3.967, every stall ``STALL_CKPT``   missed  not
-                                                                                                  recorded
-``rename_1t_20``              1 to 3    3.998 on each seed, 45 to 75 ``STALL_CKPT`` and   missed  not
-                                        24 to 54 ``STALL_POOL`` cycles                            recorded
-``rename_4t``                 1 to 3    4.000 on every seed                               met     b1faceb
-``mispredict_to_r1``          1 to 3,   at most 4, mean 3.00 to 3.01                      met     b1faceb
-                              four and
-                              two
-                              threads
-``mispredict_lost_slots``     1 to 3,   0                                                 met     b1faceb
-                              four and
-                              two
-                              threads
-``isolation``                 1         0.993                                             met     b1faceb
-============================  ========  ================================================  ======  ========
+============================  ============================  ====================================  ======  ============
+Name                          Seeds                         Value                                 Result  Commit
+============================  ============================  ====================================  ======  ============
+``rename_1t``                 1 to 3                        3.999 on each seed (105, 97 and 110   missed  b1faceb
+                                                            slots short of 400,000), lost to a
+                                                            full scheduler (100, 89 and 107) or
+                                                            all 16 checkpoints held (5, 8 and 3)
+``rename_1t_lost_with_room``  1 to 3                        0 on each seed                        met     b1faceb
+``rename_1t_free``            1 to 3                        4.000 on each seed                    met     b1faceb
+``rename_1t_35``              1 to 3                        3.970, 3.972, 3.967, every stall      missed  not recorded
+                                                            ``STALL_CKPT``
+``rename_1t_20``              1 to 3                        3.998 on each seed, 45 to 75          missed  not recorded
+                                                            ``STALL_CKPT`` and 24 to 54
+                                                            ``STALL_POOL`` cycles
+``rename_4t``                 1 to 3                        4.000 on every seed                   met     b1faceb
+``mispredict_to_r1``          1 to 3, four and two threads  at most 4, mean 3.00 to 3.01          met     b1faceb
+``mispredict_lost_slots``     1 to 3, four and two threads  0                                     met     b1faceb
+``isolation``                 1                             0.993                                 met     b1faceb
+============================  ============================  ====================================  ======  ============
 
 The rows of commit b1faceb are from ``make test-top-measure`` with the harness
 of commit 0616bce, the two saturated rates from ``make measure-rate-saturated``.
 In ``rename_1t_35`` P0 and P1 issue 0.96 and 0.94 per cycle and the thread holds
 8.9 checkpoints on average.
 
-===================  ==================================================  =====================  ================
-Run                  Result                                              Make target            Commit
-===================  ==================================================  =====================  ================
-Random runs          22 of 22 pass, 1,055,584 cycles over 22 seeds       ``test-top-random``    8a5dd54
-Directed tests       17 of 17 pass                                       ``test-top-directed``  ce16fa1
-Small-build runs     12 of 12 pass                                       ``test-top-small``     not recorded
-Soak                 100 runs, 100,029,399 cycles, 0 failures (seeds     ``soak``               8a5dd54, 665b9e4
-                     1020 to 1035 and 1051 to 1086 on 665b9e4, the same
-                     RTL)
-Soak on the present  seeds 1001 to 1008 pass (8,002,419 cycles), the     ``soak``               1624bea
-RTL                  others not run
-===================  ==================================================  =====================  ================
+=======================  ====================================================  =====================  ================
+Run                      Result                                                Make target            Commit
+=======================  ====================================================  =====================  ================
+Random runs              22 of 22 pass, 1,055,584 cycles over 22 seeds         ``test-top-random``    8a5dd54
+Directed tests           17 of 17 pass                                         ``test-top-directed``  ce16fa1
+Small-build runs         12 of 12 pass                                         ``test-top-small``     not recorded
+Soak                     100 runs, 100,029,399 cycles, 0 failures (seeds 1020  ``soak``               8a5dd54, 665b9e4
+                         to 1035 and 1051 to 1086 on 665b9e4, the same RTL)
+Soak on the present RTL  seeds 1001 to 1008 pass (8,002,419 cycles), the       ``soak``               1624bea
+                         others not run
+=======================  ====================================================  =====================  ================
 
 The soak of commits 8a5dd54 and 665b9e4 ran without the cap model in each run,
 the isolation check and the bound assertions of ``dv/sva``. On seed 1
@@ -401,23 +391,22 @@ cycles.
 Each check below was also shown to fail on a copy of the harness, outside the
 repository, with its expectation broken.
 
-===========================  ===========================================================================
+===========================  =======================================================================================
 Check                        Broken expectation and result
-===========================  ===========================================================================
+===========================  =======================================================================================
 register ownership           every live destination counted twice, ``smoke`` 1 fails in cycle 2
-caps and cap level           caps at three quarters, ``caps`` 1 fails, a miss hold one cycle off, small
-                             ``stress`` 1 fails
-isolation                    ``OCC_ROB`` one higher after another thread's flush, ``stress`` 1 fails in
-                             cycle 16
+caps and cap level           caps at three quarters, ``caps`` 1 fails, a miss hold one cycle off, small ``stress`` 1
+                             fails
+isolation                    ``OCC_ROB`` one higher after another thread's flush, ``stress`` 1 fails in cycle 16
 completion count             cancelled issues not counted, ``stress`` 1 fails
-``corner-*``                 a wrong restart, cause, slot, ``OCC_CKPT`` or shadow slot each fails, cases
-                             3 and 5 not tried
+``corner-*``                 a wrong restart, cause, slot, ``OCC_CKPT`` or shadow slot each fails, cases 3 and 5 not
+                             tried
 stall cause and ``STALL_*``  a stall two short fails ``smoke`` 1, a swapped split ``caps`` 1
 fetch gate                   a failed cap check ignored, ``stress`` 1 fails
 ``caps-trace``               STEP one larger, ``caps-trace`` 1 fails in epoch 2
 lost slots                   full groups counted as lost, ``measure-mispredict`` 1 gives 983
 poison liveness              not tried
-===========================  ===========================================================================
+===========================  =======================================================================================
 
 Readings of the specification
 -----------------------------
