@@ -377,7 +377,7 @@ Soak on the present RTL  seeds 1001 to 1008 pass (8,002,419 cycles), the       `
                          others not run
 =======================  ====================================================  =====================  ================
 
-The soak of commits 8a5dd54 and 665b9e4 ran without the cap model in each run,
+The soak of commits 8a5dd54 and 665b9e4 ran without the cap model in every run,
 the isolation check and the bound assertions of ``dv/sva``. On seed 1
 ``corner-meet`` met the three events in 3 cycles over 40 rounds,
 ``corner-ckpt-full`` resumed after 4 resolutions, 1 restore and 1 full flush,
@@ -425,9 +425,9 @@ The testbench takes these readings where :doc:`interface` leaves room.
 * A missed load is still the missed head in the cycle of its fill.
 * A thread that takes no slot has a share that stops at its queue head, so a cap
   that this micro-op would exceed is the cause of that cycle.
-* The miss hold follows :doc:`units/gw_acct`, and the caps in force in cycle c
-  follow the level and registers of cycle c-1. A thread is parked for the
-  climber when its ``i_park`` was high in the previous cycle.
+* The miss hold follows :doc:`units/gw_acct` (Caps in force), and the caps in
+  force in cycle c follow the level and registers of cycle c-1. A thread is
+  parked for the climber when its ``i_park`` was high in the previous cycle.
 * A ``MODE`` write with ``EPOCH`` 0 restarts the controller at the end of the
   first cycle in which the register holds the new mode.
 * The scheduler count compared with its cap is the ``OCC_SCHED`` of the same
