@@ -96,9 +96,9 @@ and a failed or unfinished proof or the time-out (``EQY_TIMEOUT``, 1800 s) exits
 with 1. ``-m ID`` takes the gold from the unit file and the gate from a copy
 with mutant ID applied (``make mutant-eqy``), ``-l REV UNIT`` compares
 ``gw_pkg.sv`` and every ``UNIT*.sv`` of commit REV, flattened, with those of the
-tree (``make sched-eqy``), and ``-r REV UNIT`` compares one file of commit REV,
-matching ports and ``_r`` registers. ``-b`` selects the build (``small`` by
-default).
+tree (``make sched-eqy``), and ``-r REV UNIT`` takes ``rtl/UNIT.sv`` of commit
+REV with the other files of the tree as gold, in one partition matched by ports
+and ``_r`` registers. ``-b`` selects the build (``small`` by default).
 
 Planted faults
 --------------
