@@ -206,8 +206,8 @@ module gw_flush
       end
 
       o_trap_valid[t]  = trap_go[t] && i_rst_n;
-      o_trap[t].ftag   = trap_r[t].ftag;
-      o_trap[t].cause  = trap_r[t].cause;
+      o_trap[t].ftag   = trap_go[t] ? trap_r[t].ftag : '0;
+      o_trap[t].cause  = trap_go[t] ? trap_r[t].cause : '0;
       o_park_active[t] = park_r[t];
       o_parked[t]      = parked_r[t] && i_rst_n;
     end

@@ -276,8 +276,18 @@ void Env::cycle_outputs() {
     dec_ready_[t] = (ready >> (t * RENAME_WIDTH)) & 0xF;
     flush_valid_[t] = (flush_valid >> t) & 1;
     trap_valid_[t] = (trap_valid >> t) & 1;
-    if (flush_valid_[t]) flush_[t] = unpack_flush(words(top_->o_flush), t);
-    if (trap_valid_[t]) trap_[t] = unpack_trap(words(top_->o_trap), t);
+    FlushPort flush = unpack_flush(words(top_->o_flush), t);
+    TrapPort trap = unpack_trap(words(top_->o_trap), t);
+    if (flush_valid_[t]) {
+      flush_[t] = flush;
+    } else if (flush.kind || flush.seq || flush.ftag || flush.redirect || flush.target) {
+      fail("flush port of t" + std::to_string(t) + " has non-zero fields while its valid is low");
+    }
+    if (trap_valid_[t]) {
+      trap_[t] = trap;
+    } else if (trap.ftag || trap.cause) {
+      fail("trap port of t" + std::to_string(t) + " has non-zero fields while its valid is low");
+    }
   }
   for (int p = 0; p < NUM_PORTS; p++) {
     iss_valid_[p] = (iss_valid >> p) & 1;
