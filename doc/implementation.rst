@@ -161,17 +161,19 @@ sequence number of ``gw_rob`` and runs through ``gw_flush``, the cancel mask of
 
 Each unit of the small build is the top of its own layout run, with its ports as
 pins and the budgets of the SDC. A unit is laid out with ``make pnr-unit-UNIT``
-and checked with ``make -o pnr-unit-UNIT pnr-check PNR_UNITS=UNIT`` against the
-SDC of commit 2dfd967. Slacks are taken after extraction from the routed wires
+and checked with ``make -o pnr-unit-UNIT pnr-check PNR_UNITS=UNIT``, the rows of
+commit f3e2d82 against the SDC of that commit and the others against the SDC of
+commit 2dfd967. Slacks are taken after extraction from the routed wires
 with propagated clocks, and cells include clock, hold and tap cells.
 
 ===============  ======  ==========  =============  ============  =======
 Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC  RTL
 ===============  ======  ==========  =============  ============  =======
+``gw_tsel``      16,289  1,988.1     437.4 / 560.7  104.0 / 48.9  f3e2d82
 ``gw_freelist``  4,979   642.0       568.4 / 767.3  110.0 / 53.8  65d21ae
 ``gw_acct``      14,601  1,719.2     32.0 / 397.2   126.1 / 61.0  65d21ae
 ``gw_capctl``    14,598  1,850.6     443.5 / 582.7  103.0 / 48.1  aecee5a
-``gw_flush``     2,048   251.9       133.4 / 302.8  105.3 / 50.6  aecee5a
+``gw_flush``     2,075   253.4       89.3 / 280.6   97.9 / 48.6   f3e2d82
 ``gw_replay``    2,479   323.3       119.9 / 490.6  104.1 / 51.5  86c31cd
 ``gw_csr``       4,214   569.2       293.0 / 725.1  110.2 / 54.2  86c31cd
 ===============  ======  ==========  =============  ============  =======
@@ -182,9 +184,9 @@ is the same in the present RTL (``gw_pkg`` only gains configuration fields that
 they do not read). ``gw_csr`` is laid out without the SETTLE and GUARD
 registers. The layouts of ``gw_freelist`` and ``gw_acct`` used the budgets of an
 earlier SDC, tighter than the present lines by at most 31 ps and 116 ps, and
-those of ``gw_flush`` and ``gw_capctl`` the budgets of commit 6427690.
-``gw_tsel``, ``gw_rat``, ``gw_rob``, ``gw_busy`` and ``gw_sched`` are not laid
-out on this RTL (see :doc:`known_issues`).
+that of ``gw_capctl`` the budgets of commit 6427690. ``gw_tsel`` took 65 minutes
+to lay out with two threads. ``gw_rat``, ``gw_rob``, ``gw_busy`` and ``gw_sched``
+are not laid out on this RTL (see :doc:`known_issues`).
 
 Gate-level checks
 -----------------
