@@ -120,9 +120,9 @@ Implementation
 ==================================  ========================  ============================================================
 Item                                Make target               Reason
 ==================================  ========================  ============================================================
-Unit layouts                        ``make pnr-units``        Not finished for ``gw_tsel`` (stopped in detailed route at
-                                                              80%, +419.5 ps after global route), ``gw_rat``, ``gw_rob``,
-                                                              ``gw_busy`` and ``gw_sched``. ``gw_csr`` passes only with
+Unit layouts                        ``make pnr-units``        ``gw_busy`` (commit f3e2d82) is routed without DRC
+                                                              violations but misses setup at WC by 5.1 ps. Not finished
+                                                              for ``gw_rat``, ``gw_rob`` and ``gw_sched``. ``gw_csr`` passes only with
                                                               the RTL before its SETTLE and GUARD registers, and its
                                                               layout on commit f776c1e stopped in detailed route when it
                                                               reached the 5 GB memory limit it was given. The large units
