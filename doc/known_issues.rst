@@ -122,12 +122,13 @@ Item                                Make target               Reason
 ==================================  ========================  ============================================================
 Unit layouts                        ``make pnr-units``        ``gw_busy`` (commit f3e2d82) is routed without DRC
                                                               violations but misses setup at WC by 5.1 ps. Not finished
-                                                              for ``gw_rat``, ``gw_rob`` and ``gw_sched``. ``gw_csr`` passes only with
-                                                              the RTL before its SETTLE and GUARD registers, and its
-                                                              layout on commit f776c1e stopped in detailed route when it
-                                                              reached the 5 GB memory limit it was given. The large units
-                                                              need one to two hours of detailed route and up to 18 GB
-                                                              each, which did not fit beside the other runs.
+                                                              for ``gw_rat``, ``gw_rob`` and ``gw_sched``. ``gw_csr``
+                                                              passes only with the RTL before its SETTLE and GUARD
+                                                              registers, and its layout on commit f776c1e stopped in
+                                                              detailed route when it reached the 5 GB memory limit it was
+                                                              given. The large units need one to two hours of detailed
+                                                              route and up to 18 GB each, which did not fit beside the
+                                                              other runs.
 Output and input budgets            ``make port-budgets``     Weakness. Output budgets are required against the ideal
                                                               clock, so a unit's own insertion delay (185 ps in gw_rob) is
                                                               charged to them, and input budgets leave out the driver's

@@ -124,7 +124,7 @@ check and top-level runs use the synthesized small-build netlist.
 | Soak, partial | seeds 1001 to 1008 pass, 8,002,419 cycles, the rest not run | `make soak` | 1624bea |
 | Full-build synthesis and timing before placement | 1,073,917 cells, 60,674 flops, setup +110.5 ps at WC and +1061.8 ps at BC, hold +73.8 and +36.7 ps (not completed on the present RTL) | `make synth` | fd66d05 |
 | Small engine placed, placement parasitics, reset gated at the engine ports only | 120,120 cells, 8,497 flops, 14,630.7 um2, setup +123.1 ps at WC and +937.5 ps at BC, hold +73.9 and +36.7 ps | `make small-place` | df9fdb6 |
-| Unit layouts to detailed route | 5 of 11 pass every check with the logic of the present RTL (gw_freelist, gw_acct, gw_capctl, gw_flush, gw_replay), gw_csr on an earlier RTL, gw_tsel, gw_rat, gw_rob, gw_busy and gw_sched not finished | `make pnr-units`, `make pnr-check` | 65d21ae to aecee5a, see `doc/implementation.rst` |
+| Unit layouts to detailed route | 6 of 11 pass every check with the logic of the present RTL (gw_tsel, gw_freelist, gw_acct, gw_capctl, gw_flush, gw_replay), gw_csr on an earlier RTL, gw_busy routed but 5.1 ps short of setup at WC, gw_rat, gw_rob and gw_sched not finished | `make pnr-units`, `make pnr-check` | 65d21ae to f3e2d82, see `doc/implementation.rst` |
 | Top-level runs on the synthesized small netlist | 12 of 12 pass, 93,779 cycles | `make gate-top` | f776c1e |
 | Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | f776c1e |
 | CI wall time | 51 minutes (3,070 s) on a clean clone with an empty cache, eight cores, four parts at once, 19 of 19 parts passed | `bash .ci/run` | 1810f83 |
