@@ -435,8 +435,9 @@ error. Bits not listed read as zero and ignore writes.
                                 in eighths
    0x034        RATIO1          LQ[7:0], SQ[15:8], CKPT[23:16], in eighths      0x00010304
    0x038        SETTLE          SETTLE[31:0], cycles                            1024
-   0x03C        GUARD           SHIFT[4:0], SLACK[31:16], committed micro-ops   0x01000003
+   0x03C        GUARD           SHIFT[4:0], SLACK[31:16], committed micro-ops   0x01800003
    0x040 + 4t   FIXED_LEVEL[t]  LEVEL[8:0]                                      40
+   0x050        TRIAL           PAIRS[3:0], BAR_SHIFT[12:8]                     0x00000602
    0x0FC        ID              read-only identifier                            0x47570100
    ===========  ==============  ==============================================  ==========
 
@@ -507,7 +508,9 @@ previous cycle.
    SETTLE at or above the EPOCH    No cycle of an epoch that runs its full length is counted, so
    in force                        every count is zero.
    THRESHOLD above every count     Global mode steps once every GRACE + 2 epochs, from bound to
-                                   bound. Per-thread mode refuses every trial and the levels hold.
+                                   bound. Per-thread mode does not read THRESHOLD.
+   TRIAL.PAIRS 0                   Acts as 1.
+   TRIAL.BAR_SHIFT 0               The per-thread bar is the reference sum, with no margin.
    GUARD.SHIFT 0                   The per-thread guard is off.
    LEVEL_INIT or FIXED_LEVEL       Used as written. The derived caps are limited to the structure
    outside LOW to HIGH             sizes and are at least 1.

@@ -122,10 +122,13 @@ epochs and moves from bound to bound.
 Per-thread mode
 ---------------
 
-Per-thread mode searches for a level per thread with trials. A trial moves
-one thread (a thread trial) or every unparked thread (a joint trial) by one
-step for one epoch, and is judged against the reference epoch run just before
-it at the accepted levels.
+Per-thread mode searches for a level per thread with trials. A trial moves one
+thread by one step (a thread trial), every unparked thread by one step (a joint
+trial) or every unparked thread to a bound (a far trial). It runs P pairs of
+epochs, each a reference epoch at the accepted levels followed by a trial epoch
+at the trial levels, and is judged on the counts summed over its reference
+epochs against those summed over its trial epochs. P is the PAIRS field of
+TRIAL, latched when the trial is chosen, and a PAIRS of 0 acts as 1.
 
 Rules
 ~~~~~
@@ -134,32 +137,27 @@ The rules answer four problems of a per-thread search:
 
 * Noise. A count over one epoch varies by 7% to 30%, while one step of every
   thread changes the total by 10.6% at most. A trial is therefore decided on the
-  difference between its epoch and the adjacent reference epoch. That
-  difference still holds the drift of the program from one epoch to the next,
-  so THRESHOLD must cover the drift as well as the noise. THRESHOLD is chosen
-  from the measured spread of the difference of adjacent epochs run at the same
-  levels, which includes the drift, and EPOCH and SETTLE set how much signal a
-  decision rests on.
+  difference between epochs of the two configurations run alternately, which
+  cancels a drift of the program that is slow against one pair, and summing P
+  pairs lowers the spread of that difference by about the square root of P. The
+  bar is a fraction ``2^-BAR_SHIFT`` of the reference sum, so it scales with the
+  count. An absolute margin would refuse every trial of a slow mix and accept
+  noise on a fast one.
 * Drain. A lowered level shows its cost inside its own epoch and its gain only
   later. The counting window starts SETTLE cycles into every epoch, so a
   lowered level is counted after its drain when the drain is shorter than
   SETTLE.
-* Speed. With five round-robin candidates a joint step would come at most
-  every fifth epoch. After reset and after every mode change, trials are joint
-  steps until a joint step has been refused in both directions. An accepted
-  joint step takes two epochs, so the levels leave LEVEL_INIT at one step per
-  two epochs. The joint phase returns when thread trials keep being accepted in
+* Speed. From LEVEL_INIT a level needs up to 11 steps to reach a bound, and
+  each step takes a whole trial. After reset and after every mode change,
+  two far trials come first, which move every unparked thread to LOW and then to
+  HIGH, so a mix whose best level lies at or near a bound gets there in at most
+  two trials. Joint steps follow until a joint step has been refused in both
+  directions. The joint phase returns when thread trials keep being accepted in
   one direction, or keep being refused.
 * Trading. The total counts a gain of one thread against the loss of another,
   so a trial that takes from one thread to give to another could be kept on
   noise. A trial is kept only if no unparked thread, the thread on trial
-  included, falls below a floor derived from its reference count.
-
-The reference epoch after the trial is not used. For noise that is
-independent from epoch to epoch, averaging the references on both sides of a
-trial lowers the spread of the difference by 13%, while an accepted trial
-would then need a third epoch, because the reference after it ran the old
-configuration. That would make a joint step take three epochs instead of two.
+  included, falls below a floor derived from its reference sum.
 
 State
 ~~~~~
@@ -172,6 +170,7 @@ direction, per thread               up                      direction of the thr
 reversed flag, per thread           clear                   the thread's last thread trial was refused (or forced at
                                                             a bound)
 grace count, per thread             0                       turns the thread still rests in the thread phase
+far stage                           down                    far trial still to run: down, up or none
 phase                               joint                   joint phase or thread phase
 joint direction                     up                      direction of the next joint trial
 joint reversed flag                 clear                   the last joint trial was refused (or forced at a bound)
@@ -182,48 +181,68 @@ accepted run count and direction    0, up                   thread trials accept
 turn pointer                        thread 0                first thread considered for the next thread trial
 epoch kind                          reference               whether the running epoch is a reference or a trial
                                                             epoch
-trial                               none                    kind of the trial in the running or last epoch, its
-                                                            thread, the set of threads it moved and their trial
-                                                            levels
+trial                               none                    whether a trial is running, its kind, its thread, the
+                                                            set of threads it moved, their trial levels, its P and
+                                                            the number of its pairs begun
+sums                                zero                    per thread, the counts summed over the reference epochs
+                                                            and over the trial epochs of the running trial
+void record                         clear                   a park record was set in an epoch of the running trial
 stored bar and floors               not set                 bar and per-thread floors of the last reference epoch,
                                                             always set before a trial is judged
 ==================================  ======================  ========================================================
 
 End of a reference epoch
-~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let R[u] be thread u's count of the reference epoch and R_total its total.
-The unit stores the bar ``R_total + THRESHOLD`` (33 bits, so it does not
-wrap) and, for every thread, the floor
+Let C[u] be thread u's count of the epoch. When no trial is running, the
+reference sum of every thread becomes C[u]. When a trial is running, C[u] is
+added to the reference sum, and the void record is set when the park record of
+the epoch is set. Let R[u] be the reference sum that results and R_total the
+sum of R[u] over every thread. Sums are 32 bits and saturate at ``2^32 - 1``.
+The unit stores the bar
+
+``R_total + (R_total >> BAR_SHIFT)``, with the shifted term taken as 0 when
+BAR_SHIFT is 0,
+
+formed 33 bits wide, so it does not wrap, and for every thread the floor
 
 ``R[u] - (R[u] >> SHIFT) - SLACK``, taken as 0 when it is negative,
 
 where SHIFT and SLACK are the fields of GUARD. SHIFT 0 gives a floor of 0,
 which turns the guard off.
 
-The unit then makes the choice of the next epoch. The threads unparked at the
-choice are those with ``i_park_active`` low in the last cycle of the
-reference epoch, and u is their number.
+When a trial is running, the next epoch is a trial epoch at the trial levels
+stored at the choice, and nothing else changes. Otherwise the unit makes the
+choice of the next epoch. The threads unparked at the choice are those with
+``i_park_active`` low in the last cycle of the reference epoch, and u is their
+number.
 
 1. If u is below 2, the next epoch is a reference epoch and the choice changes
    no other state. The caps do not apply then, so a trial could not be
    measured.
-2. In the thread phase, if the refusal count is 2u or more, the joint phase is
+2. If the far stage is not none, the target is LOW for the stage down and HIGH
+   for the stage up. When STEP is 0 the far stage becomes none. When every
+   unparked thread has the target as its accepted level, the stage moves on
+   (down to up, up to none) and this step is taken again. Otherwise the next
+   epoch runs a far trial, in which every unparked thread takes the target as
+   its trial level, and the threads it moves are the unparked threads. Steps 3
+   to 8 are not taken.
+3. In the thread phase, if the refusal count is 2u or more, the joint phase is
    entered with the joint direction kept.
-3. Otherwise, in the thread phase, if the accepted run count is u or more, the
+4. Otherwise, in the thread phase, if the accepted run count is u or more, the
    joint phase is entered with the run's direction as the joint direction.
-4. On entering the joint phase in step 2 or 3, the joint reversed flag is
+5. On entering the joint phase in step 3 or 4, the joint reversed flag is
    cleared and the refusal count and accepted run count become 0.
-5. In the joint phase the next epoch runs a joint trial. If every unparked
+6. In the joint phase the next epoch runs a joint trial. If every unparked
    thread is blocked in the joint direction, the trial is forced. A forced
-   joint trial with the joint reversed flag already set is not run (step 6).
+   joint trial with the joint reversed flag already set is not run (step 7).
    Otherwise a forced trial turns the joint direction and sets the joint
    reversed flag. Every unparked thread then takes one step in the joint
    direction, and the threads it moves are the unparked threads.
-6. A joint trial that is not run counts as refused in both directions. The
+7. A joint trial that is not run counts as refused in both directions. The
    thread phase starts as after a refused joint trial (see below) with the
-   joint direction as it stands, and the choice goes on at step 7.
-7. In the thread phase the threads are considered in turn from the turn
+   joint direction as it stands, and the choice goes on at step 8.
+8. In the thread phase the threads are considered in turn from the turn
    pointer, wrapping after the last thread, for exactly one lap of
    NUM_THREADS threads. A parked thread is passed over. A thread with a grace
    count above zero is passed over and its grace count is decremented. A
@@ -232,39 +251,56 @@ reference epoch, and u is their number.
    kept, its reversed flag is cleared, its grace count becomes GRACE, the
    refusal count is incremented, the accepted run count becomes 0, and it is
    passed over. The first thread in the lap that is not passed over is
-   chosen, and the turn pointer moves to the thread after it. If the chosen thread is blocked in its own
-   direction, the trial is forced, so its direction turns and its reversed
-   flag is set. The thread then takes one step in its direction, which is
-   the direction of the trial. If no thread is chosen in the lap, the turn
-   pointer stays and the next epoch is a reference epoch.
+   chosen, and the turn pointer moves to the thread after it. If the chosen
+   thread is blocked in its own direction, the trial is forced, so its
+   direction turns and its reversed flag is set. The thread then takes one
+   step in its direction, which is the direction of the trial. If no thread is
+   chosen in the lap, the turn pointer stays and the next epoch is a reference
+   epoch.
+
+When a trial is chosen, it is running from the next epoch on, with P taken from
+PAIRS in the last cycle of the reference epoch, one pair begun, and the void
+record set when the park record of the reference epoch is set.
 
 A forced trial sets the reversed flag because the direction past the bound
 cannot be tried, so it counts as tried and refused. A refusal of a forced
 trial therefore ends the joint phase or starts the thread's grace at once.
-A trial runs at the accepted levels only when no step can change them (STEP
-0, or LOW equal to HIGH with the levels on the bound).
+A joint or thread trial runs at the accepted levels only when no step can
+change them (STEP 0, or LOW equal to HIGH with the levels on the bound).
 
 End of a trial epoch
 ~~~~~~~~~~~~~~~~~~~~
 
-A trial is void when the park record of its reference epoch or of its trial
-epoch is set. A void trial has no outcome. The accepted levels return, the
-next epoch is a reference epoch, and no other state changes. Changes made at
-its choice (grace counts, the turn pointer, the turn of a forced trial and
-the effects of candidates that were not run) stand.
+C[u] is added to the trial sum of thread u, or becomes it in the trial epoch of
+the first pair, and the void record is set when the park record of the epoch is
+set.
 
-Otherwise, let T[u] be thread u's count of the trial epoch and T_total its
-total. The guarded threads are the threads unparked at the choice, which
-includes the thread of a thread trial. The trial is accepted when both hold:
+A trial whose void record is set is void. It ends with no outcome. The accepted
+levels return, the next epoch is a reference epoch with no trial running, and
+no other state changes. Changes made at its choice (grace counts, the turn
+pointer, the turn of a forced trial and the effects of candidates that were not
+run) stand, and a far trial keeps its stage, so it is chosen again.
+
+Otherwise, when fewer than P pairs have begun, the next epoch is the reference
+epoch of the next pair, at the accepted levels, and nothing else changes.
+
+Otherwise the trial is judged. Let T[u] be thread u's trial sum and T_total the
+sum of T[u] over every thread. The guarded threads are the threads unparked at
+the choice, which includes the thread of a thread trial. The trial is accepted
+when both hold:
 
 * ``T_total`` is greater than the stored bar, and
 * ``T[u]`` is at least the stored floor of u for every guarded thread u.
 
-The outcome is applied as follows, and the next epoch is a reference epoch.
+The outcome is applied as follows. The trial ends, and the next epoch is a
+reference epoch with no trial running.
 
 ======  ==================================================  ==================================================
 Trial   Accepted                                            Refused
 ======  ==================================================  ==================================================
+far     Every moved thread takes the target as its          No level changes. The far stage moves on.
+        accepted level. The far stage moves on (down to
+        up, up to none).
 joint   Every moved thread takes its trial level as its     The joint direction turns. If the joint reversed
         accepted level. The joint reversed flag is          flag was clear it is set. If it was set, both
         cleared. The joint direction is kept, so the next   directions have been refused and the thread phase
@@ -285,12 +321,13 @@ accepted), every reversed flag and
 the joint reversed flag are cleared, and the refusal count and accepted run
 count become 0. Grace counts are kept.
 
-Joint trials leave the directions, reversed flags and grace counts of the
-threads unchanged, and they move threads that rest in grace. The thread phase
-runs until 2u thread trials in a row have been refused, or u in a row have
-been accepted in the same direction, with u taken at the choice that checks
-it. The first gives every thread the chance to be refused in both directions.
-The second hands a common move of every thread back to joint steps.
+Far and joint trials leave the directions, reversed flags and grace counts of
+the threads unchanged, and they move threads that rest in grace. The thread
+phase runs until 2u thread trials in a row have been refused, or u in a row
+have been accepted in the same direction, with u taken at the choice that
+checks it. The first gives every thread the chance to be refused in both
+directions. The second hands a common move of every thread back to joint
+steps. A far trial changes no state but the accepted levels and the far stage.
 
 Timing
 ~~~~~~
@@ -298,25 +335,24 @@ Timing
 Let E be the last cycle of an epoch. The per-thread evaluation uses the counts
 of the epoch (the commits of E included), the park record of the epoch (a
 change in E included), ``i_park_active`` of E, and LOW, HIGH, STEP, GRACE,
-THRESHOLD and GUARD of E. The evaluation is pipelined over cycles E+1 and
-E+2, and its result (accepted levels, the next epoch kind and the trial
-levels) is in force from cycle E+3, the third cycle of the next epoch. In
-cycles E+1 and E+2 the levels in force of the ended epoch still apply.
-``o_level`` and the caps follow one cycle later, from E+4, which is cycle 3 of
-the epoch.
+GUARD and TRIAL of E. The evaluation is pipelined over cycles E+1 and E+2, and
+its result (accepted levels, the next epoch kind and the trial levels) is in
+force from cycle E+3, the third cycle of the next epoch. In cycles E+1 and E+2
+the levels in force of the ended epoch still apply. ``o_level`` and the caps
+follow one cycle later, from E+4, which is cycle 3 of the epoch.
 
 .. table:: Per-thread evaluation pipeline
 
    =====  ============================================  ============================================
    Cycle  End of a reference epoch                      End of a trial epoch
    =====  ============================================  ============================================
-   E      final counts, park record and settings        final counts, park record and settings
+   E      final sums, park record and settings          final sums, park record and settings
           registered                                    registered
-   E+1    bar and ``R >> SHIFT`` registered, steps of   total compared with the bar and every count
-          every level in both directions registered     with its floor, compare results and void
-                                                        flag registered
-   E+2    floors registered, next trial chosen and      trial accepted or refused, outcome applied
-          trial levels registered
+   E+1    bar, ``R >> SHIFT`` and steps of every        trial total compared with the bar and every
+          level in both directions registered           sum with its floor, results and void record
+                                                        registered
+   E+2    floors registered, next trial chosen or       trial judged, outcome applied, or the next
+          running trial kept, trial levels registered   pair begun
    E+3    trial levels in force                         accepted levels in force
    =====  ============================================  ============================================
 
@@ -327,26 +363,31 @@ Special cases
 ~~~~~~~~~~~~~
 
 * A thread parked at a choice is not moved by the trial and keeps its accepted
-  level. A park or unpark in the reference or trial epoch makes the trial
-  void.
+  level. A park or unpark in any epoch of a trial makes the trial void.
 * With one unparked thread, or none, no trial is chosen and every epoch is a
   reference epoch. A trial already running is void, because a park changed
-  in its epoch.
-* A THRESHOLD larger than any count refuses every trial, because the bar does
-  not wrap. The same holds when no cycle is counted. The levels never move,
-  while the phases, flags and grace counts go on as for refused trials.
-* STEP 0 runs every trial at the accepted levels. The levels hold, and the
-  decisions move only the phases, flags and grace counts.
+  in one of its epochs.
+* The bar does not wrap, so a reference sum that saturates refuses the trial.
+  With no cycle counted both sums are zero and every trial is refused. The
+  levels then never move, while the far stage, phases, flags and grace counts
+  go on as for refused trials.
+* STEP 0 skips the far trials and runs every other trial at the accepted
+  levels. The levels hold, and the decisions move only the phases, flags and
+  grace counts.
 * While EPOCH is 0 the accepted levels are in force, and the epoch that starts
-  when EPOCH becomes non-zero is a reference epoch. A trial running when
-  EPOCH is written to 0 is dropped without a judgement and changes no state.
+  when EPOCH becomes non-zero is a reference epoch with no trial running. A
+  trial running when EPOCH is written to 0 ends without a judgement and
+  changes no other state, and a far trial keeps its stage.
+* PAIRS written while a trial runs applies from the next trial.
 
 Limitations
 ~~~~~~~~~~~
 
 The guard bounds the loss of a thread in one trial only. Successive accepted
 trials can each cost a thread up to its guard margin, so the losses compound
-over a run of trials.
+over a run of trials. The far trials are taken only after reset and after a
+mode change, so a program that changes its best level later is followed by
+joint and thread steps alone.
 
 Mode changes
 ------------
@@ -375,8 +416,10 @@ Register                      Use
 ============================  ====================================================================
 EPOCH                         epoch length in cycles
 SETTLE                        first counted cycle of every epoch
-THRESHOLD                     margin by which a total must exceed its reference, in micro-ops per
-                              counted window of EPOCH - SETTLE cycles
+THRESHOLD                     margin by which a total must exceed its stored total in global mode,
+                              in micro-ops per counted window of EPOCH - SETTLE cycles
+TRIAL                         PAIRS of every per-thread trial and BAR_SHIFT of its bar (BAR_SHIFT
+                              0 leaves the bar at the reference sum)
 GUARD                         SHIFT and SLACK of the per-thread floor (SHIFT 0 turns the guard
                               off)
 GRACE                         epochs of rest in global mode, turns of rest in per-thread mode
@@ -386,8 +429,8 @@ LOW, HIGH, STEP, LEVEL_INIT   bounds, step and starting level of both adaptive m
 Reset values
 ~~~~~~~~~~~~
 
-The reset values of EPOCH, SETTLE, THRESHOLD and GUARD are chosen from the
-spread of the fixed-level runs of ``make measure-caps-fixed``, before any
+The reset values of EPOCH, SETTLE, THRESHOLD, TRIAL and GUARD are chosen from
+the spread of the fixed-level runs of ``make measure-caps-fixed``, before any
 adaptive run, as given in :doc:`../verification_caps` (Level sweep and adaptive
 settings).
 
@@ -397,7 +440,8 @@ Assertions
 The unit asserts that a global step of non-zero size stays within the bounds,
 that trials run only in per-thread mode, that the evaluation pipeline is empty
 at every per-thread epoch end, that a thread trial moves its own thread alone,
-that no trial moves a thread parked at its choice, that the thread of a
+that no trial moves a thread parked at its choice, that a far trial moves every
+thread it moves to the same bound, that the thread of a
 thread trial is not in grace, that a reversed flag and a grace count are never
 both set, that no trial level lies outside the bounds unless it equals the
 accepted level, and that every cap lies between 1 and its structure size.
