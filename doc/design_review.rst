@@ -6,8 +6,9 @@ requirements and the plan. Each row below is a case that fails on the plan as
 reviewed, its severity, the fix in the design or the reason for none, and the
 test or run that exercises the case. Rows DR-01 to DR-15 come from the first
 reading of the plan and R2-1 to R2-5 from a second. Rows R3-1 to R3-8 come from
-a reading of the per-thread cap rules, and R4-1 to R4-13 from a reading of the
-rules that fix them.
+a reading of the per-thread cap rules, R4-1 to R4-13 from a reading of the
+rules that fix them, and R5-1 to R5-11 from a reading of the per-thread rules
+with trials of several pairs, a scaled bar and far trials.
 
 =====  ======================================  ============  ==================================  =============================
 Id     Failing case                            Severity      Fix                                 Test or run
@@ -217,4 +218,52 @@ R4-12  A count wraps in a very long window,    low           Counts and totals s
                                                                                                  by any run.
 R4-13  THRESHOLD is given without the window   low           THRESHOLD is stated per counted     None, wording only
        it applies to.                                        window of EPOCH - SETTLE cycles.
+R5-1   A trial made void by a park in the      high          The void record is set from the     ``make test-capctl`` (pairs
+       reference epoch of its second pair                    records of the choice epoch at      and void trials)
+       leaves the void record set, so every                  every choice and cleared whenever
+       later trial can be void at once and                   a trial ends.
+       the levels never move again.
+R5-2   EPOCH, SETTLE, LOW or HIGH written      medium        Every epoch keeps a settings        ``make test-capctl``
+       during a trial. A longer trial epoch                  record of those registers, and a    (register writes during a
+       is accepted on its length alone, and a                trial with a record set in one of   trial)
+       trial level outside the new bounds can                its epochs is void. The bounds
+       be accepted.                                          assertion on trial levels holds at
+                                                             the choice.
+R5-3   At the spread of ``div_queue`` a        high          Not fixed. No trial length cures    ``make measure-caps``
+       thread trial with no effect is kept                   it where one step is smaller than
+       about as often as one with a small                    the spread. The far and joint
+       gain, so thread levels wander near the                trials find the common level, and
+       best.                                                 the wander is a known limitation.
+R5-4   An integer thread beside divide-bound   medium        A far trial refused only on floors  ``make test-capctl`` (far
+       threads loses more than its floor at                  is run once more with the threads   retry)
+       LOW, so the far trial down is refused                 that lost held at their accepted
+       and joint steps need four kept trials                 levels.
+       in a row.
+R5-5   A drain longer than SETTLE falls into   medium        Not fixed. SETTLE is chosen from    ``make test-top-caps`` (caps-
+       the counted window, so the trial                      the measured drains, and the case   trace, drain past SETTLE)
+       measures neither configuration.                       is a known limitation.
+R5-6   A neighbor can lose up to its guard     medium        Not fixed. The guard bounds each    ``make measure-isolation``
+       margin in each of several accepted                    trial, and the compounding is a
+       trials while thread 0 is held at                      known limitation. The isolation
+       MISS_LEVEL.                                           target is measured with the
+                                                             controller acting.
+R5-7   The lap of a thread choice can be read  low           The lap stops at the chosen         ``make test-capctl``
+       to visit every thread, which changes                  thread.                             (per-thread rules)
+       the grace counts of threads after the
+       chosen one.
+R5-8   The totals can be read as exact sums    low           The reference and trial totals are  None, wording only
+       of the saturating thread sums or as                   their own 32-bit saturating sums
+       saturating sums of their own.                         of the epoch totals.
+R5-9   An accepted far trial can be read to    low           It takes the trial level of its     ``make test-capctl`` (far
+       take LOW or HIGH of its last cycle or                 choice. Both are equal, because a   trials)
+       the trial level of its choice.                        change of the bounds makes the
+                                                             trial void.
+R5-10  A park that leaves one thread unparked  low           The trial runs to the end of its    ``make test-capctl`` (parked
+       can be read to stop a running trial at                next trial epoch and is void        threads)
+       once or at the end of its next trial                  there.
+       epoch.
+R5-11  The direction given to every thread     low           The joint direction as it stands    ``make test-capctl``
+       when the thread phase starts was                      after the refusal. The second       (per-thread rules)
+       stated twice, and the two differ after                statement is removed.
+       a run entry.
 =====  ======================================  ============  ==================================  =============================

@@ -69,6 +69,17 @@ the first cycle after reset is taken as low. Every epoch keeps a park record,
 which is set when the park state changes in any cycle of the epoch, its first
 and last cycles included.
 
+Settings record
+~~~~~~~~~~~~~~~
+
+Every epoch also keeps a settings record, which is set when the value of the
+EPOCH, SETTLE, LEVEL_LOW or LEVEL_HIGH register in any cycle of the epoch, its
+first and last cycles included, differs from its value in the cycle before. In
+the first cycle after reset no record is set. Per-thread mode makes a trial
+void when either record of one of its epochs is set, so that every epoch of a
+trial is counted over the same window and every trial level stays within the
+bounds it was chosen in.
+
 Bounds and steps
 ----------------
 
@@ -171,6 +182,8 @@ reversed flag, per thread           clear                   the thread's last th
                                                             a bound)
 grace count, per thread             0                       turns the thread still rests in the thread phase
 far stage                           down                    far trial still to run: down, up or none
+far retry                           clear, none held        the far trial of the stage is run again once, with the
+                                                            threads in its held set left at their accepted levels
 phase                               joint                   joint phase or thread phase
 joint direction                     up                      direction of the next joint trial
 joint reversed flag                 clear                   the last joint trial was refused (or forced at a bound)
@@ -186,7 +199,8 @@ trial                               none                    whether a trial is r
                                                             the number of its pairs begun
 sums                                zero                    per thread, the counts summed over the reference epochs
                                                             and over the trial epochs of the running trial
-void record                         clear                   a park record was set in an epoch of the running trial
+void record                         clear                   a park or settings record was set in an epoch of the
+                                                            running trial
 stored bar and floors               not set                 bar and per-thread floors of the last reference epoch,
                                                             always set before a trial is judged
 ==================================  ======================  ========================================================
@@ -194,11 +208,14 @@ stored bar and floors               not set                 bar and per-thread f
 End of a reference epoch
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let C[u] be thread u's count of the epoch. When no trial is running, the
-reference sum of every thread becomes C[u]. When a trial is running, C[u] is
-added to the reference sum, and the void record is set when the park record of
-the epoch is set. Let R[u] be the reference sum that results and R_total the
-sum of R[u] over every thread. Sums are 32 bits and saturate at ``2^32 - 1``.
+Let C[u] be thread u's count of the epoch and C_total the epoch total. When
+no trial is running, the reference sum of every thread becomes C[u] and the
+reference total becomes C_total. When a trial is running, C[u] is added to the
+reference sum of u and C_total to the reference total, and the void record is
+set when the park record or the settings record of the epoch is set. Let R[u]
+be the reference sum that results and R_total the reference total. Sums and
+totals are 32 bits and saturate at ``2^32 - 1``, so R_total can be less than
+the sum of R[u] over the threads.
 The unit stores the bar
 
 ``R_total + (R_total >> BAR_SHIFT)``, with the shifted term taken as 0 when
@@ -222,11 +239,12 @@ number.
    measured.
 2. If the far stage is not none, the target is LOW for the stage down and HIGH
    for the stage up. When STEP is 0 the far stage becomes none. When every
-   unparked thread has the target as its accepted level, the stage moves on
-   (down to up, up to none) and this step is taken again. Otherwise the next
-   epoch runs a far trial, in which every unparked thread takes the target as
-   its trial level, and the threads it moves are the unparked threads. Steps 3
-   to 8 are not taken.
+   unparked thread outside the held set of the far retry has the target as
+   its accepted level, the stage moves on (down to up, up to none), the far
+   retry is cleared with no thread held, and this step is taken again.
+   Otherwise the next epoch runs a far trial, in which every unparked thread
+   outside the held set takes the target as its trial level, and the threads
+   it moves are those threads. Steps 3 to 8 are not taken.
 3. In the thread phase, if the refusal count is 2u or more, the joint phase is
    entered with the joint direction kept.
 4. Otherwise, in the thread phase, if the accepted run count is u or more, the
@@ -243,8 +261,9 @@ number.
    thread phase starts as after a refused joint trial (see below) with the
    joint direction as it stands, and the choice goes on at step 8.
 8. In the thread phase the threads are considered in turn from the turn
-   pointer, wrapping after the last thread, for exactly one lap of
-   NUM_THREADS threads. A parked thread is passed over. A thread with a grace
+   pointer, wrapping after the last thread, for at most one lap of
+   NUM_THREADS threads. The lap stops at the chosen thread, so the threads
+   after it are not considered and keep their grace counts. A parked thread is passed over. A thread with a grace
    count above zero is passed over and its grace count is decremented. A
    thread that is blocked in its own direction while its reversed flag is set
    is not run. It counts as refused in both directions, so its direction is
@@ -259,8 +278,11 @@ number.
    epoch.
 
 When a trial is chosen, it is running from the next epoch on, with P taken from
-PAIRS in the last cycle of the reference epoch, one pair begun, and the void
-record set when the park record of the reference epoch is set.
+PAIRS in the last cycle of the reference epoch and one pair begun. The void
+record is set when the park record or the settings record of the reference
+epoch is set, and cleared otherwise. It is cleared whenever a trial ends,
+whether it was judged, found void, dropped by EPOCH 0 or ended by a mode
+change.
 
 A forced trial sets the reversed flag because the direction past the bound
 cannot be tried, so it counts as tried and refused. A refusal of a forced
@@ -271,21 +293,22 @@ change them (STEP 0, or LOW equal to HIGH with the levels on the bound).
 End of a trial epoch
 ~~~~~~~~~~~~~~~~~~~~
 
-C[u] is added to the trial sum of thread u, or becomes it in the trial epoch of
-the first pair, and the void record is set when the park record of the epoch is
-set.
+C[u] is added to the trial sum of thread u and C_total to the trial total, or
+they become them in the trial epoch of the first pair, and the void record is
+set when the park record or the settings record of the epoch is set.
 
 A trial whose void record is set is void. It ends with no outcome. The accepted
 levels return, the next epoch is a reference epoch with no trial running, and
 no other state changes. Changes made at its choice (grace counts, the turn
 pointer, the turn of a forced trial and the effects of candidates that were not
-run) stand, and a far trial keeps its stage, so it is chosen again.
+run) stand, and a far trial keeps its stage and its far retry, so it is
+chosen again.
 
 Otherwise, when fewer than P pairs have begun, the next epoch is the reference
 epoch of the next pair, at the accepted levels, and nothing else changes.
 
 Otherwise the trial is judged. Let T[u] be thread u's trial sum and T_total the
-sum of T[u] over every thread. The guarded threads are the threads unparked at
+trial total. The guarded threads are the threads unparked at
 the choice, which includes the thread of a thread trial. The trial is accepted
 when both hold:
 
@@ -298,9 +321,12 @@ reference epoch with no trial running.
 ======  ==================================================  ==================================================
 Trial   Accepted                                            Refused
 ======  ==================================================  ==================================================
-far     Every moved thread takes the target as its          No level changes. The far stage moves on.
-        accepted level. The far stage moves on (down to
-        up, up to none).
+far     Every moved thread takes its trial level (the       No level changes. When T_total is greater than the
+        target of the stage) as its accepted level. The     bar and the far retry is clear, the far retry is
+        far stage moves on (down to up, up to none), and    set, its held set becomes the guarded threads below
+        the far retry is cleared with no thread held.       their floors, and the stage is kept. Otherwise the
+                                                            far stage moves on, and the far retry is cleared
+                                                            with no thread held.
 joint   Every moved thread takes its trial level as its     The joint direction turns. If the joint reversed
         accepted level. The joint reversed flag is          flag was clear it is set. If it was set, both
         cleared. The joint direction is kept, so the next   directions have been refused and the thread phase
@@ -315,10 +341,8 @@ thread  The thread takes its trial level as its accepted    The thread's directi
 ======  ==================================================  ==================================================
 
 When the thread phase starts, every thread's direction is set to the joint
-direction as it stands after the refusal (after two plain refusals, this is
-the direction of the last accepted joint step, or up when none was
-accepted), every reversed flag and
-the joint reversed flag are cleared, and the refusal count and accepted run
+direction as it stands after the refusal, every reversed flag and the joint
+reversed flag are cleared, and the refusal count and accepted run
 count become 0. Grace counts are kept.
 
 Far and joint trials leave the directions, reversed flags and grace counts of
@@ -327,7 +351,13 @@ phase runs until 2u thread trials in a row have been refused, or u in a row
 have been accepted in the same direction, with u taken at the choice that
 checks it. The first gives every thread the chance to be refused in both
 directions. The second hands a common move of every thread back to joint
-steps. A far trial changes no state but the accepted levels and the far stage.
+steps. A far trial changes no state but the accepted levels, the far stage and
+the far retry.
+
+A far trial refused only on floors is run again once without the threads
+that lost, because a thread that loses at a bound (an integer thread beside
+divide-bound threads at LOW, for example) would otherwise keep every other
+thread from that bound.
 
 Timing
 ~~~~~~
@@ -364,9 +394,11 @@ Special cases
 
 * A thread parked at a choice is not moved by the trial and keeps its accepted
   level. A park or unpark in any epoch of a trial makes the trial void.
-* With one unparked thread, or none, no trial is chosen and every epoch is a
-  reference epoch. A trial already running is void, because a park changed
-  in one of its epochs.
+* With one unparked thread, or none, no trial is chosen. A trial already
+  running goes on to the end of its next trial epoch at its trial levels and
+  is then void, because a park changed in one of its epochs.
+* A write of EPOCH, SETTLE, LEVEL_LOW or LEVEL_HIGH that changes its value
+  while a trial runs makes the trial void at the end of its next trial epoch.
 * The bar does not wrap, so a reference sum that saturates refuses the trial.
   With no cycle counted both sums are zero and every trial is refused. The
   levels then never move, while the far stage, phases, flags and grace counts
@@ -385,9 +417,23 @@ Limitations
 
 The guard bounds the loss of a thread in one trial only. Successive accepted
 trials can each cost a thread up to its guard margin, so the losses compound
-over a run of trials. The far trials are taken only after reset and after a
-mode change, so a program that changes its best level later is followed by
-joint and thread steps alone.
+over a run of trials. The guard does not know the miss hold, so a thread held
+at MISS_LEVEL is guarded and tried like any other.
+
+Where one thread's step changes the total by less than the spread of the
+summed difference, a thread trial is kept or refused almost at random, so
+thread levels can wander by a step or two about the best level. Such a step
+costs little by the same measure. The rules rely on the far and joint trials,
+whose change is larger, to find the common level.
+
+The drain of a lowered thread that holds more than its new caps for longer
+than SETTLE falls into the counted window of the trial epoch, and the
+reference epoch after it can start below its own caps. Such a trial is judged
+partly on the drain.
+
+The far trials are taken only after reset and after a mode change, so a
+program that changes its best level later is followed by joint and thread
+steps alone.
 
 Mode changes
 ------------
@@ -441,7 +487,8 @@ The unit asserts that a global step of non-zero size stays within the bounds,
 that trials run only in per-thread mode, that the evaluation pipeline is empty
 at every per-thread epoch end, that a thread trial moves its own thread alone,
 that no trial moves a thread parked at its choice, that a far trial moves every
-thread it moves to the same bound, that the thread of a
+thread it moves to the same bound at its choice, that the thread of a
 thread trial is not in grace, that a reversed flag and a grace count are never
 both set, that no trial level lies outside the bounds unless it equals the
-accepted level, and that every cap lies between 1 and its structure size.
+accepted level at its choice, and that every cap lies between 1 and its
+structure size.
