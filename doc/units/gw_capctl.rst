@@ -75,7 +75,10 @@ Settings record
 Every epoch also keeps a settings record, which is set when the value of the
 EPOCH, SETTLE, LEVEL_LOW or LEVEL_HIGH register in any cycle of the epoch, its
 first and last cycles included, differs from its value in the cycle before. In
-the first cycle after reset no record is set. Per-thread mode makes a trial
+the first cycle after reset no record is set. While EPOCH is 0 the record is
+held clear, and a change in the first cycle in which EPOCH is non-zero again
+does not set it, because the epoch that starts there runs wholly at the new
+values. Per-thread mode makes a trial
 void when either record of one of its epochs is set, so that every epoch of a
 trial is counted over the same window and every trial level stays within the
 bounds it was chosen in.
