@@ -46,6 +46,7 @@ module gw_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_SETTLE = 12'h038;
   localparam logic [APB_ADDR_W-1:0] ADDR_GUARD = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] ADDR_FIXED_LEVEL = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TRIAL = 12'h050;
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h0FC;
   localparam logic [APB_ADDR_W-1:0] ADDR_THREAD_BASE = 12'h100;
   localparam int THREAD_STRIDE_W = 6;
@@ -93,6 +94,7 @@ module gw_csr
   logic [APB_DATA_W-1:0] ratio0_image;
   logic [APB_DATA_W-1:0] ratio1_image;
   logic [APB_DATA_W-1:0] guard_image;
+  logic [APB_DATA_W-1:0] trial_image;
 
   always_comb begin
     ctrl_image = '0;
@@ -104,6 +106,9 @@ module gw_csr
     guard_image = '0;
     guard_image[GUARD_SHIFT_W-1:0] = cfg_r.guard_shift;
     guard_image[GUARD_SLACK_LSB+:GUARD_SLACK_W] = cfg_r.guard_slack;
+    trial_image = '0;
+    trial_image[PAIRS_W-1:0] = cfg_r.pairs;
+    trial_image[BAR_SHIFT_LSB+:BAR_SHIFT_W] = cfg_r.bar_shift;
     for (int r = 0; r < NUM_RES; r++) begin
       if (r < RATIO0_FIELDS) begin
         ratio0_image[RATIO_W*r+:RATIO_W] = cfg_r.ratio[r];
@@ -142,7 +147,7 @@ module gw_csr
     case (i_paddr)
       ADDR_CTRL, ADDR_LEVEL_LOW, ADDR_LEVEL_HIGH, ADDR_LEVEL_STEP, ADDR_LEVEL_INIT, ADDR_EPOCH,
       ADDR_THRESHOLD, ADDR_GRACE, ADDR_MISS_LEVEL, ADDR_MISS_HOLD, ADDR_MISS_DELAY,
-      ADDR_STARVE_LIMIT, ADDR_RATIO0, ADDR_RATIO1, ADDR_SETTLE, ADDR_GUARD, ADDR_ID:
+      ADDR_STARVE_LIMIT, ADDR_RATIO0, ADDR_RATIO1, ADDR_SETTLE, ADDR_GUARD, ADDR_TRIAL, ADDR_ID:
       config_hit = 1'b1;
       default: config_hit = 1'b0;
     endcase
@@ -192,6 +197,11 @@ module gw_csr
           written             = merge(guard_image, i_pwdata, i_pstrb);
           cfg_nxt.guard_shift = written[GUARD_SHIFT_W-1:0];
           cfg_nxt.guard_slack = written[GUARD_SLACK_LSB+:GUARD_SLACK_W];
+        end
+        ADDR_TRIAL: begin
+          written           = merge(trial_image, i_pwdata, i_pstrb);
+          cfg_nxt.pairs     = written[PAIRS_W-1:0];
+          cfg_nxt.bar_shift = written[BAR_SHIFT_LSB+:BAR_SHIFT_W];
         end
         ADDR_MISS_LEVEL: begin
           written            = merge(APB_DATA_W'(cfg_r.miss_level), i_pwdata, i_pstrb);
@@ -321,6 +331,7 @@ module gw_csr
         ADDR_RATIO1:       o_prdata = ratio1_image;
         ADDR_SETTLE:       o_prdata = cfg_r.settle;
         ADDR_GUARD:        o_prdata = guard_image;
+        ADDR_TRIAL:        o_prdata = trial_image;
         ADDR_ID:           o_prdata = ID_VALUE;
         default: begin
           if (fixed_hit) begin

@@ -22,6 +22,10 @@ ${GW_ROOT}/rtl/gw_sched_select.sv
 ${GW_ROOT}/rtl/gw_sched_release.sv
 ${GW_ROOT}/rtl/gw_sched.sv
 ${GW_ROOT}/rtl/gw_replay.sv
+${GW_ROOT}/rtl/gw_capctl_epoch.sv
+${GW_ROOT}/rtl/gw_capctl_choice.sv
+${GW_ROOT}/rtl/gw_capctl_judge.sv
+${GW_ROOT}/rtl/gw_capctl_caps.sv
 ${GW_ROOT}/rtl/gw_capctl.sv
 ${GW_ROOT}/rtl/gw_csr.sv
 ${GW_ROOT}/rtl/gw_top.sv

@@ -89,6 +89,9 @@ package gw_pkg;
   localparam int GUARD_SHIFT_W = 5;
   localparam int GUARD_SLACK_W = 16;
   localparam int GUARD_SLACK_LSB = 16;
+  localparam int PAIRS_W = 4;
+  localparam int BAR_SHIFT_W = 5;
+  localparam int BAR_SHIFT_LSB = 8;
   localparam int HOLD_W = 16;
   localparam int STARVE_W = 8;
 
@@ -142,6 +145,38 @@ package gw_pkg;
     CAP_MODE_GLOBAL = 2'd1,
     CAP_MODE_THREAD = 2'd2
   } cap_mode_e;
+
+  // cap controller climber
+  localparam int REFUSALS_MAX = 2 * NUM_THREADS;
+  localparam int REFUSALS_W = $clog2(REFUSALS_MAX + 1);
+  localparam int RUN_W = $clog2(NUM_THREADS + 1);
+
+  typedef enum logic {
+    DIR_DOWN = 1'b0,
+    DIR_UP   = 1'b1
+  } cap_dir_e;
+
+  typedef enum logic {
+    CAP_EPOCH_REF   = 1'b0,
+    CAP_EPOCH_TRIAL = 1'b1
+  } cap_epoch_e;
+
+  typedef enum logic {
+    CAP_PHASE_THREAD = 1'b0,
+    CAP_PHASE_JOINT  = 1'b1
+  } cap_phase_e;
+
+  typedef enum logic [1:0] {
+    CAP_TRIAL_THREAD = 2'd0,
+    CAP_TRIAL_JOINT  = 2'd1,
+    CAP_TRIAL_FAR    = 2'd2
+  } cap_trial_e;
+
+  typedef enum logic [1:0] {
+    CAP_FAR_DOWN = 2'd0,
+    CAP_FAR_UP   = 2'd1,
+    CAP_FAR_NONE = 2'd2
+  } cap_far_e;
 
   // stall causes counted per thread
   typedef enum logic [1:0] {
@@ -365,6 +400,8 @@ package gw_pkg;
     logic [COUNTER_W-1:0]                settle;
     logic [GUARD_SHIFT_W-1:0]            guard_shift;
     logic [GUARD_SLACK_W-1:0]            guard_slack;
+    logic [PAIRS_W-1:0]                  pairs;
+    logic [BAR_SHIFT_W-1:0]              bar_shift;
     logic [NUM_RES-1:0][RATIO_W-1:0]     ratio;
     level_t                              miss_level;
     logic [HOLD_W-1:0]                   miss_hold;
@@ -388,7 +425,9 @@ package gw_pkg;
       grace: GRACE_W'(5),
       settle: COUNTER_W'(1024),
       guard_shift: GUARD_SHIFT_W'(3),
-      guard_slack: GUARD_SLACK_W'(256),
+      guard_slack: GUARD_SLACK_W'(384),
+      pairs: PAIRS_W'(2),
+      bar_shift: BAR_SHIFT_W'(6),
       ratio: {
         RATIO_W'(1), RATIO_W'(3), RATIO_W'(4), RATIO_W'(4), RATIO_W'(12), RATIO_W'(4), RATIO_W'(8)
       },
@@ -407,6 +446,10 @@ package gw_pkg;
     seq_t diff;
     diff = a - b;
     return (diff != '0) && !diff[SEQ_W-1];
+  endfunction
+
+  function automatic cap_dir_e flip_dir(cap_dir_e dir);
+    return (dir == DIR_UP) ? DIR_DOWN : DIR_UP;
   endfunction
 
   function automatic logic class_is_load(uop_class_e c);

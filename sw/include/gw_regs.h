@@ -21,6 +21,7 @@
 #define GW_SETTLE            0x038u
 #define GW_GUARD             0x03Cu
 #define GW_FIXED_LEVEL(t)    (0x040u + 4u * (uint32_t)(t))
+#define GW_TRIAL             0x050u
 #define GW_ID                0x0FCu
 
 /* per-thread status and counters */
@@ -65,6 +66,12 @@
 #define GW_GUARD_SLACK_SHIFT 16u
 #define GW_GUARD_SLACK_MASK  0xFFFFu
 
+/* TRIAL fields */
+#define GW_TRIAL_PAIRS_SHIFT     0u
+#define GW_TRIAL_PAIRS_MASK      0xFu
+#define GW_TRIAL_BAR_SHIFT_SHIFT 8u
+#define GW_TRIAL_BAR_SHIFT_MASK  0x1Fu
+
 #define GW_ID_VALUE          0x47570100u
 
 /* reset values */
@@ -77,7 +84,8 @@
 #define GW_THRESHOLD_RESET   300u
 #define GW_GRACE_RESET       5u
 #define GW_SETTLE_RESET      1024u
-#define GW_GUARD_RESET       0x01000003u
+#define GW_GUARD_RESET       0x01800003u
+#define GW_TRIAL_RESET       0x00000602u
 #define GW_MISS_LEVEL_RESET  8u
 #define GW_MISS_HOLD_RESET   64u
 #define GW_MISS_DELAY_RESET  48u
