@@ -110,7 +110,9 @@ monitor of ``dv/harness/tb_caps.cc``. The monitor programs the registers through
 APB, counts micro-ops on the commit port and keeps its own climber of both
 adaptive modes, written from :doc:`units/gw_capctl`. It takes no value from
 inside the engine except ``r1_slot``. In the middle of every epoch it reads
-``LEVEL`` of every thread and compares it with the model.
+``LEVEL`` of every thread and compares it with the model. The same climber is
+the cap model of the top-level invariants, which compare ``o_level`` with it in
+every cycle of every top-level run.
 
 For every allocated group the monitor checks that each thread's integer and FP
 registers, reorder buffer, load queue and store queue entries, counted after the
@@ -126,12 +128,14 @@ invariant of :doc:`verification_top`.
 ======================  ==================================================  ==============================================
 Test                    Setting                                             Passes when
 ======================  ==================================================  ==============================================
-``caps-trace``          thread 0 a chain of 300-cycle misses, threads 1     every ``LEVEL`` read agrees with the model,
-                        and 2 FP, thread 3 on eight registers, LOW 16,      trials were kept and refused in both
-                        HIGH 64, STEP 12, LEVEL_INIT 28, EPOCH 1,000,       directions, the guard refused a trial, a
-                        SETTLE 250, THRESHOLD 0, GUARD 3, GRACE 2, global   lowered thread still drained at SETTLE, the
-                        mode in epoch 0, per-thread mode in epoch 20,       global level turned at both bounds and went
-                        global mode in epoch 62, 72 epochs                  into grace
+``caps-trace``          thread 0 a chain of 300-cycle misses, threads 1     ``LEVEL`` was read in every epoch and every
+                        and 2 FP, thread 3 on eight registers, LOW 16,      read agrees with the model, joint or thread
+                        HIGH 40, STEP 12, LEVEL_INIT 28, EPOCH 1,000,       trials were kept and refused in both
+                        SETTLE 250, THRESHOLD 0, GRACE 2, PAIRS 2,          directions, a far trial was kept and one
+                        BAR_SHIFT 0, GUARD SHIFT 3 and SLACK 64, global     refused, a trial of two pairs was judged, the
+                        mode from epoch 1, per-thread mode from epoch 21,   guard refused a trial, a lowered thread still
+                        SLACK 0 and PAIRS 1 from epoch 33, global mode      drained at SETTLE, the global level turned at
+                        from epoch 81, 92 epochs                            both bounds and went into grace
 ``caps-hold``           fixed level 64, EPOCH 512, reset miss settings,     thread 0 allocated past the miss caps before
                         thread 0 with a 300-cycle miss every 256            MISS_DELAY and never while surely held
                         micro-ops, 40,000 cycles
@@ -139,19 +143,37 @@ Test                    Setting                                             Pass
                         300-cycle miss chains, 30,000 cycles                every other thread was surely held
 ``caps-floor``          fixed levels 0, 3, 7 and 40, groups of one          every thread commits at least 100 micro-ops
                         micro-op below level 8, 20,000 cycles               within its caps
-``caps-park``           per-thread mode, EPOCH 512, SETTLE 64, THRESHOLD    at least one trial was void on a park change
-                        0, GRACE 1, a park every 6,000 cycles, 40,000
-                        cycles
-``caps-thread-bounds``  per-thread mode, LOW 32, HIGH 48, GRACE 0, EPOCH    every thread's level in force reached HIGH and
-                        256, THRESHOLD 2^20, 16 epochs                      LOW, with the level checked every cycle
+``caps-park``           per-thread mode, EPOCH 512, SETTLE 64, PAIRS 2,     at least one trial was void on a park change
+                        BAR_SHIFT 0, GRACE 1, a park every 6,000 cycles,
+                        40,000 cycles
+``caps-thread-bounds``  per-thread mode, LOW 32, HIGH 48, LEVEL_INIT 40,    every thread's level in force reached HIGH and
+                        STEP 8, GRACE 0, EPOCH 256, SETTLE 256, PAIRS 1,    LOW in a thread trial of its own, with the
+                        28 epochs                                           level checked every cycle
 ``caps-thread-low``     ``l2_chains``, LOW 32, HIGH 64, STEP 8, LEVEL_INIT  every ``LEVEL`` read agrees with the model, in
-                        40, EPOCH 2,048, SETTLE 1,024, THRESHOLD 150,       the model a thread was at LOW at two epoch
-                        GRACE 1, fixed mode in epoch 1, per-thread mode     ends in a row, and epochs ended with SETTLE
+                        40, EPOCH 2,048, SETTLE 1,024, PAIRS 2, BAR_SHIFT   the model a thread was at LOW at two epoch
+                        4, GRACE 1, fixed mode in epoch 1, per-thread mode  ends in a row, and epochs ended with SETTLE
                         from epoch 2, STEP 0 and SETTLE 2 from epoch 16,    below 3 and with STEP 0 and a level outside
                         LOW 48 from epoch 17, 20 epochs                     the bounds
 ``isolation-*``         the four isolation variants below at reset          every neighbor at least 0.85
                         settings
 ======================  ==================================================  ==============================================
+
+In fixed mode the ``caps-trace`` mix commits about 1,710 micro-ops per counted
+window at level 16, 2,230 at 28 and 2,490 at 40, so from LEVEL_INIT 28 the far
+trial down is refused and the far trial up is kept. Thread 0 commits only 16 to
+90 micro-ops per window, so a guard without slack often refuses on its noise.
+SLACK is therefore 64 during the far trials and 0 after them, which gives guard
+refusals in the thread phase. ``caps-thread-bounds`` counts no cycle, because
+SETTLE equals EPOCH, so every trial is refused and a thread trial is the only
+move of one thread alone. ``caps-thread-low`` expects ``l2_chains``, whose best
+fixed level is 32, to keep its far trial down to LOW. Its register writes in
+epoch 0 are followed by a fixed epoch, so per-thread mode starts again with the
+new bounds and with no settings change in its first epoch.
+
+A write of EPOCH, SETTLE, LOW or HIGH in epoch 0 of a per-thread run sets the
+settings record of that epoch and makes the first trial void, so ``caps-park``
+counts only trials made void by a park change, and ``caps-thread-bounds`` runs
+its far trial down a second time.
 
 ``make test-top-caps`` runs these on seed 1 and is part of ``make test``. A
 failing run listed in ``dv/caps/known_failing.txt`` or a missed isolation target

@@ -67,6 +67,10 @@ bool CapRegs::write(uint32_t addr, uint32_t data) {
       guard_shift = int(data & 0x1F);
       guard_slack = data >> 16;
       return true;
+    case GW_TRIAL:
+      pairs = int(data & GW_TRIAL_PAIRS_MASK);
+      bar_shift = int((data >> GW_TRIAL_BAR_SHIFT_SHIFT) & GW_TRIAL_BAR_SHIFT_MASK);
+      return true;
     case GW_GRACE: grace = int(data & 0xFF); return true;
     case GW_MISS_LEVEL: miss_level = int(data & GW_LEVEL_MASK); return true;
     case GW_MISS_HOLD: miss_hold = int(data & 0xFFFF); return true;
@@ -85,6 +89,12 @@ bool CapRegs::write(uint32_t addr, uint32_t data) {
 }
 
 // reference climber
+
+namespace {
+
+uint32_t saturate(uint64_t value) { return uint32_t(std::min<uint64_t>(value, UINT32_MAX)); }
+
+}  // namespace
 
 void Climber::restart(int mode, const CapRegs &regs) {
   mode_ = mode;
@@ -106,6 +116,11 @@ void Climber::reset(const CapRegs &regs) {
   counts = EpochCounts();
   last_counts = EpochCounts();
   park_record = false;
+  settings_record = false;
+  last_epoch_ = regs.epoch;
+  last_settle_ = regs.settle;
+  last_low_ = regs.low;
+  last_high_ = regs.high;
   for (bool &parked : parked_last_) parked = false;
 }
 
@@ -169,16 +184,62 @@ void Climber::thread_phase_start() {
   phase_changes++;
 }
 
-void Climber::reference_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
-                            bool park_changed) {
-  search_.bar = uint64_t(counts.total) + regs.threshold;
+void Climber::next_far_stage() {
+  search_.far = search_.far == FAR_DOWN ? FAR_UP : FAR_NONE;
+  search_.far_retry = false;
+  for (bool &held : search_.far_held) held = false;
+}
+
+void Climber::end_trial() {
+  search_.trial = Trial();
+  search_.trial_epoch = false;
+  search_.void_park = false;
+  search_.void_settings = false;
+}
+
+// the trial levels of the chosen trial were set by the caller
+void Climber::begin_trial(TrialKind kind, const CapRegs &regs, const bool parked[NUM_THREADS]) {
+  Trial &trial = search_.trial;
+  trial.kind = kind;
+  trial.pairs = std::max(regs.pairs, 1);
+  trial.begun = 1;
+  for (int u = 0; u < NUM_THREADS; u++) trial.guarded[u] = !parked[u];
+  search_.trial_epoch = true;
+  search_.void_park = park_record;
+  search_.void_settings = settings_record;
+  last_outcome = CHOSEN;
+  last_kind = kind;
+  trials++;
+  far_trials += kind == TRIAL_FAR;
+  joint_trials += kind == TRIAL_JOINT;
+}
+
+void Climber::reference_end(const CapRegs &regs, const bool parked[NUM_THREADS]) {
+  bool running = search_.trial.kind != TRIAL_NONE;
   for (int u = 0; u < NUM_THREADS; u++) {
-    int64_t count = counts.thread[u];
-    int64_t floor = regs.guard_shift == 0 ? 0 : count - (count >> regs.guard_shift) - int64_t(regs.guard_slack);
+    search_.reference[u] = running ? saturate(uint64_t(search_.reference[u]) + counts.thread[u]) : counts.thread[u];
+  }
+  search_.reference_total =
+      running ? saturate(uint64_t(search_.reference_total) + counts.total) : counts.total;
+
+  uint64_t total = search_.reference_total;
+  search_.bar = total + (regs.bar_shift == 0 ? 0 : total >> regs.bar_shift);
+  for (int u = 0; u < NUM_THREADS; u++) {
+    int64_t sum = search_.reference[u];
+    int64_t floor = sum - (sum >> regs.guard_shift) - int64_t(regs.guard_slack);
     search_.floor[u] = uint32_t(std::max<int64_t>(floor, 0));
   }
-  search_.reference_park = park_changed;
-  search_.trial = Trial();
+
+  if (running) {
+    search_.void_park = search_.void_park || park_record;
+    search_.void_settings = search_.void_settings || settings_record;
+    search_.trial_epoch = true;
+    return;
+  }
+  choose(regs, parked);
+}
+
+void Climber::choose(const CapRegs &regs, const bool parked[NUM_THREADS]) {
   std::vector<int> unparked;
   for (int t = 0; t < NUM_THREADS; t++) {
     if (!parked[t]) unparked.push_back(t);
@@ -188,6 +249,30 @@ void Climber::reference_end(const EpochCounts &counts, const CapRegs &regs, cons
     idle_references++;
     return;
   }
+  Trial &trial = search_.trial;
+
+  // far trials to LOW, then to HIGH
+  if (search_.far != FAR_NONE && regs.step == 0) search_.far = FAR_NONE;
+  while (search_.far != FAR_NONE) {
+    bool up = search_.far == FAR_UP;
+    int target = up ? bound_high(regs) : bound_low(regs);
+    bool there = true;
+    for (int t : unparked) there = there && (search_.far_held[t] || search_.climb[t].accepted == target);
+    if (there) {
+      next_far_stage();
+      continue;
+    }
+    trial.up = up;
+    for (int t : unparked) {
+      if (search_.far_held[t]) continue;
+      trial.moved[t] = true;
+      trial.level[t] = target;
+    }
+    begin_trial(TRIAL_FAR, regs, parked);
+    return;
+  }
+
+  // back to joint steps
   if (!search_.joint_phase && (search_.refusals >= 2 * active || search_.run >= active)) {
     if (search_.refusals < 2 * active) {
       search_.joint_up = search_.run_up;
@@ -212,19 +297,17 @@ void Climber::reference_end(const EpochCounts &counts, const CapRegs &regs, cons
         search_.joint_reversed = true;
         forced++;
       }
-      search_.trial.kind = TRIAL_JOINT;
-      search_.trial.up = search_.joint_up;
+      trial.up = search_.joint_up;
       for (int t : unparked) {
-        search_.trial.moved[t] = true;
-        search_.trial.guarded[t] = true;
-        search_.trial.level[t] = moved_level(search_.climb[t].accepted, search_.joint_up, regs);
+        trial.moved[t] = true;
+        trial.level[t] = moved_level(search_.climb[t].accepted, search_.joint_up, regs);
       }
-      trials++;
-      joint_trials++;
+      begin_trial(TRIAL_JOINT, regs, parked);
       return;
     }
   }
 
+  // one lap of thread candidates, stopping at the chosen one
   for (int k = 0; k < NUM_THREADS; k++) {
     int t = (search_.turn + k) % NUM_THREADS;
     ThreadClimb &climb = search_.climb[t];
@@ -248,39 +331,80 @@ void Climber::reference_end(const EpochCounts &counts, const CapRegs &regs, cons
       climb.reversed = true;
       forced++;
     }
-    search_.trial.kind = TRIAL_THREAD;
-    search_.trial.thread = t;
-    search_.trial.up = climb.up;
-    search_.trial.moved[t] = true;
-    search_.trial.level[t] = moved_level(climb.accepted, climb.up, regs);
-    for (int u : unparked) search_.trial.guarded[u] = true;
-    trials++;
+    trial.thread = t;
+    trial.up = climb.up;
+    trial.moved[t] = true;
+    trial.level[t] = moved_level(climb.accepted, climb.up, regs);
+    begin_trial(TRIAL_THREAD, regs, parked);
     return;
   }
   idle_references++;
 }
 
-void Climber::trial_end(const EpochCounts &counts, const CapRegs &regs, bool park_changed) {
-  if (search_.reference_park || park_changed) {
+void Climber::trial_end(const CapRegs &regs) {
+  bool first = search_.trial.begun == 1;
+  for (int u = 0; u < NUM_THREADS; u++) {
+    search_.tried[u] = first ? counts.thread[u] : saturate(uint64_t(search_.tried[u]) + counts.thread[u]);
+  }
+  search_.tried_total = first ? counts.total : saturate(uint64_t(search_.tried_total) + counts.total);
+  search_.void_park = search_.void_park || park_record;
+  search_.void_settings = search_.void_settings || settings_record;
+  last_kind = search_.trial.kind;
+
+  if (search_.void_park || search_.void_settings) {
     last_outcome = VOID;
     void_trials++;
-    search_.trial = Trial();
+    park_voids += search_.void_park;
+    settings_voids += search_.void_settings;
+    end_trial();
     return;
   }
+  if (search_.trial.begun < search_.trial.pairs) {
+    last_outcome = NEXT_PAIR;
+    search_.trial.begun++;
+    search_.trial_epoch = false;
+    return;
+  }
+  judge(regs);
+  end_trial();
+}
+
+void Climber::judge(const CapRegs &regs) {
+  Trial &trial = search_.trial;
+  bool above = uint64_t(search_.tried_total) > search_.bar;
+  bool short_of[NUM_THREADS] = {};
   bool guard_held = true;
   for (int u = 0; u < NUM_THREADS; u++) {
-    if (search_.trial.guarded[u]) guard_held = guard_held && counts.thread[u] >= search_.floor[u];
+    short_of[u] = trial.guarded[u] && search_.tried[u] < search_.floor[u];
+    guard_held = guard_held && !short_of[u];
   }
-  bool above = uint64_t(counts.total) > search_.bar;
-  last_outcome = above && guard_held ? KEPT : above ? GUARD_REFUSED : REFUSED;
+  bool keep = above && guard_held;
+  last_outcome = keep ? KEPT : above ? GUARD_REFUSED : REFUSED;
   guard_refusals += last_outcome == GUARD_REFUSED;
-  bool keep = last_outcome == KEPT;
-  (keep ? kept : refused)[search_.trial.up ? 1 : 0]++;
+  paired_judgements += trial.pairs >= 2;
 
-  if (search_.trial.kind == TRIAL_JOINT) {
+  if (trial.kind == TRIAL_FAR) {
+    (keep ? far_kept : far_refused)++;
     if (keep) {
       for (int t = 0; t < NUM_THREADS; t++) {
-        if (search_.trial.moved[t]) search_.climb[t].accepted = search_.trial.level[t];
+        if (trial.moved[t]) search_.climb[t].accepted = trial.level[t];
+      }
+      next_far_stage();
+    } else if (above && !search_.far_retry) {
+      far_retries++;
+      search_.far_retry = true;
+      for (int t = 0; t < NUM_THREADS; t++) search_.far_held[t] = short_of[t];
+    } else {
+      next_far_stage();
+    }
+    return;
+  }
+
+  (keep ? kept : refused)[trial.up ? 1 : 0]++;
+  if (trial.kind == TRIAL_JOINT) {
+    if (keep) {
+      for (int t = 0; t < NUM_THREADS; t++) {
+        if (trial.moved[t]) search_.climb[t].accepted = trial.level[t];
       }
       search_.joint_reversed = false;
     } else {
@@ -291,74 +415,82 @@ void Climber::trial_end(const EpochCounts &counts, const CapRegs &regs, bool par
         search_.joint_reversed = true;
       }
     }
-  } else {
-    ThreadClimb &climb = search_.climb[search_.trial.thread];
-    if (keep) {
-      climb.accepted = search_.trial.level[search_.trial.thread];
-      climb.reversed = false;
-      search_.refusals = 0;
-      if (search_.run > 0 && search_.run_up == search_.trial.up) {
-        search_.run = std::min(search_.run + 1, NUM_THREADS);
-      } else {
-        search_.run = 1;
-        search_.run_up = search_.trial.up;
-      }
-    } else {
-      climb.up = !climb.up;
-      if (climb.reversed) climb.grace = regs.grace;
-      climb.reversed = !climb.reversed;
-      search_.refusals = std::min(search_.refusals + 1, 2 * NUM_THREADS);
-      search_.run = 0;
-    }
+    return;
   }
-  search_.trial = Trial();
+
+  ThreadClimb &climb = search_.climb[trial.thread];
+  if (keep) {
+    climb.accepted = trial.level[trial.thread];
+    climb.reversed = false;
+    search_.refusals = 0;
+    if (search_.run > 0 && search_.run_up == trial.up) {
+      search_.run = std::min(search_.run + 1, NUM_THREADS);
+    } else {
+      search_.run = 1;
+      search_.run_up = trial.up;
+    }
+  } else {
+    climb.up = !climb.up;
+    if (climb.reversed) climb.grace = regs.grace;
+    climb.reversed = !climb.reversed;
+    search_.refusals = std::min(search_.refusals + 1, 2 * NUM_THREADS);
+    search_.run = 0;
+  }
 }
 
-void Climber::epoch_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
-                        bool park_changed) {
+void Climber::epoch_end(const CapRegs &regs, const bool parked[NUM_THREADS]) {
   last_outcome = NO_TRIAL;
+  last_kind = TRIAL_NONE;
   if (regs.mode != mode_) {
     restart(regs.mode, regs);
     return;
   }
   if (mode_ == CAP_GLOBAL) {
     global_epoch(counts.total, regs);
-  } else if (mode_ == CAP_THREAD && search_.trial.kind != TRIAL_NONE) {
-    trial_end(counts, regs, park_changed);
+  } else if (mode_ == CAP_THREAD && search_.trial_epoch) {
+    trial_end(regs);
   } else if (mode_ == CAP_THREAD) {
-    reference_end(counts, regs, parked, park_changed);
+    reference_end(regs, parked);
   }
 }
 
-// EPOCH 0 in E+1 or E+2 drops the evaluation: the state before it returns, the accepted levels
-// are in force and the epoch kind becomes reference
+// EPOCH 0 in E+1 or E+2 drops the evaluation, and a running trial ends with it
 void Climber::drop_evaluation() {
   search_ = before_evaluation_;
-  search_.trial = Trial();
+  end_trial();
   pending_cycles_ = 0;
+  dropped++;
 }
 
 // A per-thread result is registered over two cycles, so it is in force from the third cycle
 // after the epoch end. A global step and a mode change are in force in the next cycle.
 void Climber::cycle(const CapRegs &regs, const int commits[NUM_THREADS], const bool parked[NUM_THREADS]) {
   ended = false;
-  bool changed = false;
+  bool park_change = false;
   for (int t = 0; t < NUM_THREADS; t++) {
-    changed = changed || parked[t] != parked_last_[t];
+    park_change = park_change || parked[t] != parked_last_[t];
     parked_last_[t] = parked[t];
   }
+  // the epoch that starts when EPOCH leaves 0 runs wholly at the new values, so its first cycle sets no record
+  bool settings_change = last_epoch_ != 0 && (regs.epoch != last_epoch_ || regs.settle != last_settle_ ||
+                                              regs.low != last_low_ || regs.high != last_high_);
+  last_epoch_ = regs.epoch;
+  last_settle_ = regs.settle;
+  last_low_ = regs.low;
+  last_high_ = regs.high;
 
   if (regs.epoch == 0) {
     if (pending_cycles_ > 0 && mode_ == CAP_THREAD) drop_evaluation();
     offset = 0;
     counts = EpochCounts();
     park_record = false;
+    settings_record = false;
     if (regs.mode != mode_) {
       restart(regs.mode, regs);
       return;
     }
     if (mode_ == CAP_THREAD) {
-      search_.trial = Trial();
+      end_trial();
       for (int t = 0; t < NUM_THREADS; t++) in_force_[t] = search_.climb[t].accepted;
     }
     return;
@@ -366,16 +498,15 @@ void Climber::cycle(const CapRegs &regs, const int commits[NUM_THREADS], const b
   if (pending_cycles_ > 0 && --pending_cycles_ == 0) {
     for (int t = 0; t < NUM_THREADS; t++) in_force_[t] = pending_[t];
   }
-  park_record = park_record || changed;
+  park_record = park_record || park_change;
+  settings_record = settings_record || settings_change;
 
   bool per_thread = mode_ == CAP_THREAD;
   uint64_t settle = per_thread ? std::max<uint64_t>(regs.settle, 3) : regs.settle;
   if (offset >= settle) {
     for (int t = 0; t < NUM_THREADS; t++) {
-      uint64_t thread = uint64_t(counts.thread[t]) + uint64_t(commits[t]);
-      uint64_t total = uint64_t(counts.total) + uint64_t(commits[t]);
-      counts.thread[t] = uint32_t(std::min<uint64_t>(thread, UINT32_MAX));
-      counts.total = uint32_t(std::min<uint64_t>(total, UINT32_MAX));
+      counts.thread[t] = saturate(uint64_t(counts.thread[t]) + uint64_t(commits[t]));
+      counts.total = saturate(uint64_t(counts.total) + uint64_t(commits[t]));
     }
   }
   uint64_t length = per_thread ? std::max<uint64_t>(regs.epoch, 3) : regs.epoch;
@@ -388,7 +519,7 @@ void Climber::cycle(const CapRegs &regs, const int commits[NUM_THREADS], const b
   last_counts = counts;
   int mode = mode_;
   if (mode == CAP_THREAD) before_evaluation_ = search_;
-  epoch_end(counts, regs, parked, park_record);
+  epoch_end(regs, parked);
   if (mode == CAP_THREAD && mode_ == CAP_THREAD) {
     for (int t = 0; t < NUM_THREADS; t++) pending_[t] = level(t, regs);
     pending_cycles_ = 2;
@@ -399,6 +530,7 @@ void Climber::cycle(const CapRegs &regs, const int commits[NUM_THREADS], const b
   offset = 0;
   counts = EpochCounts();
   park_record = false;
+  settings_record = false;
 }
 
 int Climber::level_in_force(int thread, const CapRegs &regs) const {
@@ -408,7 +540,8 @@ int Climber::level_in_force(int thread, const CapRegs &regs) const {
 int Climber::level(int thread, const CapRegs &regs) const {
   if (mode_ == CAP_FIXED) return regs.fixed[thread];
   if (mode_ == CAP_GLOBAL) return global_level_;
-  return search_.trial.moved[thread] ? search_.trial.level[thread] : search_.climb[thread].accepted;
+  const Trial &trial = search_.trial;
+  return search_.trial_epoch && trial.moved[thread] ? trial.level[thread] : search_.climb[thread].accepted;
 }
 
 std::string Climber::describe() const {
@@ -416,22 +549,34 @@ std::string Climber::describe() const {
   if (mode_ == CAP_GLOBAL) {
     out << "global " << global_level_ << (global_up_ ? " up" : " down") << " grace " << global_grace_ << " stored "
         << stored_;
-  } else if (mode_ == CAP_THREAD) {
-    out << "per-thread " << (search_.joint_phase ? "joint" : "thread") << " phase, joint "
-        << (search_.joint_up ? "+" : "-") << (search_.joint_reversed ? "r" : "") << ", refusals " << search_.refusals
-        << ", turn " << search_.turn << ", levels";
-    for (const ThreadClimb &climb : search_.climb) {
-      out << " " << climb.accepted << (climb.up ? "+" : "-") << (climb.reversed ? "r" : "") << climb.grace;
-    }
-    if (search_.trial.kind == TRIAL_JOINT) out << ", joint trial";
-    if (search_.trial.kind == TRIAL_THREAD) out << ", trial of t" << search_.trial.thread;
-    for (int t = 0; t < NUM_THREADS && search_.trial.kind != TRIAL_NONE; t++) {
-      out << " " << (search_.trial.moved[t] ? search_.trial.level[t] : search_.climb[t].accepted);
-    }
-    out << ", bar " << search_.bar;
-  } else {
-    out << "fixed";
+    return out.str();
   }
+  if (mode_ != CAP_THREAD) return "fixed";
+
+  static const char *stage[] = {"far down", "far up", ""};
+  out << "per-thread ";
+  if (search_.far != FAR_NONE) {
+    out << stage[search_.far] << (search_.far_retry ? " retry" : "") << ", ";
+  }
+  out << (search_.joint_phase ? "joint" : "thread") << " phase, joint " << (search_.joint_up ? "+" : "-")
+      << (search_.joint_reversed ? "r" : "") << ", refusals " << search_.refusals << ", run " << search_.run
+      << (search_.run_up ? "+" : "-") << ", turn " << search_.turn << ", levels";
+  for (int t = 0; t < NUM_THREADS; t++) {
+    const ThreadClimb &climb = search_.climb[t];
+    out << " " << climb.accepted << (climb.up ? "+" : "-") << (climb.reversed ? "r" : "") << climb.grace
+        << (search_.far_held[t] ? "h" : "");
+  }
+  const Trial &trial = search_.trial;
+  static const char *kind[] = {"", "far", "joint", "thread"};
+  if (trial.kind != TRIAL_NONE) {
+    out << ", " << kind[trial.kind] << " trial";
+    if (trial.kind == TRIAL_THREAD) out << " of t" << trial.thread;
+    for (int t = 0; t < NUM_THREADS; t++) out << " " << (trial.moved[t] ? trial.level[t] : search_.climb[t].accepted);
+    out << ", pair " << trial.begun << " of " << trial.pairs << (search_.trial_epoch ? " trial" : " reference")
+        << (search_.void_park || search_.void_settings ? ", void" : "");
+  }
+  out << ", bar " << search_.bar << " floors";
+  for (uint32_t floor : search_.floor) out << " " << floor;
   return out.str();
 }
 
@@ -861,11 +1006,14 @@ void CapsMonitor::on_cycle() {
       lowered_to_[t] = mode == climber_.mode() && after < before[t] ? after : -1;
     }
     if (plan_.trace || plan_.print_levels) {
-      static const char *outcome[] = {"", " kept", " refused", " refused by the guard", " void"};
+      static const char *outcome[] = {"", " chosen", " next pair", " kept", " refused", " refused by the guard",
+                                      " void"};
+      static const char *kind[] = {"", " far", " joint", " thread"};
       std::ostringstream line;
       line << "epoch " << epoch_index_ << " count " << counts.total << " (";
       for (int t = 0; t < NUM_THREADS; t++) line << (t ? " " : "") << counts.thread[t];
-      line << ")" << outcome[climber_.last_outcome] << (mode != climber_.mode() ? " mode change" : "") << " levels";
+      line << ")" << kind[climber_.last_kind] << outcome[climber_.last_outcome]
+           << (mode != climber_.mode() ? " mode change" : "") << " levels";
       for (int t = 0; t < NUM_THREADS; t++) line << " " << climber_.level(t, regs_);
       line << " (" << climber_.describe() << ")";
       trace_.push_back(line.str());
@@ -928,17 +1076,24 @@ void CapsMonitor::report() {
   if (plan_.trace) {
     std::printf("global climber: %d steps, %d turns at a bound, %d drops into grace, %d of them below THRESHOLD\n",
                 climber_.steps, climber_.turns, climber_.drops, climber_.below_threshold);
-    std::printf("per-thread climber: %d trials, %d of them joint, %d forced, kept %d up and %d down, refused %d up "
-                "and %d down, %d by the guard, %d void, %d not run at a bound, %d references without a trial, %d phase "
-                "changes, %d of them after a run of accepted thread trials\n",
-                climber_.trials, climber_.joint_trials, climber_.forced, climber_.kept[1], climber_.kept[0],
-                climber_.refused[1], climber_.refused[0], climber_.guard_refusals, climber_.void_trials,
-                climber_.skipped, climber_.idle_references, climber_.phase_changes, climber_.run_entries);
+    std::printf("per-thread climber: %d trials, %d far and %d joint, %d forced, kept %d up and %d down, refused %d up "
+                "and %d down, far kept %d and refused %d with %d retries, %d refused by the guard, %d judged over two "
+                "pairs or more, %d void (%d on a park change, %d on a settings change), %d dropped, %d not run at a "
+                "bound, %d references without a trial, %d phase changes, %d of them after a run of accepted thread "
+                "trials\n",
+                climber_.trials, climber_.far_trials, climber_.joint_trials, climber_.forced, climber_.kept[1],
+                climber_.kept[0], climber_.refused[1], climber_.refused[0], climber_.far_kept, climber_.far_refused,
+                climber_.far_retries, climber_.guard_refusals, climber_.paired_judgements, climber_.void_trials,
+                climber_.park_voids, climber_.settings_voids, climber_.dropped, climber_.skipped,
+                climber_.idle_references, climber_.phase_changes, climber_.run_entries);
     std::printf("drains past SETTLE: %llu\n", static_cast<unsigned long long>(drains_past_settle_));
     if (levels_checked_ == 0) env_.fail("caps: no level was read");
     if (climber_.joint_trials == 0) env_.fail("caps: the per-thread trace ran no joint trial");
     if (climber_.kept[0] == 0 || climber_.kept[1] == 0) env_.fail("caps: no trial was kept in one direction");
     if (climber_.refused[0] == 0 || climber_.refused[1] == 0) env_.fail("caps: no trial was refused in one direction");
+    if (climber_.far_kept == 0) env_.fail("caps: no far trial was kept");
+    if (climber_.far_refused == 0) env_.fail("caps: no far trial was refused");
+    if (climber_.paired_judgements == 0) env_.fail("caps: no trial of two pairs or more was judged");
     if (climber_.guard_refusals == 0) env_.fail("caps: no trial was refused by the guard");
     if (drains_past_settle_ == 0) env_.fail("caps: no lowered thread was still draining at SETTLE");
     if (climber_.turns < 2 || climber_.drops < 1) {
@@ -953,10 +1108,10 @@ void CapsMonitor::report() {
     }
   }
   if (plan_.min_low_run > 0) {
-    std::printf("per-thread climber: %d trials, kept %d up and %d down, refused %d up and %d down, %d forced, "
-                "longest run at LOW %d epoch ends",
-                climber_.trials, climber_.kept[1], climber_.kept[0], climber_.refused[1], climber_.refused[0],
-                climber_.forced, longest_low_run_);
+    std::printf("per-thread climber: %d trials, far kept %d and refused %d, kept %d up and %d down, refused %d up "
+                "and %d down, %d forced, longest run at LOW %d epoch ends",
+                climber_.trials, climber_.far_kept, climber_.far_refused, climber_.kept[1], climber_.kept[0],
+                climber_.refused[1], climber_.refused[0], climber_.forced, longest_low_run_);
     if (longest_low_thread_ >= 0) {
       std::printf(" (t%d, ending with epoch %llu)", longest_low_thread_,
                   static_cast<unsigned long long>(longest_low_end_));
@@ -987,9 +1142,11 @@ void CapsMonitor::report() {
   }
   if (plan_.check_bounds && bound_checks_ == 0) env_.fail("caps: no rename was checked against a cap");
   if (plan_.expect_void) {
-    std::printf("per-thread climber: %d trials, %d void, %d kept, %d refused\n", climber_.trials, climber_.void_trials,
-                climber_.kept[0] + climber_.kept[1], climber_.refused[0] + climber_.refused[1]);
-    if (climber_.void_trials == 0) env_.fail("caps: no trial was void on a park change");
+    std::printf("per-thread climber: %d trials, %d void (%d on a park change), %d kept, %d refused\n",
+                climber_.trials, climber_.void_trials, climber_.park_voids,
+                climber_.kept[0] + climber_.kept[1] + climber_.far_kept,
+                climber_.refused[0] + climber_.refused[1] + climber_.far_refused);
+    if (climber_.park_voids == 0) env_.fail("caps: no trial was void on a park change");
   }
   for (int t = 0; t < NUM_THREADS && plan_.min_commits; t++) {
     if (window_[t] < plan_.min_commits) {
@@ -1033,6 +1190,10 @@ void write_all_fixed(CapsPlan &plan, uint64_t cycle, int level) {
 }
 
 constexpr uint32_t CTRL_HOLD = GW_CTRL_GATE_MISS_EN | GW_CTRL_MISS_HOLD_EN;
+
+uint32_t trial_setting(uint32_t pairs, uint32_t bar_shift) {
+  return pairs << GW_TRIAL_PAIRS_SHIFT | bar_shift << GW_TRIAL_BAR_SHIFT_SHIFT;
+}
 
 // the threshold keeps the reset value's rate of 0.01 per cycle
 uint32_t scaled_threshold(uint64_t epoch) { return uint32_t((655 * epoch + 32768) / 65536); }
@@ -1085,8 +1246,11 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
     cfg.max_cycles = cfg.stop_at + 1000;
     cfg.max_errors = 20;
   } else if (test == "caps-trace") {
-    // thread 0 fills its window behind 300-cycle misses, so a lowered level drains past SETTLE
+    // Thread 0 fills its window behind 300-cycle misses, so a lowered level drains past SETTLE. In
+    // fixed mode the mix commits about 1,710 micro-ops per counted window at level 16, 2,230 at 28
+    // and 2,490 at 40, so the far trial down is refused and the far trial up is kept.
     const uint64_t epoch = 1000;
+    const uint32_t ctrl = GW_CTRL_GATE_MISS_EN;
     plan->mix = "trace";
     knob(*plan, cfg, 0, "chain", "8");
     knob(*plan, cfg, 0, "latency", "300");
@@ -1095,21 +1259,28 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
       knob(*plan, cfg, t, "fpint", "0");
     }
     knob(*plan, cfg, 3, "regs", "8");
+
+    // Thread 0 commits 16 to 90 micro-ops per window, so a guard without slack often refuses on its
+    // noise. SLACK stays at 64 until the far trials are over.
     plan->writes = {{0, GW_LEVEL_LOW, 16},
-                    {0, GW_LEVEL_HIGH, 64},
+                    {0, GW_LEVEL_HIGH, 40},
                     {0, GW_LEVEL_STEP, 12},
                     {0, GW_LEVEL_INIT, 28},
                     {0, GW_EPOCH, epoch},
                     {0, GW_SETTLE, 250},
                     {0, GW_THRESHOLD, 0},
-                    {0, GW_GUARD, 3},
+                    {0, GW_GUARD, 64u << GW_GUARD_SLACK_SHIFT | 3},
+                    {0, GW_TRIAL, trial_setting(2, 0)},
                     {0, GW_GRACE, 2},
-                    {700, GW_CTRL, GW_CTRL_GATE_MISS_EN | GW_CTRL_MODE_GLOBAL},
-                    {20 * epoch + 700, GW_CTRL, GW_CTRL_GATE_MISS_EN | GW_CTRL_MODE_THREAD},
-                    {62 * epoch + 700, GW_CTRL, GW_CTRL_GATE_MISS_EN | GW_CTRL_MODE_GLOBAL}};
+                    {700, GW_CTRL, ctrl | GW_CTRL_MODE_GLOBAL},
+                    {20 * epoch + 700, GW_CTRL, ctrl | GW_CTRL_MODE_THREAD},
+                    {33 * epoch + 500, GW_GUARD, 3},
+                    {33 * epoch + 500, GW_TRIAL, trial_setting(1, 0)},
+                    {80 * epoch + 700, GW_CTRL, ctrl | GW_CTRL_MODE_GLOBAL}};
     plan->trace = true;
+    plan->strict_levels = true;
     plan->check_bounds = true;
-    cfg.stop_at = 72 * epoch;
+    cfg.stop_at = 92 * epoch;
     cfg.max_cycles = cfg.stop_at + 1000;
   } else if (test == "caps-floor") {
     // levels whose checkpoint cap, or every cap, would be 0 without the floor of 1
@@ -1127,7 +1298,7 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
     cfg.stop_at = 20000;
     cfg.max_cycles = cfg.stop_at + 1000;
   } else if (test == "caps-thread-low") {
-    // l2_chains runs best near level 32 in fixed mode, so a joint step down from 40 to LOW should be kept
+    // l2_chains runs best near level 32 in fixed mode, so the far trial down from 40 to LOW should be kept
     const uint64_t epoch = 2048;
     const uint64_t tail = 16 * epoch;
     if (!load_mix(file, "l2_chains", *plan, cfg, error)) return false;
@@ -1140,7 +1311,7 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
                     {0, GW_LEVEL_INIT, 40},
                     {0, GW_EPOCH, epoch},
                     {0, GW_SETTLE, 1024},
-                    {0, GW_THRESHOLD, 150},
+                    {0, GW_TRIAL, trial_setting(2, 4)},
                     {0, GW_GRACE, 1},
                     {0, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_FIXED},
                     {epoch + 700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_THREAD}};
@@ -1163,7 +1334,7 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
     // parks in per-thread epochs, so that trials are void
     plan->mix = "park";
     cfg.park_interval = 6000;
-    plan->writes = {{0, GW_EPOCH, 512}, {0, GW_SETTLE, 64}, {0, GW_THRESHOLD, 0}, {0, GW_GRACE, 1},
+    plan->writes = {{0, GW_EPOCH, 512}, {0, GW_SETTLE, 64}, {0, GW_TRIAL, trial_setting(2, 0)}, {0, GW_GRACE, 1},
                     {0, GW_CTRL, GW_CTRL_MODE_THREAD}};
     plan->expect_void = true;
     cfg.stop_at = 40000;

@@ -30,7 +30,9 @@ struct CapRegs {
   uint32_t threshold = 300;
   uint32_t settle = 1024;
   int guard_shift = 3;
-  uint32_t guard_slack = 256;
+  uint32_t guard_slack = 384;
+  int pairs = 2;
+  int bar_shift = 6;
   int grace = 5;
   int miss_level = 8;
   int miss_hold = 64;
@@ -53,15 +55,14 @@ struct EpochCounts {
 // the level algorithms of the unit description, one evaluation per epoch
 class Climber {
  public:
-  enum Outcome { NO_TRIAL, KEPT, REFUSED, GUARD_REFUSED, VOID };
+  enum Outcome { NO_TRIAL, CHOSEN, NEXT_PAIR, KEPT, REFUSED, GUARD_REFUSED, VOID };
+  enum TrialKind { TRIAL_NONE, TRIAL_FAR, TRIAL_JOINT, TRIAL_THREAD };
 
   void reset(const CapRegs &regs);
   void restart(int mode, const CapRegs &regs);
   // one cycle of the unit with its registers, commits per thread and i_park_active, ending
   // with the clock edge
   void cycle(const CapRegs &regs, const int commits[NUM_THREADS], const bool parked[NUM_THREADS]);
-  void epoch_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
-                 bool park_changed);
   // the level after the last evaluation, which per-thread mode puts in force in the third cycle
   // of the next epoch
   int level(int thread, const CapRegs &regs) const;
@@ -76,6 +77,7 @@ class Climber {
   EpochCounts counts;
   EpochCounts last_counts;
   bool park_record = false;
+  bool settings_record = false;
 
   // what the global trace has gone through
   int steps = 0;
@@ -83,22 +85,31 @@ class Climber {
   int drops = 0;
   int below_threshold = 0;
 
-  // what the per-thread trials have gone through, [0] down and [1] up
+  // what the per-thread trials have gone through, [0] down and [1] up for joint and thread trials
   int trials = 0;
+  int far_trials = 0;
   int joint_trials = 0;
   int forced = 0;
   int kept[2] = {};
   int refused[2] = {};
+  int far_kept = 0;
+  int far_refused = 0;
+  int far_retries = 0;
   int guard_refusals = 0;
+  int paired_judgements = 0;
   int void_trials = 0;
+  int park_voids = 0;
+  int settings_voids = 0;
+  int dropped = 0;
   int skipped = 0;
   int run_entries = 0;
   int idle_references = 0;
   int phase_changes = 0;
   Outcome last_outcome = NO_TRIAL;
+  TrialKind last_kind = TRIAL_NONE;
 
  private:
-  enum TrialKind { TRIAL_NONE, TRIAL_THREAD, TRIAL_JOINT };
+  enum FarStage { FAR_DOWN, FAR_UP, FAR_NONE };
 
   struct ThreadClimb {
     int accepted = 40;
@@ -114,11 +125,16 @@ class Climber {
     bool moved[NUM_THREADS] = {};
     bool guarded[NUM_THREADS] = {};
     int level[NUM_THREADS] = {};
+    int pairs = 1;
+    int begun = 0;
   };
 
   // per-thread mode state
   struct SearchState {
     ThreadClimb climb[NUM_THREADS];
+    FarStage far = FAR_DOWN;
+    bool far_retry = false;
+    bool far_held[NUM_THREADS] = {};
     bool joint_phase = true;
     bool joint_up = true;
     bool joint_reversed = false;
@@ -126,18 +142,29 @@ class Climber {
     int run = 0;
     bool run_up = true;
     int turn = 0;
+    bool trial_epoch = false;
     Trial trial;
+    uint32_t reference[NUM_THREADS] = {};
+    uint32_t reference_total = 0;
+    uint32_t tried[NUM_THREADS] = {};
+    uint32_t tried_total = 0;
+    bool void_park = false;
+    bool void_settings = false;
     uint64_t bar = 0;
     uint32_t floor[NUM_THREADS] = {};
-    bool reference_park = false;
   };
 
   int bound_low(const CapRegs &regs) const;
   int bound_high(const CapRegs &regs) const;
+  void epoch_end(const CapRegs &regs, const bool parked[NUM_THREADS]);
   void global_epoch(uint32_t total, const CapRegs &regs);
-  void reference_end(const EpochCounts &counts, const CapRegs &regs, const bool parked[NUM_THREADS],
-                     bool park_changed);
-  void trial_end(const EpochCounts &counts, const CapRegs &regs, bool park_changed);
+  void reference_end(const CapRegs &regs, const bool parked[NUM_THREADS]);
+  void choose(const CapRegs &regs, const bool parked[NUM_THREADS]);
+  void begin_trial(TrialKind kind, const CapRegs &regs, const bool parked[NUM_THREADS]);
+  void trial_end(const CapRegs &regs);
+  void judge(const CapRegs &regs);
+  void end_trial();
+  void next_far_stage();
   void thread_phase_start();
   void drop_evaluation();
   bool blocked(int level, bool up, const CapRegs &regs) const;
@@ -147,6 +174,12 @@ class Climber {
   int in_force_[NUM_THREADS] = {};
   int pending_[NUM_THREADS] = {};
   int pending_cycles_ = 0;
+
+  // register values of the last cycle, for the settings record
+  uint32_t last_epoch_ = 0;
+  uint32_t last_settle_ = 0;
+  int last_low_ = 0;
+  int last_high_ = 0;
 
   // global mode
   bool first_ = true;

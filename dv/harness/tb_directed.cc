@@ -1882,18 +1882,19 @@ class DivBound : public Directed {
 // so that every trial is refused and each thread is tried at HIGH and then at LOW
 class ThreadBounds : public Directed {
  public:
-  static constexpr uint32_t EPOCH = 256, EPOCHS = 16, INIT = 40, STEP = 8;
+  static constexpr uint32_t EPOCH = 256, EPOCHS = 28, INIT = 40, STEP = 8;
   static constexpr uint32_t LOW = INIT - STEP, HIGH = INIT + STEP;
-  static constexpr uint32_t THRESHOLD = 1u << 20;
 
   explicit ThreadBounds(const Config &cfg) : Directed(cfg) {
     for (int t = 0; t < NUM_THREADS; t++) {
-      stream(t, 8000, MIX);
+      stream(t, 16000, MIX);
       last_[t] = INIT;
     }
   }
 
  protected:
+  // SETTLE equal to EPOCH counts no cycle, so every trial is refused and each level returns to
+  // INIT after its trial
   void step() override {
     if (!written_) {
       write_reg(GW_LEVEL_LOW, LOW);
@@ -1901,18 +1902,27 @@ class ThreadBounds : public Directed {
       write_reg(GW_LEVEL_STEP, STEP);
       write_reg(GW_LEVEL_INIT, INIT);
       write_reg(GW_GRACE, 0);
-      write_reg(GW_THRESHOLD, THRESHOLD);
+      write_reg(GW_TRIAL, 1u << GW_TRIAL_PAIRS_SHIFT);
+      write_reg(GW_SETTLE, EPOCH);
       write_reg(GW_EPOCH, EPOCH);
       written_ = true;
     }
 
-    // o_level is compared with the cap model in every cycle, so a move seen here is the model's too
+    // o_level is compared with the cap model in every cycle, so a move seen here is the model's too.
+    // A move of one thread alone is its own thread trial, while far and joint trials move all four.
+    int moved = 0;
+    uint32_t level[NUM_THREADS];
     for (int t = 0; t < NUM_THREADS; t++) {
-      uint32_t level = level_out(t);
-      if (level == last_[t]) continue;
-      high_[t] += level == HIGH;
-      low_[t] += level == LOW;
-      last_[t] = level;
+      level[t] = level_out(t);
+      moved += level[t] != last_[t];
+    }
+    for (int t = 0; t < NUM_THREADS; t++) {
+      if (level[t] == last_[t]) continue;
+      high_[t] += level[t] == HIGH;
+      low_[t] += level[t] == LOW;
+      alone_high_[t] += moved == 1 && level[t] == HIGH;
+      alone_low_[t] += moved == 1 && level[t] == LOW;
+      last_[t] = level[t];
     }
 
     if (!stopped_ && since_reset() >= uint64_t(EPOCHS) * EPOCH) {
@@ -1923,11 +1933,14 @@ class ThreadBounds : public Directed {
 
   void last_checks() override {
     std::printf("bounds:");
-    for (int t = 0; t < NUM_THREADS; t++) std::printf(" t%d %d at HIGH %d at LOW,", t, high_[t], low_[t]);
+    for (int t = 0; t < NUM_THREADS; t++) {
+      std::printf(" t%d %d at HIGH (%d alone) %d at LOW (%d alone),", t, high_[t], alone_high_[t], low_[t],
+                  alone_low_[t]);
+    }
     std::printf(" %u epochs of %u cycles\n", EPOCHS, EPOCH);
     for (int t = 0; t < NUM_THREADS; t++) {
-      need(high_[t] >= 1, "t" + std::to_string(t) + " moved onto HIGH");
-      need(low_[t] >= 1, "t" + std::to_string(t) + " moved onto LOW");
+      need(alone_high_[t] >= 1, "t" + std::to_string(t) + " moved onto HIGH in a thread trial");
+      need(alone_low_[t] >= 1, "t" + std::to_string(t) + " moved onto LOW in a thread trial");
     }
   }
 
@@ -1937,6 +1950,8 @@ class ThreadBounds : public Directed {
   uint32_t last_[NUM_THREADS] = {};
   int high_[NUM_THREADS] = {};
   int low_[NUM_THREADS] = {};
+  int alone_high_[NUM_THREADS] = {};
+  int alone_low_[NUM_THREADS] = {};
 };
 
 // test settings
