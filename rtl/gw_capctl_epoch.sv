@@ -134,14 +134,15 @@ module gw_capctl_epoch
   logic   [  COUNTER_W-1:0] settle_prev_r;
   level_t                   low_prev_r;
   level_t                   high_prev_r;
-  logic                     compare_r;
   logic                     settings_changed;
   logic                     record_r;
   logic                     record_nxt;
   logic                     record_final;
 
-  // the first cycle after reset has no previous settings to compare with
-  assign settings_changed = compare_r && (i_cfg.epoch != epoch_prev_r
+  // Settings are compared only while EPOCH was non-zero in the cycle before, so the first cycle
+  // after reset or after EPOCH 0 sets no record. The epoch that starts there runs wholly at the
+  // new values.
+  assign settings_changed = epoch_prev_r != '0 && (i_cfg.epoch != epoch_prev_r
                             || i_cfg.settle != settle_prev_r || i_cfg.low != low_prev_r
                             || i_cfg.high != high_prev_r);
 
@@ -154,7 +155,6 @@ module gw_capctl_epoch
   end
 
   always_ff @(posedge i_clk) begin
-    epoch_prev_r  <= i_cfg.epoch;
     settle_prev_r <= i_cfg.settle;
     low_prev_r    <= i_cfg.low;
     high_prev_r   <= i_cfg.high;
@@ -168,7 +168,7 @@ module gw_capctl_epoch
       trial_sum_r    <= '0;
       trial_total_r  <= '0;
       park_prev_r    <= '0;
-      compare_r      <= 1'b0;
+      epoch_prev_r   <= '0;
       record_r       <= 1'b0;
     end else begin
       epoch_cycles_r <= epoch_cycles_nxt;
@@ -177,7 +177,7 @@ module gw_capctl_epoch
       trial_sum_r    <= trial_sum_nxt;
       trial_total_r  <= trial_total_nxt;
       park_prev_r    <= i_park_active;
-      compare_r      <= 1'b1;
+      epoch_prev_r   <= i_cfg.epoch;
       record_r       <= record_nxt;
     end
   end
