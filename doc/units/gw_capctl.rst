@@ -409,8 +409,11 @@ Special cases
 * STEP 0 skips the far trials and runs every other trial at the accepted
   levels. The levels hold, and the decisions move only the phases, flags and
   grace counts.
-* While EPOCH is 0 the accepted levels are in force, and the epoch that starts
-  when EPOCH becomes non-zero is a reference epoch with no trial running. A
+* While EPOCH is 0 the accepted levels are in force from the second cycle in
+  which EPOCH is 0 on. The first such cycle keeps the levels in force of the
+  cycle before it, because the epoch kind becomes reference at its end. The
+  epoch that starts when EPOCH becomes non-zero is a reference epoch with no
+  trial running. A
   trial running when EPOCH is written to 0 ends without a judgement and
   changes no other state, and a far trial keeps its stage.
 * PAIRS written while a trial runs applies from the next trial.
