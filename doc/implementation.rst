@@ -170,6 +170,7 @@ with propagated clocks, and cells include clock, hold and tap cells.
 Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC  RTL
 ===============  ======  ==========  =============  ============  =======
 ``gw_tsel``      16,289  1,988.1     437.4 / 560.7  104.0 / 48.9  f3e2d82
+``gw_rat``       14,265  1,964.5     554.0 / 669.7  56.8 / 32.7   866dcec
 ``gw_freelist``  4,979   642.0       568.4 / 767.3  110.0 / 53.8  65d21ae
 ``gw_acct``      14,601  1,719.2     32.0 / 397.2   126.1 / 61.0  65d21ae
 ``gw_capctl``    14,598  1,850.6     443.5 / 582.7  103.0 / 48.1  aecee5a
@@ -186,8 +187,9 @@ registers. The layouts of ``gw_freelist`` and ``gw_acct`` used the budgets of an
 earlier SDC, tighter than the present lines by at most 31 ps and 116 ps, and
 that of ``gw_capctl`` the budgets of commit 6427690. ``gw_tsel`` took 65 minutes
 to lay out with two threads. ``gw_busy`` is routed on commit f3e2d82 without DRC
-violations but misses setup at WC by 5.1 ps, and ``gw_rat``, ``gw_rob`` and
-``gw_sched`` are not laid out on this RTL (see :doc:`known_issues`).
+violations but misses setup at WC by 5.1 ps, and ``gw_rob`` and ``gw_sched``
+are not laid out on this RTL (see :doc:`known_issues`). ``gw_rat`` took 66
+minutes with two threads and 5.5 GB.
 
 Gate-level checks
 -----------------
