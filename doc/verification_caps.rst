@@ -148,7 +148,8 @@ Test                    Setting                                             Pass
                         40,000 cycles
 ``caps-thread-bounds``  per-thread mode, LOW 32, HIGH 48, LEVEL_INIT 40,    every thread's level in force reached HIGH and
                         STEP 8, GRACE 0, EPOCH 256, SETTLE 256, PAIRS 1,    LOW in a thread trial of its own, with the
-                        28 epochs                                           level checked every cycle
+                        EPOCH 0 for 46 cycles from the cycle after the      level checked every cycle
+                        end of epoch 25, 30 epochs
 ``caps-thread-low``     ``l2_chains``, LOW 32, HIGH 64, STEP 8, LEVEL_INIT  every ``LEVEL`` read agrees with the model, in
                         40, EPOCH 2,048, SETTLE 1,024, PAIRS 2, BAR_SHIFT   the model a thread was at LOW at two epoch
                         4, GRACE 1, fixed mode in epoch 1, per-thread mode  ends in a row, and epochs ended with SETTLE
@@ -165,7 +166,9 @@ trial down is refused and the far trial up is kept. Thread 0 commits only 16 to
 SLACK is therefore 64 during the far trials and 0 after them, which gives guard
 refusals in the thread phase. ``caps-thread-bounds`` counts no cycle, because
 SETTLE equals EPOCH, so every trial is refused and a thread trial is the only
-move of one thread alone. ``caps-thread-low`` expects ``l2_chains``, whose best
+move of one thread alone. Its pause drops the evaluation of the last thread
+trial, and the trial chosen after the pause is judged rather than void, because
+the change of EPOCH in the first cycle after EPOCH 0 sets no settings record. ``caps-thread-low`` expects ``l2_chains``, whose best
 fixed level is 32, to keep its far trial down to LOW. Its register writes in
 epoch 0 are followed by a fixed epoch, so per-thread mode starts again with the
 new bounds and with no settings change in its first epoch.

@@ -1882,8 +1882,10 @@ class DivBound : public Directed {
 // so that every trial is refused and each thread is tried at HIGH and then at LOW
 class ThreadBounds : public Directed {
  public:
-  static constexpr uint32_t EPOCH = 256, EPOCHS = 28, INIT = 40, STEP = 8;
+  static constexpr uint32_t EPOCH = 256, EPOCHS = 30, INIT = 40, STEP = 8;
   static constexpr uint32_t LOW = INIT - STEP, HIGH = INIT + STEP;
+  // a write here reads EPOCH 0 from the cycle after the end of epoch 25, the last thread trial
+  static constexpr uint64_t PAUSE = 26 * EPOCH - 2;
 
   explicit ThreadBounds(const Config &cfg) : Directed(cfg) {
     for (int t = 0; t < NUM_THREADS; t++) {
@@ -1907,6 +1909,11 @@ class ThreadBounds : public Directed {
       write_reg(GW_EPOCH, EPOCH);
       written_ = true;
     }
+
+    // EPOCH 0 drops the judgement of that trial, and the trial chosen after the pause is judged,
+    // because a change seen in the first cycle after EPOCH 0 sets no settings record
+    if (since_reset() == PAUSE) write_reg(GW_EPOCH, 0);
+    if (since_reset() == PAUSE + 46) write_reg(GW_EPOCH, EPOCH);
 
     // o_level is compared with the cap model in every cycle, so a move seen here is the model's too.
     // A move of one thread alone is its own thread trial, while far and joint trials move all four.
