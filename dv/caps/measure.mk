@@ -6,7 +6,7 @@ CAPS_KNOWN := dv/caps/known_failing.txt
 TOP_CAPS := caps-trace:1 caps-hold:1 caps-uncapped:1 caps-floor:1 caps-park:1 caps-thread-bounds:1 caps-thread-low:1
 CAPS_ISOLATION_CI := --kinds alu l2 fp two --seeds 1
 
-.PHONY: test-top-caps measure-caps measure-caps-fixed measure-caps-spread measure-isolation
+.PHONY: test-top-caps measure-caps measure-caps-fixed measure-caps-long measure-caps-spread measure-isolation
 
 # a run listed in $(CAPS_KNOWN) may fail without failing the target
 test-top-caps: $(TOP_BIN)
@@ -50,6 +50,7 @@ ISOLATION_FLAGS ?=
 CAPS_LEVELS := --low 8 --high 128 --step 8 --init 40 --seeds 1 2 3
 CAPS_FIXED := --fixed-epoch $(FIXED_EPOCH) --fixed-epochs $(FIXED_EPOCHS) --block-cycles $(CAPS_BLOCK)
 CAPS_ADAPTIVE := --threshold $(CAPS_THRESHOLD) --settle $(CAPS_SETTLE) --guard $(CAPS_GUARD)
+CAPS_WINDOW := --epoch $(CAPS_EPOCH) --epochs $(CAPS_EPOCHS)
 
 measure-caps-fixed: $(TOP_BIN)
 	python3 dv/caps/measure_caps.py sweep --binary $(TOP_BIN) --logs $(CAPS_LOGS) --jobs $(JOBS) --nice $(CAPS_NICE) \
@@ -59,11 +60,23 @@ measure-caps-fixed: $(TOP_BIN)
 measure-caps-spread:
 	python3 dv/caps/measure_caps.py spread --logs $(CAPS_LOGS) $(CAPS_LEVELS) --report $(CAPS_OUT)/spread.txt
 
-# the fixed runs of measure-caps-fixed are kept when their window matches, and run otherwise
+# long fixed runs at the short best level of every mix and seed and one STEP either side, over the window of the
+# adaptive runs, so that the best fixed rate is not the best of 16 short noisy runs
+measure-caps-long: $(TOP_BIN)
+	python3 dv/caps/measure_caps.py sweep --binary $(TOP_BIN) --logs $(CAPS_LOGS) --jobs $(JOBS) --nice $(CAPS_NICE) \
+	  --adaptive --long $(CAPS_WINDOW) --settle $(CAPS_SETTLE) $(CAPS_LEVELS) $(CAPS_FIXED) --reuse-fixed \
+	  --report $(CAPS_OUT)/measure-caps-long.txt $(CAPS_SWEEP_FLAGS)
+	python3 dv/caps/measure_caps.py spread --long --logs $(CAPS_LOGS) $(CAPS_WINDOW) --settle $(CAPS_SETTLE) $(CAPS_LEVELS) \
+	  --block-cycles $(CAPS_BLOCK) --report $(CAPS_OUT)/spread-long.txt
+
+# fixed runs, short and long, are kept when their window matches, and run otherwise. Both adaptive modes are judged
+# against the best long run.
 measure-caps: $(TOP_BIN)
 	python3 dv/caps/measure_caps.py sweep --binary $(TOP_BIN) --logs $(CAPS_LOGS) --jobs $(JOBS) --nice $(CAPS_NICE) \
-	  --epoch $(CAPS_EPOCH) --epochs $(CAPS_EPOCHS) $(CAPS_ADAPTIVE) $(CAPS_LEVELS) $(CAPS_FIXED) --reuse-fixed \
+	  $(CAPS_WINDOW) $(CAPS_ADAPTIVE) $(CAPS_LEVELS) $(CAPS_FIXED) --reuse-fixed \
 	  --report $(CAPS_OUT)/measure-caps.txt $(CAPS_SWEEP_FLAGS)
+	python3 dv/caps/measure_caps.py spread --long --logs $(CAPS_LOGS) $(CAPS_WINDOW) --settle $(CAPS_SETTLE) $(CAPS_LEVELS) \
+	  --block-cycles $(CAPS_BLOCK) --report $(CAPS_OUT)/spread-long.txt
 
 # both modes run even when the first misses
 measure-isolation: $(TOP_BIN)

@@ -27,7 +27,8 @@ def known_checks():
 
 def parse(log, status, seconds):
     result = {"status": status, "log": log, "commits": None, "threads": None, "level_errors": None, "levels": [],
-              "counts": {}, "seconds": seconds, "window": None, "blocks": {}, "block_cycles": None}
+              "counts": {}, "seconds": seconds, "window": None, "blocks": {}, "block_cycles": None,
+              "block_from": None, "problem": None}
     with open(log) as text:
         for line in text:
             found = CAPS_LINE.match(line)
@@ -42,13 +43,32 @@ def parse(log, status, seconds):
             elif blocks:
                 counts = [int(word) for word in blocks.group(5).split()]
                 if len(counts) != int(blocks.group(4)):
-                    raise ValueError("%s: BLOCKS line of t%s holds %d counts, not %s" % (
-                        log, blocks.group(1), len(counts), blocks.group(4)))
+                    result["problem"] = "BLOCKS line of t%s holds %d counts, not %s" % (
+                        blocks.group(1), len(counts), blocks.group(4))
                 result["blocks"][int(blocks.group(1))] = counts
                 result["block_cycles"] = int(blocks.group(2))
+                result["block_from"] = int(blocks.group(3))
             elif line.startswith("LEVELS epoch"):
                 result["levels"].append(line.split(":", 1)[1].split())
+    if result["problem"]:
+        result["commits"] = None
     return result
+
+
+def failure(result):
+    # the first error line of a failed run, else its last line
+    if result["problem"]:
+        return result["problem"]
+    last = "empty log"
+    with open(result["log"]) as text:
+        for line in text:
+            if re.match(r"(ERROR|%Error|FAIL)", line):
+                return line.strip()
+            if line.strip():
+                last = line.strip()
+    if result["status"] == 0 and result["commits"] is None:
+        return "no CAPS line (%s)" % last
+    return last
 
 
 def rate(result):
@@ -56,16 +76,27 @@ def rate(result):
     return result["commits"] / (end - start) if end > start else 0.0
 
 
-def run(binary, log, arguments, nice, reuse=False, window=None):
+def passing(log, window=None, block_cycles=None):
+    if not os.path.exists(log):
+        return None
+    with open(log) as text:
+        if not any(line.startswith("PASS test=") for line in text):
+            return None
+    result = parse(log, 0, 0.0)
+    if not usable(result) or window is not None and result["window"] != window:
+        return None
+    if block_cycles and (result["block_cycles"] != block_cycles or len(result["blocks"]) != 4):
+        return None
+    return result
+
+
+def run(binary, log, arguments, nice, reuse=False, window=None, block_cycles=None):
     # a passing log of the same run and window is taken as it is, so that a cut sweep can go on
-    if reuse and os.path.exists(log):
-        with open(log) as text:
-            passed = any(line.startswith("PASS test=") for line in text)
-        if passed:
-            result = parse(log, 0, 0.0)
-            if window is None or result["window"] == window:
-                result["reused"] = True
-                return result
+    if reuse:
+        result = passing(log, window, block_cycles)
+        if result:
+            result["reused"] = True
+            return result
     coverage = "+verilator+coverage+file+" + os.path.splitext(log)[0] + ".dat"
     command = (["nice", "-n", str(nice)] if nice else []) + [binary] + arguments + known_checks() + [coverage]
     start = time.time()
@@ -96,27 +127,46 @@ def known_missed(path):
 
 def judge(options, levels, labels, results, name, seed):
     mine = {label: results[(name, seed, label)] for label in labels}
-    outcome = {"name": name, "seed": seed, "broken": [label for label, result in mine.items() if not usable(result)]}
+    outcome = {"name": name, "seed": seed,
+               "broken": [(label, failure(result)) for label, result in mine.items() if not usable(result)]}
     fixed = [(level, mine["fixed%d" % level]) for level in levels if usable(mine["fixed%d" % level])]
+    long = sorted((int(label[4:]), result) for label, result in mine.items() if label.startswith("long") and
+                  usable(result))
     outcome["curve"] = [(level, result["commits"]) for level, result in fixed]
+    outcome["long_curve"] = [(level, result["commits"]) for level, result in long]
     if outcome["broken"] or not fixed:
         return outcome
+
     # commits per cycle, which is the total over equal windows
     best_level, best_result = max(fixed, key=lambda point: rate(point[1]))
     best = rate(best_result)
     at = {level: rate(result) for level, result in fixed}
     outcome.update(best_level=best_level, best=best_result["commits"], best_rate=best)
+    outcome["fixed_window"] = best_result["window"]
     # the best level counts as discriminating only where it beats both LEVEL_INIT and HIGH by more than 3%
     if options.init in at and options.high in at:
         outcome["spread"] = best / max(at[options.init], at[options.high]) - 1
+
+    # adaptive runs are judged against the best long run, whose window is their own
+    bar = best
+    if long:
+        long_level, long_result = max(long, key=lambda point: point[1]["commits"])
+        bar = rate(long_result)
+        outcome.update(long_level=long_level, long_best=long_result["commits"], long_rate=bar,
+                       long_window=long_result["window"])
     for label in ("global", "thread"):
-        if label in mine:
-            outcome[label] = mine[label]["commits"]
-            outcome[label + "_ratio"] = rate(mine[label]) / best if best else 0.0
-            outcome[label + "_errors"] = mine[label]["level_errors"]
-            outcome["adaptive_window"] = mine[label]["window"]
-    outcome["fixed_window"] = best_result["window"]
-    if "thread" in mine:
+        if label not in mine:
+            continue
+        if long and mine[label]["window"] != long_result["window"]:
+            outcome["broken"].append((label, "window %d to %d, long fixed window %d to %d" % (
+                mine[label]["window"] + long_result["window"])))
+            continue
+        outcome[label] = mine[label]["commits"]
+        outcome[label + "_ratio"] = rate(mine[label]) / bar if bar else 0.0
+        outcome[label + "_short_ratio"] = rate(mine[label]) / best if best else 0.0
+        outcome[label + "_errors"] = mine[label]["level_errors"]
+        outcome["adaptive_window"] = mine[label]["window"]
+    if "thread" in outcome:
         outcome["within"] = outcome["thread_ratio"] >= 0.97
         outcome["levels"] = mine["thread"]["levels"]
     return outcome
@@ -125,33 +175,45 @@ def judge(options, levels, labels, results, name, seed):
 def describe(outcome):
     lines = ["mix %s seed %d" % (outcome["name"], outcome["seed"]),
              "  sweep " + " ".join("%d:%d" % point for point in outcome["curve"])]
-    for label in outcome["broken"]:
-        lines.append("  FAIL %s" % label)
+    if outcome["long_curve"]:
+        lines.append("  long " + " ".join("%d:%d" % point for point in outcome["long_curve"]))
+    for label, reason in outcome["broken"]:
+        lines.append("  FAIL %s: %s" % (label, reason))
     if "best" not in outcome:
         return lines
-    text = "  best fixed %d (%.4f per cycle) at level %d" % (outcome["best"], outcome["best_rate"],
+    text = "  short best %d (%.4f per cycle) at level %d" % (outcome["best"], outcome["best_rate"],
                                                             outcome["best_level"])
     if "spread" in outcome:
         text += ", %+.1f%% over the better of LEVEL_INIT and HIGH" % (100 * outcome["spread"])
+    lines.append(text)
+    if "long_level" in outcome:
+        lines.append("  long best %d (%.4f per cycle) at level %d, %+.2f%% against the short best rate" % (
+            outcome["long_best"], outcome["long_rate"], outcome["long_level"],
+            100 * (outcome["long_rate"] / outcome["best_rate"] - 1)))
+    text = ""
     if "global" in outcome:
-        text += ", global %d (%.3f)" % (outcome["global"], outcome["global_ratio"])
+        text += ", global %d (%.3f, short %.3f)" % (outcome["global"], outcome["global_ratio"],
+                                                    outcome["global_short_ratio"])
     if "thread" in outcome:
-        text += ", per-thread %d (%.3f), %s" % (outcome["thread"], outcome["thread_ratio"],
-                                                 "within 3%" if outcome["within"] else "not within 3%")
+        text += ", per-thread %d (%.3f, short %.3f), %s" % (
+            outcome["thread"], outcome["thread_ratio"], outcome["thread_short_ratio"],
+            "within 3%" if outcome["within"] else "not within 3%")
     errors = outcome.get("global_errors", 0) + outcome.get("thread_errors", 0)
     if errors:
         text += ", %d level reads differ from the reference" % errors
-    lines.append(text)
+    if text:
+        lines.append("  " + text[2:])
     return lines
 
 
-def register_writes(options):
+def register_writes(options, fixed=False):
+    # fixed mode reads neither THRESHOLD nor GUARD, so a long fixed run writes only SETTLE
     writes = []
-    if options.threshold is not None:
+    if options.threshold is not None and not fixed:
         writes.append("--reg-write=%#x=%d" % (register_address("GW_THRESHOLD"), options.threshold))
     if options.settle is not None:
         writes.append("--reg-write=%#x=%d" % (register_address("GW_SETTLE"), options.settle))
-    if options.guard is not None:
+    if options.guard is not None and not fixed:
         writes.append("--reg-write=%#x=%d" % (register_address("GW_GUARD"), options.guard))
     return writes
 
@@ -165,10 +227,15 @@ def register_address(name):
     sys.exit("%s has no %s, so the RTL that has that register has not landed" % (REGS_HEADER, name))
 
 
+def long_levels(options, best):
+    return [level for level in (best - options.step, best, best + options.step) if options.low <= level <= options.high]
+
+
 def sweep(options):
     names = options.mix or mix_names(options.mixes)
     levels = options.levels or list(range(options.low, options.high, options.step)) + [options.high]
-    labels = ["fixed%d" % level for level in levels] + options.adaptive
+    fixed_labels = ["fixed%d" % level for level in levels]
+    long_stage = options.long or bool(options.adaptive)
     fixed_epoch = options.fixed_epoch or options.epoch
     fixed_epochs = options.fixed_epochs or options.epochs
     bounds = ["--low=%d" % options.low, "--high=%d" % options.high, "--step=%d" % options.step,
@@ -177,48 +244,74 @@ def sweep(options):
         bounds.append("--block-cycles=%d" % options.block_cycles)
     common = ["--test=caps-mix", "--mix-file=" + options.mixes] + bounds
     adaptive = ["--epoch=%d" % options.epoch, "--epochs=%d" % options.epochs] + register_writes(options)
-    fixed = ["--epoch=%d" % fixed_epoch, "--epochs=%d" % fixed_epochs]
-    extra = {label: fixed + ["--cap-mode=fixed", "--level=%s" % label[5:]] for label in labels
-             if label.startswith("fixed")}
-    extra["global"] = adaptive + ["--cap-mode=global"]
-    extra["thread"] = adaptive + ["--cap-mode=thread", "--print-levels=1"]
+    long = ["--epoch=%d" % options.epoch, "--epochs=%d" % options.epochs, "--cap-mode=fixed"] + \
+        register_writes(options, fixed=True)
+    fixed = ["--epoch=%d" % fixed_epoch, "--epochs=%d" % fixed_epochs, "--cap-mode=fixed"]
+    extra = {"global": adaptive + ["--cap-mode=global"], "thread": adaptive + ["--cap-mode=thread", "--print-levels=1"]}
     # the window starts at the end of epoch 0 and ends with the run
-    windows = {label: (fixed_epoch, fixed_epoch * fixed_epochs) for label in labels if label.startswith("fixed")}
-    windows["global"] = windows["thread"] = (options.epoch, options.epoch * options.epochs)
-    print("sweep of %d mixes on seeds %s: levels %s, %s, %d runs" % (
+    fixed_window = (fixed_epoch, fixed_epoch * fixed_epochs)
+    adaptive_window = (options.epoch, options.epoch * options.epochs)
+    print("sweep of %d mixes on seeds %s: levels %s, %s, %d runs%s" % (
         len(names), " ".join(map(str, options.seeds)), " ".join(map(str, levels)),
-        " ".join(options.adaptive) or "no adaptive mode", len(names) * len(labels) * len(options.seeds)), flush=True)
-    print("fixed runs: EPOCH %d, %d epochs, window %d to %d" % ((fixed_epoch, fixed_epochs) + windows["fixed%d" %
-                                                                                               levels[0]]))
+        " ".join(options.adaptive) or "no adaptive mode",
+        len(names) * (len(levels) + len(options.adaptive)) * len(options.seeds),
+        " and up to 3 long fixed runs per mix and seed" if long_stage else ""), flush=True)
+    print("fixed runs: EPOCH %d, %d epochs, window %d to %d" % ((fixed_epoch, fixed_epochs) + fixed_window))
+    if long_stage:
+        print("long fixed runs at the short best level and one STEP either side: EPOCH %d, %d epochs, window %d to "
+              "%d, %s" % ((options.epoch, options.epochs) + adaptive_window +
+                          (" ".join(register_writes(options, fixed=True)) or "reset SETTLE",)))
     if options.adaptive:
         print("adaptive runs: EPOCH %d, %d epochs, window %d to %d, %s" % (
-            options.epoch, options.epochs, options.epoch, options.epoch * options.epochs,
-            " ".join(register_writes(options)) or "THRESHOLD scaled from EPOCH"))
-        if options.epoch * (options.epochs - 1) != fixed_epoch * (fixed_epochs - 1):
-            print("the windows differ in length, so modes are compared as commits per cycle")
+            (options.epoch, options.epochs) + adaptive_window +
+            (" ".join(register_writes(options)) or "THRESHOLD scaled from EPOCH",)))
 
     # seed by seed, so that a cut run still has whole seeds
+    labels = {(name, seed): fixed_labels + options.adaptive for seed in options.seeds for name in names}
     results = {}
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = {}
+        pending = {}
+
+        def submit(name, seed, label):
+            log = os.path.join(options.logs, "caps-%s-%d-%s.log" % (name, seed, label))
+            arguments = common + ["--seed=%d" % seed, "--mix=" + name]
+            if label.startswith("fixed"):
+                arguments += fixed + ["--level=%s" % label[5:]]
+            elif label.startswith("long"):
+                arguments += long + ["--level=%s" % label[4:]]
+            else:
+                arguments += extra[label]
+            window = adaptive_window if label in extra or label.startswith("long") else fixed_window
+            reuse = options.reuse or (options.reuse_fixed and label.startswith(("fixed", "long")))
+            future = pool.submit(run, options.binary, log, arguments, options.nice, reuse, window,
+                                 options.block_cycles)
+            pending[future] = (name, seed, label)
+
         for seed in options.seeds:
             for name in names:
-                for label in labels:
-                    log = os.path.join(options.logs, "caps-%s-%d-%s.log" % (name, seed, label))
-                    arguments = common + ["--seed=%d" % seed, "--mix=" + name] + extra[label]
-                    reuse = options.reuse or (options.reuse_fixed and label.startswith("fixed"))
-                    futures[pool.submit(run, options.binary, log, arguments, options.nice, reuse,
-                                        windows[label])] = (name, seed, label)
-        for future in concurrent.futures.as_completed(futures):
-            name, seed, label = futures[future]
-            result = future.result()
-            results[(name, seed, label)] = result
-            print("run %s seed %d %s: %s, %.0f s" % (name, seed, label, result["commits"] if usable(result) else
-                                                      "FAIL, see " + result["log"], result["seconds"]), flush=True)
-            if all((name, seed, other) in results for other in labels):
-                outcomes[(name, seed)] = judge(options, levels, labels, results, name, seed)
-                print("\n".join(describe(outcomes[(name, seed)])), flush=True)
+                for label in labels[(name, seed)]:
+                    submit(name, seed, label)
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                name, seed, label = pending.pop(future)
+                result = future.result()
+                results[(name, seed, label)] = result
+                print("run %s seed %d %s: %s, %.0f s" % (name, seed, label, result["commits"] if usable(result) else
+                                                          "FAIL, see %s: %s" % (result["log"], failure(result)),
+                                                          result["seconds"]), flush=True)
+
+                # the long runs start once every short level of the mix and seed has passed
+                short = [results.get((name, seed, other)) for other in fixed_labels]
+                if long_stage and label.startswith("fixed") and all(short) and all(map(usable, short)):
+                    best = max(zip(levels, short), key=lambda point: rate(point[1]))[0]
+                    for level in long_levels(options, best):
+                        labels[(name, seed)].append("long%d" % level)
+                        submit(name, seed, "long%d" % level)
+                if all((name, seed, other) in results for other in labels[(name, seed)]):
+                    outcomes[(name, seed)] = judge(options, levels, labels[(name, seed)], results, name, seed)
+                    print("\n".join(describe(outcomes[(name, seed)])), flush=True)
 
     failed = False
     met = {}
@@ -248,17 +341,22 @@ def sweep(options):
             else:
                 status = 1
     if options.report:
-        write_report(options, names, outcomes)
+        write_report(options, names, outcomes, long_stage)
     return status
 
 
-def write_report(options, names, outcomes):
+def write_report(options, names, outcomes, long_stage):
     with open(options.report, "w") as out:
-        out.write("adaptive EPOCH %d, %d epochs, %s, fixed EPOCH %d, %d epochs, LOW %d, HIGH %d, STEP %d, "
-                  "LEVEL_INIT %d\n" % (options.epoch, options.epochs,
-                                       " ".join(register_writes(options)) or "THRESHOLD scaled from EPOCH",
-                                       options.fixed_epoch or options.epoch, options.fixed_epochs or options.epochs,
-                                       options.low, options.high, options.step, options.init))
+        out.write("short fixed runs: EPOCH %d, %d epochs, LOW %d, HIGH %d, STEP %d, LEVEL_INIT %d\n" % (
+            options.fixed_epoch or options.epoch, options.fixed_epochs or options.epochs, options.low, options.high,
+            options.step, options.init))
+        if long_stage:
+            out.write("long fixed runs: EPOCH %d, %d epochs, %s, at the short best level and one STEP either side\n" % (
+                options.epoch, options.epochs, " ".join(register_writes(options, fixed=True)) or "reset SETTLE"))
+        if options.adaptive:
+            out.write("adaptive runs: EPOCH %d, %d epochs, %s, as a ratio to the best long run and to the short best\n"
+                      % (options.epoch, options.epochs,
+                         " ".join(register_writes(options)) or "THRESHOLD scaled from EPOCH"))
         for seed in options.seeds:
             for name in names:
                 outcome = outcomes[(name, seed)]
@@ -300,6 +398,8 @@ def pooled(series):
 def spread(options):
     names = options.mix or mix_names(options.mixes)
     levels = options.levels or list(range(options.low, options.high, options.step)) + [options.high]
+    if options.long:
+        return long_spread(options, names, levels)
     broken = []
     tables = []
     for name in names:
@@ -423,6 +523,131 @@ def spread(options):
     return 1 if broken else 0
 
 
+def trial_sums(result, options, pairs):
+    # counted sums of each epoch from SETTLE on, then per group of 2P epochs the sums at the reference (even)
+    # and trial (odd) positions, per thread
+    block = result["block_cycles"]
+    if options.epoch % block or options.settle % block or result["block_from"] != options.epoch:
+        return None
+    size = options.epoch // block
+    skip = options.settle // block
+    blocks = result["blocks"]
+    counts = [[sum(blocks[t][k + skip:k + size]) for k in range(0, len(blocks[t]) - size + 1, size)]
+              for t in range(4)]
+    groups = []
+    for first in range(0, len(counts[0]) - 2 * pairs + 1, 2 * pairs):
+        reference = [sum(counts[t][first + 2 * k] for k in range(pairs)) for t in range(4)]
+        trial = [sum(counts[t][first + 2 * k + 1] for k in range(pairs)) for t in range(4)]
+        groups.append((reference, trial))
+    return groups
+
+
+def rms(values):
+    return (sum(value * value for value in values) / len(values)) ** 0.5 if values else None
+
+
+def long_spread(options, names, levels):
+    if options.settle is None or not options.block_cycles:
+        sys.exit("the spread of the long runs needs --settle and --block-cycles")
+    window = (options.epoch, options.epoch * options.epochs)
+    broken = []
+    rows = []
+    for name in names:
+        best_levels = []
+        changes = []
+        chosen = []
+        for seed in options.seeds:
+            short = {}
+            for level in levels:
+                log = os.path.join(options.logs, "caps-%s-%d-fixed%d.log" % (name, seed, level))
+                result = passing(log)
+                if result is None:
+                    broken.append("no passing short run: " + log)
+                else:
+                    short[level] = result
+            if len(short) < len(levels):
+                continue
+            best = max(levels, key=lambda level: rate(short[level]))
+            runs = {}
+            for level in long_levels(options, best):
+                log = os.path.join(options.logs, "caps-%s-%d-long%d.log" % (name, seed, level))
+                result = passing(log, window, options.block_cycles)
+                if result is None:
+                    broken.append("no passing long run with %d-cycle blocks over %d to %d: %s" % (
+                        (options.block_cycles,) + window + (log,)))
+                else:
+                    runs[level] = result
+            if len(runs) < len(long_levels(options, best)):
+                continue
+
+            # equal windows, so commits compare directly
+            top = max(runs, key=lambda level: runs[level]["commits"])
+            best_levels.append("%d/%d" % (best, top))
+            ordered = sorted(runs)
+            changes += [abs(runs[high]["commits"] - runs[low]["commits"]) / runs[top]["commits"]
+                        for low, high in zip(ordered, ordered[1:]) if high - low == options.step]
+            chosen.append(runs[top])
+        if len(chosen) < len(options.seeds):
+            continue
+
+        groups = {pairs: [] for pairs in (1, 2, 3, 4)}
+        for result in chosen:
+            for pairs in groups:
+                sums = trial_sums(result, options, pairs)
+                if sums is None:
+                    broken.append("blocks of %s do not start at EPOCH or do not divide EPOCH and SETTLE" %
+                                  result["log"])
+                    break
+                groups[pairs] += sums
+        if not all(groups.values()):
+            continue
+
+        total = []
+        threads = []
+        for pairs, sums in sorted(groups.items()):
+            differences = [sum(trial) / sum(reference) - 1 for reference, trial in sums if sum(reference)]
+            total.append((rms(differences), sum(sum(reference) for reference, _ in sums) / len(sums), len(sums)))
+            per_thread = []
+            for t in range(4):
+                relative = rms([trial[t] / reference[t] - 1 for reference, trial in sums if reference[t]])
+                absolute = rms([trial[t] - reference[t] for reference, trial in sums])
+                per_thread.append((relative, absolute, sum(reference[t] for reference, _ in sums) / len(sums)))
+            threads.append(per_thread)
+        rows.append((name, best_levels, sum(changes) / len(changes) if changes else None, total, threads))
+
+    lines = ["trial noise at equal levels: long fixed runs at the best long level of every seed, epochs of %d cycles "
+             "counted from cycle %d, alternate epochs summed P at a time as reference and trial, RMS over the run "
+             "of the trial sum less the reference sum as a percent of the reference sum" % (options.epoch,
+                                                                                          options.settle),
+             "mix               short/long best per seed   one-STEP    P=1      P=2      P=3      P=4      "
+             "reference sum at P=1, groups"]
+    for name, best_levels, change, total, _ in rows:
+        lines.append("%-16s  %-25s  %7s  %s  %8.0f  %3d" % (
+            name, " ".join(best_levels), "-" if change is None else "%.2f%%" % (100 * change),
+            " ".join("%7.2f%%" % (100 * item[0]) for item in total), total[0][1], total[0][2]))
+    lines += ["", "guard: the same per thread, percent of the thread's reference sum and RMS in micro-ops, with the "
+              "mean reference sum at P=1",
+              "mix               thread  P=1               P=2               P=3               P=4               "
+              "reference"]
+    for name, _, _, _, threads in rows:
+        for t in range(4):
+            cells = []
+            for per_thread in threads:
+                relative, absolute, _ = per_thread[t]
+                cells.append("%6s (%6.1f)" % ("-" if relative is None else "%.2f%%" % (100 * relative), absolute))
+            lines.append("%-16s  t%d      %s  %8.0f" % (name, t, "  ".join(cells), threads[0][t][2]))
+    lines.append("")
+    lines.append("one-STEP: mean over seeds of the change of the window total between adjacent long levels, relative "
+                 "to the best long run of the seed")
+    for message in broken:
+        lines.append("FAIL " + message)
+    print("\n".join(lines))
+    if options.report:
+        with open(options.report, "w") as out:
+            out.write("\n".join(lines) + "\n")
+    return 1 if broken else 0
+
+
 def level_range(levels, thread):
     seen = [int(group[thread]) for group in levels if int(group[thread]) >= 0]
     return "%d-%d" % (min(seen), max(seen)) if seen else "none"
@@ -536,6 +761,7 @@ def main():
     parser.add_argument("--near", type=int, default=2, help="levels pooled for the spread, in STEPs from the best")
     parser.add_argument("--report")
     parser.add_argument("--reuse", action="store_true", help="keep the passing logs of an earlier sweep")
+    parser.add_argument("--long", action="store_true", help="fixed runs over the adaptive window near the short best")
     parser.add_argument("--reuse-fixed", action="store_true", help="keep passing fixed-level logs of the same window")
     parser.add_argument("--kinds", nargs="+", default=["alu", "l2", "fp", "two"])
     parser.add_argument("--cap-mode", choices=["thread", "global"])
