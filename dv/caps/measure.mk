@@ -36,7 +36,8 @@ FIXED_EPOCH ?= 1024
 FIXED_EPOCHS ?= 12
 CAPS_BLOCK ?= 128
 
-# adaptive runs and isolation share EPOCH, THRESHOLD, SETTLE and GUARD, chosen from the spread of the fixed runs.
+# adaptive runs and isolation share EPOCH, THRESHOLD, SETTLE, GUARD and TRIAL, chosen from the spread of the fixed
+# runs. An empty CAPS_TRIAL leaves TRIAL at its reset value.
 # 200 epochs of 4096 cycles: the farthest climb, LEVEL_INIT 40 to HIGH in joint steps of two epochs, is 11%
 # of the run.
 CAPS_EPOCH ?= 4096
@@ -44,12 +45,14 @@ CAPS_EPOCHS ?= 200
 CAPS_THRESHOLD ?= 300
 CAPS_SETTLE ?= 1024
 CAPS_GUARD ?= 0x01000003
+CAPS_TRIAL ?=
 CAPS_SWEEP_FLAGS ?=
 ISOLATION_FLAGS ?=
 
 CAPS_LEVELS := --low 8 --high 128 --step 8 --init 40 --seeds 1 2 3
 CAPS_FIXED := --fixed-epoch $(FIXED_EPOCH) --fixed-epochs $(FIXED_EPOCHS) --block-cycles $(CAPS_BLOCK)
-CAPS_ADAPTIVE := --threshold $(CAPS_THRESHOLD) --settle $(CAPS_SETTLE) --guard $(CAPS_GUARD)
+CAPS_ADAPTIVE := --threshold $(CAPS_THRESHOLD) --settle $(CAPS_SETTLE) --guard $(CAPS_GUARD) \
+  $(if $(CAPS_TRIAL),--trial $(CAPS_TRIAL))
 CAPS_WINDOW := --epoch $(CAPS_EPOCH) --epochs $(CAPS_EPOCHS)
 
 measure-caps-fixed: $(TOP_BIN)

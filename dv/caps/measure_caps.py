@@ -207,7 +207,7 @@ def describe(outcome):
 
 
 def register_writes(options, fixed=False):
-    # fixed mode reads neither THRESHOLD nor GUARD, so a long fixed run writes only SETTLE
+    # fixed mode reads neither THRESHOLD, GUARD nor TRIAL, so a long fixed run writes only SETTLE
     writes = []
     if options.threshold is not None and not fixed:
         writes.append("--reg-write=%#x=%d" % (register_address("GW_THRESHOLD"), options.threshold))
@@ -215,6 +215,8 @@ def register_writes(options, fixed=False):
         writes.append("--reg-write=%#x=%d" % (register_address("GW_SETTLE"), options.settle))
     if options.guard is not None and not fixed:
         writes.append("--reg-write=%#x=%d" % (register_address("GW_GUARD"), options.guard))
+    if options.trial is not None and not fixed:
+        writes.append("--reg-write=%#x=%d" % (register_address("GW_TRIAL"), options.trial))
     return writes
 
 
@@ -754,6 +756,8 @@ def main():
     parser.add_argument("--threshold", type=int, help="THRESHOLD of the adaptive runs, else scaled from EPOCH")
     parser.add_argument("--settle", type=int, help="SETTLE of the adaptive runs")
     parser.add_argument("--guard", type=lambda text: int(text, 0), help="GUARD of the adaptive runs (SHIFT and SLACK fields)")
+    parser.add_argument("--trial", type=lambda text: int(text, 0), help="TRIAL of the adaptive runs (PAIRS and "
+                        "BAR_SHIFT fields)")
     parser.add_argument("--block-cycles", type=int, help="print commits per block of this many cycles")
     parser.add_argument("--lengths", nargs="+", type=int, default=[512, 1024, 2048, 3072, 4096, 8192])
     parser.add_argument("--skip", type=int, default=1024, help="cycles of the fixed window left out of the spread")
