@@ -38,13 +38,13 @@ CAPS_BLOCK ?= 128
 
 # adaptive runs and isolation share EPOCH, THRESHOLD, SETTLE, GUARD and TRIAL, chosen from the spread of the fixed
 # runs. An empty CAPS_TRIAL leaves TRIAL at its reset value.
-# 200 epochs of 4096 cycles: the farthest climb, LEVEL_INIT 40 to HIGH in joint steps of two epochs, is 11%
-# of the run.
+# 200 epochs of 4096 cycles: with PAIRS 2 a trial takes four epochs, so the far trials reach a bound by
+# epoch 8 and four joint steps after them end by epoch 24, 12% of the run.
 CAPS_EPOCH ?= 4096
 CAPS_EPOCHS ?= 200
 CAPS_THRESHOLD ?= 300
 CAPS_SETTLE ?= 1024
-CAPS_GUARD ?= 0x01000003
+CAPS_GUARD ?= 0x01800003
 CAPS_TRIAL ?=
 CAPS_SWEEP_FLAGS ?=
 ISOLATION_FLAGS ?=
