@@ -146,8 +146,9 @@ module gw_csr_tb;
     define_config('h030, 32'hffff_ffff, 32'h040c_0408);
     define_config('h034, 32'h00ff_ffff, 32'h0001_0304);
     define_config('h038, 32'hffff_ffff, 1024);
-    define_config('h03c, 32'hffff_001f, 32'h0100_0003);
+    define_config('h03c, 32'hffff_001f, 32'h0180_0003);
     for (int t = 0; t < NUM_THREADS; t++) define_config('h040 + 4 * t, 32'h0000_01ff, 40);
+    define_config('h050, 32'h0000_1f0f, 32'h0000_0602);
   endfunction
 
   function automatic kind_e decode(int addr, output int thread, output int index);
@@ -251,6 +252,8 @@ module gw_csr_tb;
     c.settle = config_value['h038/4];
     c.guard_shift = config_value['h03c/4][4:0];
     c.guard_slack = config_value['h03c/4][31:16];
+    c.pairs = config_value['h050/4][3:0];
+    c.bar_shift = config_value['h050/4][12:8];
     c.ratio[RES_INT] = config_value['h030/4][7:0];
     c.ratio[RES_FP] = config_value['h030/4][15:8];
     c.ratio[RES_ROB] = config_value['h030/4][23:16];
@@ -452,10 +455,9 @@ module gw_csr_tb;
     int addresses[$];
     begin_test("unmapped and unaligned");
     addresses = '{
-        'h050,
+        'h054,
         'h0f4,
         'h0f8,
-        'h040 + 4 * NUM_THREADS,
         THREAD_BASE + THREAD_STRIDE * NUM_THREADS,
         'h400,
         'h800,

@@ -36,6 +36,7 @@ int main() {
   expect("GW_RATIO1", GW_RATIO1, 0x034);
   expect("GW_SETTLE", GW_SETTLE, 0x038);
   expect("GW_GUARD", GW_GUARD, 0x03C);
+  expect("GW_TRIAL", GW_TRIAL, 0x050);
   expect("GW_ID", GW_ID, 0x0FC);
 
   // per-thread blocks
@@ -78,6 +79,10 @@ int main() {
   expect("GW_GUARD_SHIFT_MASK", GW_GUARD_SHIFT_MASK, 0x1F);
   expect("GW_GUARD_SLACK_SHIFT", GW_GUARD_SLACK_SHIFT, 16);
   expect("GW_GUARD_SLACK_MASK", GW_GUARD_SLACK_MASK, 0xFFFF);
+  expect("GW_TRIAL_PAIRS_SHIFT", GW_TRIAL_PAIRS_SHIFT, 0);
+  expect("GW_TRIAL_PAIRS_MASK", GW_TRIAL_PAIRS_MASK, 0xF);
+  expect("GW_TRIAL_BAR_SHIFT_SHIFT", GW_TRIAL_BAR_SHIFT_SHIFT, 8);
+  expect("GW_TRIAL_BAR_SHIFT_MASK", GW_TRIAL_BAR_SHIFT_MASK, 0x1F);
   expect("GW_ID_VALUE", GW_ID_VALUE, 0x47570100);
 
   // reset values
@@ -96,7 +101,8 @@ int main() {
   expect("GW_RATIO0_RESET", GW_RATIO0_RESET, 0x040C0408);
   expect("GW_RATIO1_RESET", GW_RATIO1_RESET, 0x00010304);
   expect("GW_SETTLE_RESET", GW_SETTLE_RESET, 1024);
-  expect("GW_GUARD_RESET", GW_GUARD_RESET, 0x01000003);
+  expect("GW_GUARD_RESET", GW_GUARD_RESET, 0x01800003);
+  expect("GW_TRIAL_RESET", GW_TRIAL_RESET, 0x00000602);
   expect("GW_FIXED_LEVEL_RESET", GW_FIXED_LEVEL_RESET, 40);
 
   // the reset fields agree with the CTRL and RATIO field layout
@@ -109,7 +115,9 @@ int main() {
   expect("RATIO1 reset SQ", (GW_RATIO1_RESET >> GW_RATIO1_SQ_SHIFT) & GW_RATIO_MASK, 3);
   expect("RATIO1 reset CKPT", (GW_RATIO1_RESET >> GW_RATIO1_CKPT_SHIFT) & GW_RATIO_MASK, 1);
   expect("GUARD reset SHIFT", (GW_GUARD_RESET >> GW_GUARD_SHIFT_SHIFT) & GW_GUARD_SHIFT_MASK, 3);
-  expect("GUARD reset SLACK", (GW_GUARD_RESET >> GW_GUARD_SLACK_SHIFT) & GW_GUARD_SLACK_MASK, 256);
+  expect("GUARD reset SLACK", (GW_GUARD_RESET >> GW_GUARD_SLACK_SHIFT) & GW_GUARD_SLACK_MASK, 384);
+  expect("TRIAL reset PAIRS", (GW_TRIAL_RESET >> GW_TRIAL_PAIRS_SHIFT) & GW_TRIAL_PAIRS_MASK, 2);
+  expect("TRIAL reset BAR_SHIFT", (GW_TRIAL_RESET >> GW_TRIAL_BAR_SHIFT_SHIFT) & GW_TRIAL_BAR_SHIFT_MASK, 6);
 
   std::printf("[gw_regs.h] %d checks, %d errors, %s\n", checks, errors, errors ? "FAIL" : "PASS");
   return errors ? 1 : 0;
