@@ -326,6 +326,8 @@ module gw_capctl_tb;
     c.settle = 0;
     c.guard_shift = 0;
     c.guard_slack = 0;
+    c.pairs = 4'd1;
+    c.bar_shift = 5'd6;
     c.ratio[RES_INT] = 8'd8;
     c.ratio[RES_FP] = 8'd4;
     c.ratio[RES_ROB] = 8'd12;
@@ -349,12 +351,15 @@ module gw_capctl_tb;
     c.high = 64;
     c.step = 8;
     c.init_level = 40;
-    c.epoch = 64;
+    c.epoch = 160;
     c.settle = 8;
-    c.threshold = 10;
     c.guard_shift = 3;
     c.guard_slack = 0;
+    c.pairs = 1;
+    c.bar_shift = 5;
     c.grace = 2;
+    // per-thread mode does not read THRESHOLD, so trials are kept with it at its largest
+    c.threshold = 32'hffff_ffff;
     return c;
   endfunction
 
@@ -707,17 +712,34 @@ module gw_capctl_tb;
     end_test();
   endtask
 
+  // both far trials refused from LEVEL_INIT 40 with every thread at 100, so the joint phase
+  // starts at 40
+  task automatic pass_far();
+    run_even(100);
+    expect_same(8, "far trial down");
+    run_even(100);
+    expect_same(40, "far trial refused");
+    run_even(100);
+    expect_same(64, "far trial up");
+    run_even(100);
+    expect_same(40, "far trial refused");
+    check(model.state.far_stage == FAR_NONE && model.state.joint_phase &&
+              model.far_refused_down == 1 && model.far_refused_up == 1,
+          "far stages done, joint phase");
+  endtask
+
   // the first four threads through both phases, worked out from the rules by hand
   task automatic test_thread_rules();
     csr_cfg_t c;
     begin_test("per-thread rules");
     c = thread_cfg();
-    c.epoch = 160;
     fresh(c, MODE_THREAD);
     expect_same(40, "start at LEVEL_INIT");
-    check(model.state.joint_phase && !model.state.trial_epoch, "joint phase, reference epoch");
+    check(model.state.joint_phase && !model.state.trial_epoch && model.state.far_stage == FAR_DOWN,
+          "far stage down, joint phase, reference epoch");
+    pass_far();
     if (NUM_THREADS == 4) begin
-      // joint phase: bar 410, floors 88 after every reference of 100 each
+      // joint phase: bar 412, floors 88 after every reference of 100 each
       run_even(100);
       expect_same(48, "joint trial upward");
       run4(110, 100, 100, 100);
@@ -786,10 +808,9 @@ module gw_capctl_tb;
       expect_levels(16, 24, 24, 24, "thread 0 downward");
       run4(60, 130, 130, 130);
       expect_levels(24, 24, 24, 24, "thread 0 below its own floor refuses a total of 450");
-      check(
-          model.guard_refusals == 3 && model.state.up[0] && model.state.reversed[0] &&
-              model.state.refusals == 1,
-          "guard refusal of the thread on trial");
+      check(model.guard_refusals == 3 && model.state.up[0] && model.state.reversed[0] &&
+                model.state.refusals == 1,
+            "guard refusal of the thread on trial");
       run_even(100);
       expect_levels(24, 16, 24, 24, "thread 1 downward");
       run_even(100);
@@ -805,20 +826,21 @@ module gw_capctl_tb;
       check(model.state.refusals == 4 && model.state.turn == 0,
             "four refusals, every thread turned upward");
 
-      // a thread blocked in its direction after a refusal is not tried again
+      // a thread blocked in its direction after a refusal is not tried again, and a HIGH
+      // written in a reference epoch with no trial chosen voids nothing
       cfg.high = 24;
       run_even(100);
       expect_levels(24, 24, 24, 24, "every thread blocked at HIGH after a refusal, no trial");
-      check(
-          model.skipped_repeats == 4 && model.state.refusals == 8 && !model.state.trial_epoch &&
-              model.state.turn == 0,
-          "four skipped trials counted as refused");
+      check(model.skipped_repeats == 4 && model.state.refusals == 8 &&
+                !model.state.trial_epoch && model.state.turn == 0,
+            "four skipped trials counted as refused");
       for (int t = 0; t < 4; t++)
       check(model.state.grace[t] == 2 && !model.state.reversed[t] && model.state.up[t],
             "skipped thread rests");
       run_even(100);
       expect_same(16, "joint phase after eight refusals, downward");
-      check(model.state.joint_phase && model.to_joint_phase == 2, "joint phase");
+      check(model.state.joint_phase && model.to_joint_phase == 2 && !model.state.void_record,
+            "joint phase");
       run_even(100);
       expect_same(24, "refused");
       check(model.state.joint_up && model.state.joint_reversed, "joint turned upward");
@@ -826,17 +848,17 @@ module gw_capctl_tb;
       // a forced joint trial after a refusal is not run, the thread phase starts at once
       run_even(100);
       expect_same(24, "every thread blocked upward, no joint trial");
-      check(
-          !model.state.joint_phase && model.joint_skipped == 1 && model.state.refusals == 0 &&
-              !model.state.trial_epoch,
-          "thread phase without a trial");
+      check(!model.state.joint_phase && model.joint_skipped == 1 && model.state.refusals == 0 &&
+                !model.state.trial_epoch,
+            "thread phase without a trial");
       for (int t = 0; t < 4; t++)
       check(model.state.grace[t] == 1 && model.state.up[t], "threads in grace passed over");
       run_even(100);
       expect_same(24, "every thread passed over");
       run_even(100);
       expect_levels(16, 24, 24, 24, "thread 0 blocked at HIGH, forced downward");
-      check(model.state.reversed[0] && !model.state.up[0] && model.state.turn == 1, "forced trial");
+      check(model.state.reversed[0] && !model.state.up[0] && model.state.turn == 1,
+            "forced trial");
       run_even(100);
       expect_levels(24, 24, 24, 24, "refused forced trial");
       check(model.state.grace[0] == 2 && !model.state.reversed[0] && model.state.up[0],
@@ -848,13 +870,256 @@ module gw_capctl_tb;
     end_test();
   endtask
 
+  // far trials kept, refused, retried without the threads below their floors, skipped at the
+  // target and made void
+  task automatic test_far();
+    csr_cfg_t c;
+    begin_test("far trials");
+    c = thread_cfg();
+    fresh(c, MODE_THREAD);
+    run_even(100);
+    expect_same(8, "far trial down from LEVEL_INIT");
+    check(model.state.trial_kind == TRIAL_FAR && !model.state.trial_up, "far trial down");
+    run_even(105);
+    expect_same(8, "kept at LOW");
+    check(model.state.far_stage == FAR_UP && model.far_kept_down == 1, "stage up");
+    run_even(100);
+    expect_same(64, "far trial up from LOW");
+    run_even(100);
+    expect_same(8, "equal sums refused");
+    check(model.state.far_stage == FAR_NONE && !model.state.far_retry &&
+              model.far_refused_up == 1,
+          "far stages done");
+    run_even(100);
+    expect_same(16, "joint trial upward from LOW");
+
+    // a refusal on floors alone retries once without the threads below them
+    fresh(c, MODE_THREAD);
+    if (NUM_THREADS == 4) begin
+      run_even(100);
+      expect_same(8, "far trial down");
+      run4(150, 150, 150, 50);
+      expect_same(40, "thread 3 below its floor refuses a total of 500");
+      check(model.state.far_retry && model.state.held[3] && !model.state.held[0] &&
+                model.state.far_stage == FAR_DOWN && model.guard_refusals == 1,
+            "far retry with thread 3 held");
+      run_even(100);
+      expect_levels(8, 8, 8, 40, "far retry down without thread 3");
+      run4(110, 110, 110, 90);
+      expect_levels(8, 8, 8, 40, "kept");
+      check(model.state.far_stage == FAR_UP && !model.state.far_retry && !model.state.held[3],
+            "retry cleared by the kept trial");
+      run_even(100);
+      expect_same(64, "far trial up moves every thread again");
+      run4(150, 150, 150, 50);
+      expect_levels(8, 8, 8, 40, "refused on the floor of thread 3");
+      run_even(100);
+      expect_levels(64, 64, 64, 40, "far retry up without thread 3");
+      run4(150, 150, 150, 50);
+      expect_levels(8, 8, 8, 40, "a second refusal on floors ends the stage");
+      check(model.state.far_stage == FAR_NONE && !model.state.far_retry &&
+                model.far_retries == 2,
+            "no second retry");
+
+      // threads at LOW stay there in a downward joint trial
+      run_even(100);
+      expect_levels(16, 16, 16, 48, "joint trial upward");
+      run_even(100);
+      expect_levels(8, 8, 8, 40, "refused");
+      run_even(100);
+      expect_levels(8, 8, 8, 32, "joint trial downward, threads at LOW blocked");
+      check(!model.state.trial_forced, "not forced while thread 3 can step");
+      run_even(105);
+      expect_levels(8, 8, 8, 32, "kept");
+
+      // a far refusal below the bar is not retried
+      fresh(c, MODE_THREAD);
+      run_even(100);
+      expect_same(8, "far trial down");
+      run4(120, 120, 120, 50);
+      expect_same(40, "410 with thread 3 below its floor");
+      check(model.state.far_stage == FAR_UP && !model.state.far_retry, "no retry below the bar");
+    end
+
+    // every thread at LOW skips the stage down
+    c.init_level = 8;
+    fresh(c, MODE_THREAD);
+    run_even(100);
+    expect_same(64, "every thread at LOW, far trial up at once");
+    check(model.far_skipped == 1 && model.state.far_stage == FAR_UP, "down stage skipped");
+    run_even(105);
+    expect_same(64, "kept at HIGH");
+    run_even(100);
+    expect_same(56, "joint trial forced down at HIGH");
+    check(model.state.joint_reversed && !model.state.joint_up, "forced joint trial");
+
+    // a far trial made void is chosen again
+    c = thread_cfg();
+    fresh(c, MODE_THREAD);
+    run_even(100);
+    expect_same(8, "far trial down");
+    cfg.settle = 9;
+    run_even(105);
+    expect_same(40, "SETTLE written in the trial epoch makes it void");
+    check(model.far_void == 1 && model.settings_voids == 1 &&
+              model.state.far_stage == FAR_DOWN && model.far_kept_down == 0,
+          "void far trial keeps its stage");
+    run_even(100);
+    expect_same(8, "the far trial is chosen again");
+    run_even(105);
+    expect_same(8, "kept");
+    end_test();
+  endtask
+
+  // trials of one to three pairs judged on their sums
+  task automatic test_pairs();
+    csr_cfg_t c;
+    begin_test("trial pairs");
+    c = thread_cfg();
+    fresh(c, MODE_THREAD);
+    pass_far();
+    if (NUM_THREADS == 4) begin
+      // two pairs: bar 825 and floors 175 after 200 each
+      cfg.pairs = 2;
+      run_even(100);
+      expect_same(48, "joint trial upward, first pair");
+      check(model.state.pairs == 2 && model.state.pairs_begun == 1, "two pairs latched");
+      run4(130, 130, 130, 130);
+      expect_same(40, "reference epoch of the second pair at the accepted levels");
+      check(!model.last_judged && model.state.pairs_begun == 2, "not judged after one pair");
+      run_even(100);
+      expect_same(48, "trial epoch of the second pair");
+      run_even(80);
+      expect_same(48, "840 above 825 keeps it, though the second trial epoch fell");
+      check(model.multi_pair_kept == 1 && model.joint_kept == 1, "kept on the sums");
+      run_even(100);
+      expect_same(56, "joint trial upward");
+      run_even(120);
+      expect_same(48, "second pair");
+      run_even(100);
+      expect_same(56, "trial epoch of the second pair");
+      run_even(85);
+      expect_same(48, "820 is not above 825, though the first pair alone would keep it");
+      check(model.multi_pair_refused == 1 && !model.state.joint_up, "refused on the sums");
+
+      // three pairs: bar 1,237 and floors 263 after 300 each
+      cfg.pairs = 3;
+      run_even(100);
+      expect_same(40, "joint trial downward, three pairs");
+      run_even(110);
+      expect_same(48, "second pair");
+      run_even(100);
+      expect_same(40, "trial epoch");
+      run_even(110);
+      expect_same(48, "third pair");
+      run_even(100);
+      expect_same(40, "trial epoch");
+      check(model.state.pairs_begun == 3 && model.state.trial_epoch, "three pairs begun");
+      run_even(110);
+      expect_same(40, "1,320 above 1,237, kept");
+      check(model.multi_pair_kept == 2 && !model.state.joint_up && !model.state.joint_reversed,
+            "kept after three pairs");
+
+      // PAIRS written in a trial applies from the next one
+      run_even(100);
+      expect_same(32, "joint trial downward, three pairs");
+      cfg.pairs = 1;
+      for (int p = 0; p < 2; p++) begin
+        run_even(100);
+        expect_same(40, "later pair");
+        run_even(100);
+        expect_same(32, "trial epoch");
+      end
+      run_even(100);
+      expect_same(40, "equal sums refused after three pairs");
+      check(model.multi_pair_refused == 2 && model.state.joint_up, "refused");
+      run_even(100);
+      expect_same(48, "joint trial upward, one pair");
+      run_even(110);
+      expect_same(48, "judged after one pair");
+
+      // PAIRS 0 acts as 1
+      cfg.pairs = 0;
+      run_even(100);
+      expect_same(56, "joint trial upward");
+      check(model.state.pairs == 1, "PAIRS 0 acts as 1");
+      run_even(100);
+      expect_same(48, "refused after one pair");
+
+      // a park in the reference epoch of the second pair makes the trial void at its end
+      cfg.pairs = 2;
+      run_even(100);
+      expect_same(40, "joint trial downward");
+      run_even(110);
+      expect_same(48, "second pair");
+      idle(30);
+      park[1] = 1'b1;
+      idle(2);
+      park[1] = 1'b0;
+      run_even(100);
+      expect_same(40, "the trial epoch of the second pair still runs");
+      check(model.state.void_record && model.state.trial_epoch, "void record set");
+      run_even(120);
+      expect_same(48, "void");
+      check(model.void_trials == 1 && model.last_void && !model.state.joint_up &&
+                model.state.joint_reversed,
+            "a void trial changes no state");
+
+      // EPOCH 0 in the second pair ends the trial, and the trial is chosen again
+      run_even(100);
+      expect_same(40, "the same joint trial again");
+      run_even(110);
+      expect_same(48, "second pair");
+      idle(20);
+      cfg.epoch = 0;
+      idle(5);
+      check(model.state.trial_kind == TRIAL_NONE && model.ended_by_epoch_zero == 1 &&
+                int'(level[0]) == 48,
+            "trial ended by EPOCH 0");
+      cfg.epoch = 160;
+      run_even(100);
+      expect_same(40, "reference epoch, then the same trial");
+      check(!model.state.void_record, "the EPOCH write that ends the stop is not recorded");
+      run_even(110);
+      expect_same(48, "second pair");
+      run_even(100);
+      expect_same(40, "trial epoch");
+      run_even(110);
+      expect_same(40, "880 above 825, kept");
+      check(model.void_trials == 1 && model.multi_pair_kept == 3, "kept after EPOCH 0");
+
+      // a mode change in the second pair
+      run_even(100);
+      expect_same(32, "joint trial downward");
+      run_even(110);
+      expect_same(40, "second pair");
+      cfg.mode = CAP_MODE_GLOBAL;
+      run_even(100);
+      check(model.mode == MODE_GLOBAL, "global mode");
+      expect_all(40, "global mode at LEVEL_INIT");
+      cfg.mode = CAP_MODE_THREAD;
+      run_even(10);
+      expect_all(40, "per-thread mode at LEVEL_INIT");
+      check(model.state.far_stage == FAR_DOWN && model.state.trial_kind == TRIAL_NONE &&
+                model.state.joint_phase && model.state.joint_up,
+            "state of a mode change");
+      run_even(100);
+      expect_same(8, "far trial first");
+    end else begin
+      cfg.pairs = 3;
+      for (int e = 0; e < 30; e++) run_even(20 + ((e * 7) % 5));
+      check(model.multi_pair_kept + model.multi_pair_refused > 0, "three-pair trials judged");
+    end
+    end_test();
+  endtask
+
   // joint trials kept from LEVEL_INIT up to HIGH and from there down to LOW
   task automatic test_bounds_kept();
     csr_cfg_t c;
     begin_test("kept up to the bounds");
     c = thread_cfg();
-    c.epoch = 160;
     fresh(c, MODE_THREAD);
+    pass_far();
     for (int level_now = 48; level_now <= 64; level_now += 8) begin
       run_even(100);
       expect_same(level_now, "joint upward");
@@ -875,10 +1140,9 @@ module gw_capctl_tb;
     expect_same(16, "forced upward at LOW");
     run_even(100);
     expect_same(8, "refused, thread phase");
-    check(
-        !model.state.joint_phase && model.kept_up == 3 && model.kept_down == 7 &&
-            model.forced_trials == 2,
-        "three kept upward, seven downward, two forced");
+    check(!model.state.joint_phase && model.kept_up == 3 && model.kept_down == 7 &&
+              model.forced_trials == 2,
+          "three kept upward, seven downward, two forced");
     end_test();
   endtask
 
@@ -887,20 +1151,24 @@ module gw_capctl_tb;
     csr_cfg_t c;
     begin_test("forced trials");
     c = thread_cfg();
-    c.epoch = 160;
     c.init_level = 8;
     fresh(c, MODE_THREAD);
+    run_even(100);
+    expect_same(64, "far trial down skipped, far trial up");
+    run_even(100);
+    expect_same(8, "refused");
     if (NUM_THREADS == 4) begin
       run_even(100);
       expect_same(16, "joint upward from LOW");
       run_even(100);
       expect_same(8, "refused");
+
+      // thread 0 at LOW with its direction down is forced upward
       run_even(100);
       expect_levels(16, 8, 8, 8, "joint trial not run, thread 0 forced upward");
-      check(
-          model.joint_skipped == 1 && !model.state.joint_phase && model.forced_trials == 1 &&
-              model.state.up[0] && model.state.reversed[0] && model.state.turn == 1,
-          "thread phase, thread 0 forced");
+      check(model.joint_skipped == 1 && !model.state.joint_phase && model.forced_trials == 1 &&
+                model.state.up[0] && model.state.reversed[0] && model.state.turn == 1,
+            "thread phase, thread 0 forced");
       for (int t = 1; t < 4; t++)
       check(!model.state.up[t] && !model.state.reversed[t], "directions downward");
       run_even(100);
@@ -919,13 +1187,18 @@ module gw_capctl_tb;
     c.init_level = 64;
     fresh(c, MODE_THREAD);
     run_even(100);
-    expect_same(56, "every thread blocked at HIGH, forced downward");
-    check(!model.state.joint_up && model.state.joint_reversed, "joint turned");
+    expect_same(8, "far trial down");
+    run_even(100);
+    expect_same(64, "refused");
+    run_even(100);
+    expect_same(56, "far trial up skipped, every thread blocked at HIGH, forced downward");
+    check(!model.state.joint_up && model.state.joint_reversed && model.far_skipped == 1,
+          "joint turned");
     run_even(110);
     expect_same(56, "kept");
     check(!model.state.joint_reversed && !model.state.joint_up, "flag cleared, direction kept");
 
-    // no step can move a level
+    // no step can move a level, and both far stages are skipped
     c.low = 40;
     c.high = 40;
     c.init_level = 40;
@@ -934,7 +1207,8 @@ module gw_capctl_tb;
       run_even(100 + 20 * (e % 2));
       expect_same(40, "LOW equal to HIGH");
     end
-    check(model.forced_trials > 4, "trials forced at the single level");
+    check(model.forced_trials > 4 && model.far_skipped == 2 && model.far_trials == 0,
+          "trials forced at the single level");
     end_test();
   endtask
 
@@ -943,74 +1217,89 @@ module gw_capctl_tb;
     csr_cfg_t c;
     begin_test("window and guard");
     c = thread_cfg();
-    c.epoch = 160;
     c.guard_shift = 0;
     fresh(c, MODE_THREAD);
+    pass_far();
     if (NUM_THREADS == 4) begin
       run_even(100);
       expect_same(48, "joint upward");
-      run4(411, 0, 0, 0);
+      run4(413, 0, 0, 0);
       expect_same(48, "GUARD 0 keeps a trial that stops three threads");
 
-      // the guard and the bar are taken at the end of the reference epoch
+      // the floors and the bar are taken at the end of the reference epoch
       cfg.guard_shift = 31;
       run_even(100);
       expect_same(56, "joint upward");
       cfg.guard_shift = 0;
-      cfg.threshold   = 0;
-      run4(112, 100, 100, 99);
+      run4(114, 100, 100, 99);
       expect_same(48, "GUARD 31 taken at the reference refuses one commit less");
       check(model.guard_refusals == 1, "guard refusal");
       cfg.guard_shift = 3;
-      cfg.threshold   = 10;
       run_even(100);
       expect_same(40, "joint downward");
-      cfg.threshold   = 1000;
+      cfg.bar_shift = 1;
       cfg.guard_shift = 0;
       run4(150, 100, 100, 88);
-      expect_same(40, "floor 88 and bar 410 of the reference");
-      cfg.threshold   = 10;
+      expect_same(40, "floor 88 and bar 412 of the reference");
+      cfg.bar_shift = 5;
       cfg.guard_shift = 3;
       run_even(100);
       expect_same(32, "joint downward again");
       run4(150, 100, 100, 87);
       expect_same(40, "87 below the floor refuses");
+
+      // BAR_SHIFT 0 puts the bar at the reference total
+      cfg.bar_shift = 0;
+      run_even(100);
+      expect_same(48, "joint upward");
+      run4(101, 100, 100, 100);
+      expect_same(48, "one above the reference is kept");
+      run_even(100);
+      expect_same(56, "joint upward");
+      run_even(100);
+      expect_same(48, "the reference total itself is refused");
     end
 
     // a commit in the cycle before SETTLE is not counted, one in the last cycle is
     c = thread_cfg();
     c.epoch = 40;
     c.settle = 20;
-    c.threshold = 0;
+    c.bar_shift = 0;
     fresh(c, MODE_THREAD);
     run_window(10, 40, 0);
     check(model.last_total == 40, $sformatf("window count %0d", model.last_total));
-    expect_same(48, "joint upward");
+    expect_same(8, "far trial down");
     run_window(40, 40, 0);
     expect_same(40, "40 counted, 40 uncounted, refused");
     check(model.last_total == 40, "commits before SETTLE left out");
     run_window(0, 40, 0);
-    expect_same(32, "joint downward");
+    expect_same(64, "far trial up");
     run_window(0, 40, 1);
-    expect_same(32, "the commit of the last cycle kept the trial");
+    expect_same(64, "the commit of the last cycle kept the trial");
     check(model.last_total == 41, "last cycle counted");
 
-    // SETTLE at EPOCH counts nothing
+    // SETTLE at EPOCH counts nothing, and its write voids the next trial
     cfg.settle = 40;
     run_window(30, 0, 0);
     check(model.last_total == 0, "no cycle counted");
-    expect_same(24, "joint downward");
+    expect_same(56, "joint trial forced downward at HIGH");
     run_window(30, 0, 0);
-    expect_same(32, "nothing above a bar of 0");
+    expect_same(64, "void on the SETTLE write");
+    check(model.settings_voids == 1, "settings record");
+    run_window(30, 0, 0);
+    expect_same(56, "joint downward");
+    run_window(30, 0, 0);
+    expect_same(64, "nothing above a bar of 0");
+    check(!model.state.joint_phase, "thread phase");
     cfg.settle = 39;
     run_window(30, 0, 2);
     check(model.last_total == 2, "only the last cycle counted");
 
     // SLACK lowers every floor, and a floor below zero is zero
     c = thread_cfg();
-    c.epoch = 160;
     c.guard_slack = 20;
     fresh(c, MODE_THREAD);
+    pass_far();
     if (NUM_THREADS == 4) begin
       run_even(100);
       expect_same(48, "joint upward");
@@ -1025,7 +1314,7 @@ module gw_capctl_tb;
       cfg.guard_shift = 1;
       run_even(100);
       expect_same(40, "joint downward");
-      run4(411, 0, 0, 0);
+      run4(413, 0, 0, 0);
       expect_same(40, "floors below zero are zero");
     end
 
@@ -1033,20 +1322,24 @@ module gw_capctl_tb;
     c = thread_cfg();
     c.epoch = 40;
     c.settle = 0;
-    c.threshold = 0;
     c.guard_shift = 0;
+    c.bar_shift = 0;
     fresh(c, MODE_THREAD);
     run_start(COMMIT_WIDTH, 0);
     check(model.last_total == 0, "cycles 0 to 2 not counted with SETTLE 0");
-    expect_same(48, "joint upward");
+    expect_same(8, "far trial down");
     run_start(0, 1);
     check(model.last_total == 1, "cycle 3 counted");
-    expect_same(48, "one commit in cycle 3 is above a bar of 0");
+    expect_same(8, "one commit in cycle 3 is above a bar of 0");
     cfg.settle = 2;
     run_start(0, 1);
     run_start(COMMIT_WIDTH, 0);
-    check(model.last_total == 0, "cycles 0 to 2 not counted with SETTLE 2");
-    expect_same(48, "commits of cycles 0 to 2 do not pass a bar of 1");
+    check(model.last_total == 0 && model.settings_voids == 1,
+          "cycles 0 to 2 not counted with SETTLE 2, void on its write");
+    run_start(0, 1);
+    run_start(COMMIT_WIDTH, 0);
+    check(model.far_refused_up == 1, "far trial up refused");
+    expect_same(8, "commits of cycles 0 to 2 do not pass a bar of 1");
     end_test();
   endtask
 
@@ -1090,7 +1383,6 @@ module gw_capctl_tb;
     int choices;
     begin_test("parked threads");
     c = thread_cfg();
-    c.epoch = 160;
     fresh(c, MODE_THREAD);
     park = '1;
     park[0] = 1'b0;
@@ -1099,20 +1391,27 @@ module gw_capctl_tb;
       run_even(100 - 10 * e);
       expect_same(40, "one unparked thread, no trial");
     end
-    check(model.idle_references == choices + 4 && model.state.joint_phase, "references only");
+    check(model.idle_references == choices + 4 && model.state.far_stage == FAR_DOWN,
+          "references only, far stage kept");
     park = '0;
     if (NUM_THREADS == 4) begin
-      // park changes in the reference and in the trial epoch
+      // a far trial leaves the parked thread, and the unpark in its trial epoch voids it
       park[3] = 1'b1;
       run_even(100);
-      expect_levels(48, 48, 48, 40, "thread 3 parked at the choice keeps its level");
+      expect_levels(8, 8, 8, 40, "thread 3 parked at the choice keeps its level");
       park[3] = 1'b0;
       run4(140, 140, 140, 0);
       expect_levels(40, 40, 40, 40, "void trial, the accepted levels return");
-      check(
-          model.void_trials == 1 && model.state.joint_phase && model.state.joint_up &&
-              !model.state.joint_reversed && model.kept_up == 0 && model.refused_up == 0,
-          "a void trial changes no state");
+      check(model.void_trials == 1 && model.far_void == 1 && model.state.far_stage == FAR_DOWN,
+            "void far trial");
+      run_even(100);
+      expect_same(8, "far trial down chosen again");
+      run_even(100);
+      expect_same(40, "refused");
+      run_even(100);
+      expect_same(64, "far trial up");
+      run_even(100);
+      expect_same(40, "refused");
 
       // a park of two cycles in the trial epoch
       run_even(100);
@@ -1123,7 +1422,8 @@ module gw_capctl_tb;
       park[2] = 1'b0;
       run4(220, 100, 0, 100);
       expect_same(40, "void, thread 2 parked for two cycles of the trial");
-      check(model.void_trials == 2, "second void trial");
+      check(model.void_trials == 2 && model.state.joint_up && !model.state.joint_reversed,
+            "second void trial changes no state");
       run_even(100);
       expect_same(48, "joint upward");
       run_even(105);
@@ -1153,7 +1453,6 @@ module gw_capctl_tb;
       check(model.void_trials == 4 && model.kept_up == 2, "kept with thread 3 parked");
 
       // parked threads are passed over in the thread phase
-      cfg.threshold = 32'hffff_ffff;
       run_even(100);
       expect_levels(64, 64, 64, 48, "joint upward");
       run_even(100);
@@ -1165,28 +1464,51 @@ module gw_capctl_tb;
       run_even(100);
       expect_levels(56, 56, 64, 48, "threads 0 and 1 passed over");
       check(model.state.turn == 3 && model.state.grace[0] == 0, "parked threads keep their turns");
+      run_even(100);
+      expect_levels(56, 56, 56, 48, "void, the park changed in its reference epoch");
+      check(model.void_trials == 5 && model.state.up[2] && !model.state.reversed[2],
+            "thread 2 unchanged by the void trial");
+
+      // every thread parked but one in the second pair of a running trial
+      cfg.pairs = 2;
+      run_even(100);
+      expect_levels(56, 56, 56, 56, "thread 3 upward, two pairs");
+      run_even(100);
+      expect_levels(56, 56, 56, 48, "second pair");
+      park = 4'b1011;
+      run_even(100);
+      expect_levels(56, 56, 56, 56, "the running trial goes on to its trial epoch");
+      run_even(150);
+      expect_levels(56, 56, 56, 48, "then void");
+      check(model.void_trials == 6, "void with one thread unparked");
+      choices = model.idle_references;
+      run_even(100);
+      run_even(100);
+      expect_levels(56, 56, 56, 48, "no trial with one thread unparked");
+      check(model.idle_references == choices + 2, "references only");
     end
     park = '0;
     end_test();
   endtask
 
-  task automatic test_high_threshold();
+  // with no cycle counted every sum is zero and every trial is refused
+  task automatic test_no_count();
     csr_cfg_t c;
-    begin_test("THRESHOLD above counts");
+    begin_test("nothing counted");
     c = thread_cfg();
-    c.epoch = 160;
-    c.threshold = 32'hffff_ffff;
+    c.settle = 200;
+    c.threshold = 0;
     fresh(c, MODE_THREAD);
     for (int e = 0; e < 48; e++) begin
-      run_even((e % 2) ? 150 : 20);
+      run_even(0);
       for (int t = 0; t < NUM_THREADS; t++)
       check(model.state.accepted[t] == 40, "accepted levels never move");
     end
     expect_same(40, "reference levels");
-    check(
-        model.kept_up + model.kept_down == 0 && model.to_thread_phase > 1 &&
-          model.to_joint_phase > 0 && model.graces > 0,
-        "phases, flags and grace go on");
+    check(model.kept_up + model.kept_down == 0 && model.far_refused_down == 1 &&
+              model.far_refused_up == 1 && model.to_thread_phase > 1 &&
+              model.to_joint_phase > 0 && model.graces > 0,
+          "far stages, phases, flags and grace go on");
     end_test();
   endtask
 
@@ -1196,22 +1518,21 @@ module gw_capctl_tb;
     int length;
     begin_test("per-thread timing");
     c = thread_cfg();
-    c.epoch = 160;
     fresh(c, MODE_THREAD);
     run_even(100);
     for (int k = 1; k <= 3; k++) begin
       idle(1);
-      check(int'(level[0]) == ((k < 3) ? 40 : 48), $sformatf(
+      check(int'(level[0]) == ((k < 3) ? 40 : 8), $sformatf(
             "o_level in cycle %0d of the trial epoch: %0d", k, level[0]));
     end
     run_even(100);
     for (int k = 1; k <= 3; k++) begin
       idle(1);
-      check(int'(level[0]) == ((k < 3) ? 48 : 40), $sformatf(
+      check(int'(level[0]) == ((k < 3) ? 8 : 40), $sformatf(
             "o_level in cycle %0d of the reference epoch: %0d", k, level[0]));
     end
 
-    // EPOCH 0 drops an evaluation in flight, and the epoch after it is a reference epoch
+    // EPOCH 0 drops an evaluation in flight
     run_even(100);
     cfg.epoch = 0;
     idle(10);
@@ -1219,21 +1540,28 @@ module gw_capctl_tb;
           "accepted levels with EPOCH 0");
     cfg.epoch = 160;
     run_even(100);
-    expect_same(32, "the dropped choice is made again");
+    expect_same(64, "the dropped choice is made again");
+    check(!model.state.void_record, "the EPOCH write that ends the stop is not recorded");
+    run_even(106);
+    expect_same(64, "kept");
 
     // EPOCH 0 in a running trial drops it unjudged
+    run_even(100);
+    expect_same(56, "joint trial forced downward");
     idle(20);
     cfg.epoch = 0;
     idle(1);
-    check(int'(level[0]) == 32, "trial level in the cycle EPOCH is 0");
+    check(int'(level[0]) == 56, "trial level in the cycle EPOCH is 0");
     idle(1);
-    check(int'(level[0]) == 40, "accepted levels one cycle later");
+    check(int'(level[0]) == 64, "accepted levels one cycle later");
     idle(10);
     cfg.epoch = 160;
     run_even(100);
-    expect_same(32, "reference epoch first, then the same trial");
+    expect_same(56, "reference epoch first, then a joint trial downward");
+    check(model.state.joint_reversed && !model.state.joint_up && !model.state.void_record,
+          "the turn of the forced choice stands");
     run_even(106);
-    expect_same(32, "kept");
+    expect_same(56, "kept");
 
     // a mode change in the evaluation cancels it
     run_even(100);
@@ -1245,7 +1573,9 @@ module gw_capctl_tb;
     idle(3);
     cfg.epoch = 160;
     expect_same(40, "per-thread mode at LEVEL_INIT");
-    check(model.state.joint_phase && !model.state.trial_epoch, "state of a mode change");
+    check(model.state.joint_phase && !model.state.trial_epoch &&
+              model.state.far_stage == FAR_DOWN,
+          "state of a mode change");
 
     // EPOCH 1 and 2 act as 3
     for (int epoch = 1; epoch <= 3; epoch++) begin
@@ -1271,8 +1601,8 @@ module gw_capctl_tb;
     csr_cfg_t c;
     begin_test("per-thread mode change");
     c = thread_cfg();
-    c.epoch = 160;
     fresh(c, MODE_THREAD);
+    pass_far();
     run_even(100);
     expect_same(48, "joint trial");
     if (NUM_THREADS == 4) begin
@@ -1295,15 +1625,15 @@ module gw_capctl_tb;
     cfg.mode = CAP_MODE_THREAD;
     run_even(10);
     expect_all(40, "per-thread mode at LEVEL_INIT");
-    check(
-        model.state.joint_phase && model.state.joint_up && model.state.turn == 0 &&
-            model.state.refusals == 0,
-        "state of the table");
+    check(model.state.joint_phase && model.state.joint_up && model.state.turn == 0 &&
+              model.state.refusals == 0 && model.state.far_stage == FAR_DOWN &&
+              !model.state.far_retry,
+          "state of the table");
     for (int t = 0; t < NUM_THREADS; t++)
       check(model.state.up[t] && !model.state.reversed[t] && model.state.grace[t] == 0,
             "thread flags cleared");
     run_even(100);
-    expect_same(48, "joint trial first");
+    expect_same(8, "far trial first");
     end_test();
   endtask
 
@@ -1342,6 +1672,8 @@ module gw_capctl_tb;
       run_epoch(10 + 10 * e);
       expect_all(40, "STEP 0 holds every thread level");
     end
+    check(model.far_trials == 0 && model.state.far_stage == FAR_NONE && model.joint_trials > 0,
+          "STEP 0 skips the far trials");
     c.init_level = 200;
     fresh(c, MODE_GLOBAL);
     for (int e = 0; e < 3; e++) begin
@@ -1368,9 +1700,17 @@ module gw_capctl_tb;
     fresh(c, MODE_THREAD);
     expect_all(511, "per-thread LEVEL_INIT 511");
     run_epoch(10);
-    expect_same(128, "forced joint trial lands on HIGH");
+    expect_same(8, "far trial down to LOW");
     run_epoch(10);
     expect_same(511, "refusal returns above HIGH");
+    run_epoch(10);
+    expect_same(128, "far trial up to HIGH");
+    run_epoch(10);
+    expect_same(511, "refused");
+    run_epoch(10);
+    expect_same(128, "forced joint trial lands on HIGH");
+    run_epoch(10);
+    expect_same(511, "refused");
     for (int e = 0; e < 2 * NUM_THREADS + 2; e++) run_epoch(10);
     for (int t = 0; t < NUM_THREADS; t++)
       check(level[t] == 511 || level[t] <= 128, "trials land inside the bounds");
@@ -1399,12 +1739,12 @@ module gw_capctl_tb;
     check(model.mode == MODE_THREAD, "MODE 3 started");
     expect_all(40, "MODE 3 starts at LEVEL_INIT");
     run_epoch(10);
-    expect_same(48, "MODE 3 runs trials");
+    expect_same(8, "MODE 3 runs trials");
     run_epoch(20);
+    expect_same(8, "20 above a bar of 10 keeps the far trial");
     cfg.mode = CAP_MODE_THREAD;
     run_epoch(20);
-    idle(1);
-    check(level[0] >= 48, $sformatf("MODE 3 to 2 is no restart: o_level[0] %0d", level[0]));
+    expect_same(128, "MODE 3 to 2 is no restart, the far trial up follows");
 
     // EPOCH 0 stops adaptation and applies a mode write in the next cycle
     c = default_cfg();
@@ -1460,7 +1800,7 @@ module gw_capctl_tb;
     cfg.mode = CAP_MODE_THREAD;
     run_epoch(0);
     run_epoch(10);
-    expect_same(48, "trial running");
+    expect_same(8, "trial running");
     idle(3);
     cfg.mode = CAP_MODE_GLOBAL;
     run_epoch(50);
@@ -1494,17 +1834,21 @@ module gw_capctl_tb;
   endtask
 
   // state and inputs of the cycle whose outputs differ
-  // state and inputs of the cycle whose outputs differ
   function automatic void describe_one(capctl_ref m, csr_cfg_t c, logic [NUM_THREADS-1:0] p,
                                        int n[NUM_THREADS]);
     $display(
-        "[capctl]   mode %0d (CTRL %0d) LOW %0d HIGH %0d STEP %0d INIT %0d EPOCH %0d SETTLE %0d THRESHOLD %0d GUARD %0d GRACE %0d park %b commits %p",
+        "[capctl]   mode %0d (CTRL %0d) LOW %0d HIGH %0d STEP %0d INIT %0d EPOCH %0d SETTLE %0d THRESHOLD %0d GUARD %0d/%0d TRIAL %0d/%0d GRACE %0d park %b commits %p",
         m.mode, c.mode, c.low, c.high, c.step, c.init_level, c.epoch, c.settle, c.threshold,
-        c.guard_shift, c.grace, p, n);
+        c.guard_shift, c.guard_slack, c.pairs, c.bar_shift, c.grace, p, n);
     $display(
-        "[capctl]   counter %0d counts %p total %0d global %0d up %0d grace %0d first %0d stored %0d",
-        m.counter, m.count, m.total, m.global_level, m.global_up, m.global_grace, m.first,
-        m.stored);
+        "[capctl]   counter %0d counts %p total %0d park record %0d settings record %0d global %0d up %0d grace %0d first %0d stored %0d",
+        m.counter, m.count, m.total, m.park_record, m.settings_record, m.global_level,
+        m.global_up, m.global_grace, m.first, m.stored);
+    $display(
+        "[capctl]   far stage %s retry %0d held %p, trial %s up %0d pairs %0d of %0d void %0d, sums %p total %0d, trial sums %p total %0d",
+        m.state.far_stage.name(), m.state.far_retry, m.state.held, m.state.trial_kind.name(),
+        m.state.trial_up, m.state.pairs_begun, m.state.pairs, m.state.void_record,
+        m.state.reference_sum, m.state.reference_total, m.state.trial_sum, m.state.trial_total);
     $display(
         "[capctl]   %s epoch, %s phase, joint up %0d reversed %0d, refusals %0d, turn %0d, bar %0d, floors %p",
         m.state.trial_epoch ? "trial" : "reference", m.state.joint_phase ? "joint" : "thread",
@@ -1552,6 +1896,8 @@ module gw_capctl_tb;
       cfg.threshold = rng.range(0, 6);
       cfg.guard_shift = rng.range(0, 4);
       cfg.guard_slack = rng.chance(2) ? 0 : rng.range(0, 40);
+      cfg.pairs = 4'(rng.range(0, 3));
+      cfg.bar_shift = 5'(rng.range(0, 8));
       // the bounds hold 40, the level every reset starts from
       if (bounded) begin
         int low;
@@ -1564,7 +1910,9 @@ module gw_capctl_tb;
           cfg.low  = level_t'(high);
           cfg.high = level_t'(low);
         end
-        cfg.init_level = level_t'(rng.range(low, high));
+        // a LEVEL_INIT on a bound skips a far stage after a mode change
+        if (rng.chance(3)) cfg.init_level = level_t'(rng.chance(2) ? low : high);
+        else cfg.init_level = level_t'(rng.range(low, high));
       end
       park = '0;
       do_reset(rng.range(1, 3));
@@ -1615,25 +1963,39 @@ module gw_capctl_tb;
         model.joint_kept, model.joint_refused, model.graces, model.grace_skips,
         model.to_thread_phase, model.to_joint_phase, model.idle_references);
     $display(
-        "[capctl] random: %0d void trials, %0d dropped evaluations, %0d skipped repeats, %0d joint trials not run, %0d joint phases after a run",
-        model.void_trials, model.dropped, model.skipped_repeats, model.joint_skipped,
-        model.to_joint_on_run);
-    // guard refusals and dropped evaluations are too rare on some seeds of the two-thread build,
-    // so the directed window and guard and EPOCH 0 cases require them instead
+        "[capctl] random: %0d void trials (%0d on settings), %0d ended by EPOCH 0, %0d dropped evaluations, %0d skipped repeats, %0d joint trials not run, %0d joint phases after a run",
+        model.void_trials, model.settings_voids, model.ended_by_epoch_zero, model.dropped,
+        model.skipped_repeats, model.joint_skipped, model.to_joint_on_run);
+    $display(
+        "[capctl] random: %0d far trials, kept %0d down %0d up, refused %0d down %0d up, %0d skipped stages, %0d retries, %0d void",
+        model.far_trials, model.far_kept_down, model.far_kept_up, model.far_refused_down,
+        model.far_refused_up, model.far_skipped, model.far_retries, model.far_void);
+    $display(
+        "[capctl] random: %0d later pairs begun, trials of several pairs kept %0d refused %0d",
+        model.pairs_begun_later, model.multi_pair_kept, model.multi_pair_refused);
+    // guard refusals, far retries and dropped evaluations are too rare on some seeds of the
+    // two-thread build, so the directed cases require them instead
     check(
         model.kept_up > 0 && model.kept_down > 0 && model.refused_up > 0 &&
           model.refused_down > 0 && model.forced_trials > 0 && model.joint_kept > 0 &&
           model.graces > 0 && model.grace_skips > 0 && model.to_thread_phase > 0 &&
           model.to_joint_phase > 0 && model.idle_references > 0 && model.restarts > 0 &&
-          model.global_steps > 0 && model.global_graces > 0 && model.void_trials > 0,
+          model.global_steps > 0 && model.global_graces > 0 && model.void_trials > 0 &&
+          model.far_kept_down > 0 && model.far_kept_up > 0 && model.far_refused_down > 0 &&
+          model.far_refused_up > 0 && model.far_skipped > 0 && model.far_void > 0 &&
+          model.multi_pair_kept > 0 && model.multi_pair_refused > 0 && model.settings_voids > 0,
         "random run reached every outcome");
     end_test();
   endtask
 
   task automatic randomize_field(bit bounded);
-    case (rng.below(
-        14
-    ))
+    int field;
+    field = rng.below(15);
+
+    // a changed EPOCH, SETTLE, LOW or HIGH makes the running trial void, so they are written
+    // less often than the other fields to leave trials of several pairs to be judged
+    if ((field == 1 || field == 4 || field == 5 || field == 11) && !rng.chance(4)) return;
+    case (field)
       0: if (rng.chance(3)) cfg.mode = cap_mode_e'(rng.below(4));
       1: begin
         if (rng.chance(4)) cfg.epoch = rng.range(0, 4);
@@ -1648,7 +2010,11 @@ module gw_capctl_tb;
       5: if (!bounded) cfg.high = level_t'(rng.chance(8) ? rng.below(512) : rng.range(32, 200));
       6: cfg.step = level_t'(rng.chance(8) ? rng.below(512) : rng.range(0, 24));
       7:
-      if (!bounded) cfg.init_level = level_t'(rng.chance(4) ? rng.below(512) : rng.range(8, 128));
+      if (!bounded) begin
+        // a LEVEL_INIT on a bound skips a far stage after a mode change
+        if (rng.chance(3)) cfg.init_level = rng.chance(2) ? cfg.low : cfg.high;
+        else cfg.init_level = level_t'(rng.chance(4) ? rng.below(512) : rng.range(8, 128));
+      end
       8: cfg.fixed_level[rng.below(NUM_THREADS)] = level_t'(rng.below(512));
       9: cfg.ratio[rng.below(NUM_RES)] = 8'(rng.chance(4) ? rng.below(256) : rng.range(0, 16));
       10: cfg.miss_level = level_t'(rng.chance(4) ? rng.below(512) : rng.range(0, 64));
@@ -1661,6 +2027,10 @@ module gw_capctl_tb;
       12: begin
         cfg.guard_shift = 5'(rng.chance(4) ? rng.below(32) : rng.range(0, 6));
         cfg.guard_slack = 16'(rng.chance(4) ? rng.next() : rng.range(0, 60));
+      end
+      13: begin
+        cfg.pairs = 4'(rng.chance(8) ? rng.below(16) : rng.range(0, 3));
+        cfg.bar_shift = 5'(rng.chance(8) ? rng.below(32) : rng.range(0, 8));
       end
       default: begin
         cfg.gate_miss_en = rng.below(2);
@@ -1695,11 +2065,13 @@ module gw_capctl_tb;
     test_grace();
     test_dr15();
     test_thread_rules();
+    test_far();
+    test_pairs();
     test_forced();
     test_bounds_kept();
     test_window();
     test_parks();
-    test_high_threshold();
+    test_no_count();
     test_timing();
     test_thread_mode_change();
     test_invalid();

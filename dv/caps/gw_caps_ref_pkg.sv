@@ -24,8 +24,15 @@ package gw_caps_ref_pkg;
   typedef enum int {
     TRIAL_NONE,
     TRIAL_THREAD,
-    TRIAL_JOINT
+    TRIAL_JOINT,
+    TRIAL_FAR
   } trial_kind_e;
+
+  typedef enum int {
+    FAR_DOWN,
+    FAR_UP,
+    FAR_NONE
+  } far_stage_e;
 
   function automatic int ref_cap(int level, int ratio, int res);
     int value;
@@ -36,6 +43,19 @@ package gw_caps_ref_pkg;
 
   function automatic int ref_mode(logic [1:0] mode);
     return (mode == 2'd3) ? MODE_THREAD : int'(mode);
+  endfunction
+
+  // TRIAL fields
+  function automatic int ref_pairs(csr_cfg_t cfg);
+    return (cfg.pairs == 0) ? 1 : int'(cfg.pairs);
+  endfunction
+
+  function automatic int ref_bar_shift(csr_cfg_t cfg);
+    return int'(cfg.bar_shift);
+  endfunction
+
+  function automatic longint unsigned saturate(longint unsigned value);
+    return (value > COUNT_MASK) ? COUNT_MASK : value;
   endfunction
 
   // xorshift generator, so that seeds give the same runs on every simulator
@@ -73,6 +93,9 @@ package gw_caps_ref_pkg;
     bit up[NUM_THREADS];
     bit reversed[NUM_THREADS];
     int grace[NUM_THREADS];
+    far_stage_e far_stage;
+    bit far_retry;
+    bit held[NUM_THREADS];
     bit joint_phase;
     bit joint_up;
     bit joint_reversed;
@@ -85,23 +108,33 @@ package gw_caps_ref_pkg;
     int trial_thread;
     bit trial_up;
     bit trial_forced;
+    int pairs;
+    int pairs_begun;
     bit moved[NUM_THREADS];
     bit guarded[NUM_THREADS];
     int trial_level[NUM_THREADS];
+    longint unsigned reference_sum[NUM_THREADS];
+    longint unsigned reference_total;
+    longint unsigned trial_sum[NUM_THREADS];
+    longint unsigned trial_total;
+    bit void_record;
+    bit void_on_settings;
     longint unsigned bar;
     longint unsigned floor_count[NUM_THREADS];
-    bit reference_record;
   } thread_state_t;
 
   class capctl_ref;
     int mode;
 
-    // epoch counter and the counts of the window
+    // epoch counter, the counts of the window and the records
     longint unsigned counter;
     longint unsigned count[NUM_THREADS];
     longint unsigned total;
     bit park_record;
+    bit settings_record;
     logic [NUM_THREADS-1:0] park_before;
+    csr_cfg_t cfg_before;
+    bit first_cycle;
 
     // global mode
     longint unsigned stored;
@@ -129,6 +162,7 @@ package gw_caps_ref_pkg;
     longint unsigned last_count[NUM_THREADS];
     longint unsigned last_total;
     bit last_was_trial;
+    bit last_judged;
     bit last_accepted;
     bit last_guard_refused;
     bit last_void;
@@ -140,6 +174,7 @@ package gw_caps_ref_pkg;
     int idle_references;
     int thread_trials;
     int joint_trials;
+    int far_trials;
     int forced_trials;
     int kept_up;
     int kept_down;
@@ -147,7 +182,17 @@ package gw_caps_ref_pkg;
     int refused_down;
     int joint_kept;
     int joint_refused;
+    int far_kept_down;
+    int far_kept_up;
+    int far_refused_down;
+    int far_refused_up;
+    int far_skipped;
+    int far_retries;
+    int far_void;
     int guard_refusals;
+    int multi_pair_kept;
+    int multi_pair_refused;
+    int pairs_begun_later;
     int graces;
     int grace_skips;
     int to_thread_phase;
@@ -155,6 +200,8 @@ package gw_caps_ref_pkg;
     int global_steps;
     int global_graces;
     int void_trials;
+    int settings_voids;
+    int ended_by_epoch_zero;
     int dropped;
     int skipped_repeats;
     int joint_skipped;
@@ -168,6 +215,7 @@ package gw_caps_ref_pkg;
       idle_references = 0;
       thread_trials = 0;
       joint_trials = 0;
+      far_trials = 0;
       forced_trials = 0;
       kept_up = 0;
       kept_down = 0;
@@ -175,7 +223,17 @@ package gw_caps_ref_pkg;
       refused_down = 0;
       joint_kept = 0;
       joint_refused = 0;
+      far_kept_down = 0;
+      far_kept_up = 0;
+      far_refused_down = 0;
+      far_refused_up = 0;
+      far_skipped = 0;
+      far_retries = 0;
+      far_void = 0;
       guard_refusals = 0;
+      multi_pair_kept = 0;
+      multi_pair_refused = 0;
+      pairs_begun_later = 0;
       graces = 0;
       grace_skips = 0;
       to_thread_phase = 0;
@@ -183,6 +241,8 @@ package gw_caps_ref_pkg;
       global_steps = 0;
       global_graces = 0;
       void_trials = 0;
+      settings_voids = 0;
+      ended_by_epoch_zero = 0;
       dropped = 0;
       skipped_repeats = 0;
       joint_skipped = 0;
@@ -192,6 +252,14 @@ package gw_caps_ref_pkg;
 
     function new();
       clear_stats();
+    endfunction
+
+    function void end_running_trial();
+      state.trial_kind = TRIAL_NONE;
+      state.trial_epoch = 1'b0;
+      state.void_record = 1'b0;
+      state.void_on_settings = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) state.moved[t] = 1'b0;
     endfunction
 
     // state of the mode-change table, levels at LEVEL_INIT from the next cycle
@@ -207,12 +275,16 @@ package gw_caps_ref_pkg;
         state.up[t] = 1'b1;
         state.reversed[t] = 1'b0;
         state.grace[t] = 0;
-        state.moved[t] = 1'b0;
-        state.trial_level[t] = int'(cfg.init_level);
-        state.floor_count[t] = 0;
+        state.held[t] = 1'b0;
         state.guarded[t] = 1'b0;
+        state.trial_level[t] = int'(cfg.init_level);
+        state.reference_sum[t] = 0;
+        state.trial_sum[t] = 0;
+        state.floor_count[t] = 0;
         in_force[t] = int'(cfg.init_level);
       end
+      state.far_stage = FAR_DOWN;
+      state.far_retry = 1'b0;
       state.joint_phase = 1'b1;
       state.joint_up = 1'b1;
       state.joint_reversed = 1'b0;
@@ -220,13 +292,15 @@ package gw_caps_ref_pkg;
       state.run = 0;
       state.run_up = 1'b1;
       state.turn = 0;
-      state.reference_record = 1'b0;
-      state.trial_epoch = 1'b0;
-      state.trial_kind = TRIAL_NONE;
       state.trial_thread = 0;
       state.trial_up = 1'b1;
       state.trial_forced = 1'b0;
+      state.pairs = 1;
+      state.pairs_begun = 0;
+      state.reference_total = 0;
+      state.trial_total = 0;
       state.bar = 0;
+      end_running_trial();
       pending_delay = 0;
     endfunction
 
@@ -234,6 +308,7 @@ package gw_caps_ref_pkg;
       counter = 0;
       total = 0;
       park_record = 1'b0;
+      settings_record = 1'b0;
       for (int t = 0; t < NUM_THREADS; t++) count[t] = 0;
     endfunction
 
@@ -249,6 +324,7 @@ package gw_caps_ref_pkg;
       start(ref_mode(cfg.mode), cfg);
       clear_counts();
       park_before = '0;
+      first_cycle = 1'b1;
       epoch_ended = 1'b0;
       register_outputs(cfg);
     endfunction
@@ -355,6 +431,45 @@ package gw_caps_ref_pkg;
       state.run = 0;
     endfunction
 
+    function void next_far_stage();
+      state.far_stage = (state.far_stage == FAR_DOWN) ? FAR_UP : FAR_NONE;
+      state.far_retry = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) state.held[t] = 1'b0;
+    endfunction
+
+    // far trial of the stage, or none when the stages are done
+    function bit choose_far(csr_cfg_t cfg, logic [NUM_THREADS-1:0] park);
+      while (state.far_stage != FAR_NONE) begin
+        int target;
+        bit at_target;
+        if (cfg.step == 0) begin
+          state.far_stage = FAR_NONE;
+          break;
+        end
+        target = (state.far_stage == FAR_DOWN) ? bound_low(cfg) : bound_high(cfg);
+        at_target = 1'b1;
+        for (int t = 0; t < NUM_THREADS; t++)
+        if (!park[t] && !state.held[t] && state.accepted[t] != target) at_target = 1'b0;
+        if (at_target) begin
+          next_far_stage();
+          far_skipped++;
+          continue;
+        end
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          state.moved[t] = !park[t] && !state.held[t];
+          state.guarded[t] = !park[t];
+          state.trial_level[t] = state.moved[t] ? target : state.accepted[t];
+        end
+        state.trial_kind = TRIAL_FAR;
+        state.trial_up = state.far_stage == FAR_UP;
+        state.trial_forced = 1'b0;
+        far_trials++;
+        far_retries += state.far_retry;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function void choose_trial(csr_cfg_t cfg, logic [NUM_THREADS-1:0] park);
       int unparked;
       int chosen;
@@ -362,6 +477,7 @@ package gw_caps_ref_pkg;
       for (int t = 0; t < NUM_THREADS; t++) if (!park[t]) unparked++;
       state.trial_kind = TRIAL_NONE;
       if (unparked < 2) return;
+      if (choose_far(cfg, park)) return;
 
       if (!state.joint_phase && state.refusals >= 2 * unparked) begin
         start_joint_phase();
@@ -399,6 +515,7 @@ package gw_caps_ref_pkg;
         end
       end
 
+      // one lap from the turn pointer, stopped at the chosen thread
       chosen = -1;
       for (int k = 0; k < NUM_THREADS; k++) begin
         int t;
@@ -440,90 +557,160 @@ package gw_caps_ref_pkg;
       forced_after_refusal += state.trial_forced && state.refusals > 0;
     endfunction
 
+    function void note_records();
+      if (park_record || settings_record) state.void_record = 1'b1;
+      if (settings_record) state.void_on_settings = 1'b1;
+    endfunction
+
     function void end_reference(csr_cfg_t cfg, logic [NUM_THREADS-1:0] park);
+      longint unsigned shifted;
+      bit running;
       reference_epochs++;
-      state.bar = total + longint'(cfg.threshold);
+      running = state.trial_kind != TRIAL_NONE;
+      for (int u = 0; u < NUM_THREADS; u++)
+      state.reference_sum[u] = running ? saturate(state.reference_sum[u] + count[u]) : count[u];
+      state.reference_total = running ? saturate(state.reference_total + total) : total;
+      if (running) note_records();
+
+      // bar 33 bits wide, floors not below zero
+      shifted = (ref_bar_shift(cfg) == 0) ? 0 : state.reference_total >> ref_bar_shift(cfg);
+      state.bar = state.reference_total + shifted;
       for (int u = 0; u < NUM_THREADS; u++) begin
         longint signed value;
-        value = longint'(count[u]) - longint'(count[u] >> cfg.guard_shift) -
-            longint'(cfg.guard_slack);
+        value = longint'(state.reference_sum[u]) -
+            longint'(state.reference_sum[u] >> cfg.guard_shift) - longint'(cfg.guard_slack);
         state.floor_count[u] = (value < 0) ? 0 : longint'(value);
       end
-      state.reference_record = park_record;
+
+      if (running) begin
+        state.trial_epoch = 1'b1;
+        return;
+      end
       choose_trial(cfg, park);
       if (state.trial_kind == TRIAL_NONE) begin
         idle_references++;
         return;
       end
+      state.pairs = ref_pairs(cfg);
+      state.pairs_begun = 1;
+      note_records();
       state.trial_epoch = 1'b1;
-      schedule(1'b1);
+    endfunction
+
+    function void judge_far(bit accepted, bit above_bar);
+      if (accepted) begin
+        for (int t = 0; t < NUM_THREADS; t++)
+        if (state.moved[t]) state.accepted[t] = state.trial_level[t];
+        if (state.trial_up) far_kept_up++;
+        else far_kept_down++;
+        next_far_stage();
+        return;
+      end
+      if (state.trial_up) far_refused_up++;
+      else far_refused_down++;
+      if (above_bar && !state.far_retry) begin
+        state.far_retry = 1'b1;
+        for (int t = 0; t < NUM_THREADS; t++)
+        state.held[t] = state.guarded[t] && state.trial_sum[t] < state.floor_count[t];
+      end else begin
+        next_far_stage();
+      end
+    endfunction
+
+    function void judge_joint(bit accepted);
+      if (accepted) begin
+        for (int t = 0; t < NUM_THREADS; t++)
+        if (state.moved[t]) state.accepted[t] = state.trial_level[t];
+        state.joint_reversed = 1'b0;
+        joint_kept++;
+      end else begin
+        joint_refused++;
+        state.joint_up = !state.joint_up;
+        if (!state.joint_reversed) state.joint_reversed = 1'b1;
+        else start_thread_phase();
+      end
+    endfunction
+
+    function void judge_thread(bit accepted, csr_cfg_t cfg);
+      int t;
+      t = state.trial_thread;
+      if (accepted) begin
+        state.accepted[t] = state.trial_level[t];
+        state.reversed[t] = 1'b0;
+        state.refusals = 0;
+        if (state.run > 0 && state.run_up == state.trial_up) begin
+          if (state.run < NUM_THREADS) state.run++;
+        end else begin
+          state.run = 1;
+          state.run_up = state.trial_up;
+        end
+      end else begin
+        state.up[t] = !state.up[t];
+        if (!state.reversed[t]) begin
+          state.reversed[t] = 1'b1;
+        end else begin
+          state.reversed[t] = 1'b0;
+          state.grace[t] = int'(cfg.grace);
+          graces++;
+        end
+        count_refusal();
+      end
     endfunction
 
     function void end_trial(csr_cfg_t cfg);
       bit above_bar;
       bit guard_ok;
-      last_void = state.reference_record || park_record;
-      if (last_void) begin
+      bit first_pair;
+      first_pair = state.pairs_begun == 1;
+      for (int u = 0; u < NUM_THREADS; u++)
+      state.trial_sum[u] = first_pair ? count[u] : saturate(state.trial_sum[u] + count[u]);
+      state.trial_total = first_pair ? total : saturate(state.trial_total + total);
+      note_records();
+
+      if (state.void_record) begin
+        last_void = 1'b1;
         void_trials++;
-        for (int t = 0; t < NUM_THREADS; t++) state.moved[t] = 1'b0;
-        state.trial_epoch = 1'b0;
-        schedule(1'b0);
+        settings_voids += state.void_on_settings;
+        far_void += state.trial_kind == TRIAL_FAR;
+        end_running_trial();
         return;
       end
 
-      above_bar = total > state.bar;
+      if (state.pairs_begun < state.pairs) begin
+        state.pairs_begun++;
+        pairs_begun_later++;
+        state.trial_epoch = 1'b0;
+        return;
+      end
+
+      above_bar = state.trial_total > state.bar;
       guard_ok  = 1'b1;
       for (int u = 0; u < NUM_THREADS; u++)
-      if (state.guarded[u] && count[u] < state.floor_count[u]) guard_ok = 1'b0;
+      if (state.guarded[u] && state.trial_sum[u] < state.floor_count[u]) guard_ok = 1'b0;
+      last_judged = 1'b1;
       last_accepted = above_bar && guard_ok;
       last_guard_refused = above_bar && !guard_ok;
       guard_refusals += last_guard_refused;
-      if (last_accepted) begin
-        if (state.trial_up) kept_up++;
-        else kept_down++;
-      end else begin
-        if (state.trial_up) refused_up++;
-        else refused_down++;
+      if (state.pairs > 1) begin
+        multi_pair_kept += last_accepted;
+        multi_pair_refused += !last_accepted;
       end
 
-      if (state.trial_kind == TRIAL_JOINT) begin
+      case (state.trial_kind)
+        TRIAL_FAR: judge_far(last_accepted, above_bar);
+        TRIAL_JOINT: judge_joint(last_accepted);
+        default: judge_thread(last_accepted, cfg);
+      endcase
+      if (state.trial_kind != TRIAL_FAR) begin
         if (last_accepted) begin
-          for (int t = 0; t < NUM_THREADS; t++)
-          if (state.moved[t]) state.accepted[t] = state.trial_level[t];
-          state.joint_reversed = 1'b0;
-          joint_kept++;
+          if (state.trial_up) kept_up++;
+          else kept_down++;
         end else begin
-          joint_refused++;
-          state.joint_up = !state.joint_up;
-          if (!state.joint_reversed) state.joint_reversed = 1'b1;
-          else start_thread_phase();
-        end
-      end else begin
-        if (last_accepted) begin
-          state.accepted[state.trial_thread] = state.trial_level[state.trial_thread];
-          state.reversed[state.trial_thread] = 1'b0;
-          state.refusals = 0;
-          if (state.run > 0 && state.run_up == state.trial_up) begin
-            if (state.run < NUM_THREADS) state.run++;
-          end else begin
-            state.run = 1;
-            state.run_up = state.trial_up;
-          end
-        end else begin
-          state.up[state.trial_thread] = !state.up[state.trial_thread];
-          if (!state.reversed[state.trial_thread]) begin
-            state.reversed[state.trial_thread] = 1'b1;
-          end else begin
-            state.reversed[state.trial_thread] = 1'b0;
-            state.grace[state.trial_thread] = int'(cfg.grace);
-            graces++;
-          end
-          count_refusal();
+          if (state.trial_up) refused_up++;
+          else refused_down++;
         end
       end
-      for (int t = 0; t < NUM_THREADS; t++) state.moved[t] = 1'b0;
-      state.trial_epoch = 1'b0;
-      schedule(1'b0);
+      end_running_trial();
     endfunction
 
     function longint unsigned epoch_in_force(csr_cfg_t cfg);
@@ -544,11 +731,17 @@ package gw_caps_ref_pkg;
       dropped++;
     endfunction
 
+    function bit settings_changed(csr_cfg_t cfg);
+      return cfg.epoch != cfg_before.epoch || cfg.settle != cfg_before.settle ||
+          cfg.low != cfg_before.low || cfg.high != cfg_before.high;
+    endfunction
+
     // one clock edge with the inputs of the cycle before it
     function void clock(bit rst_n, csr_cfg_t cfg, int commits[NUM_THREADS],
                         logic [NUM_THREADS-1:0] park);
       int next_mode;
       bit park_change;
+      bit settings_change;
       epoch_ended = 1'b0;
       if (!rst_n) begin
         reset(cfg);
@@ -561,9 +754,13 @@ package gw_caps_ref_pkg;
         pending_delay--;
         if (pending_delay == 0) in_force = pending;
       end
-      next_mode   = ref_mode(cfg.mode);
+      next_mode = ref_mode(cfg.mode);
       park_change = park != park_before;
       park_before = park;
+      // the first cycle after reset and the first after EPOCH 0 record no change
+      settings_change = !first_cycle && cfg_before.epoch != 0 && settings_changed(cfg);
+      cfg_before = cfg;
+      first_cycle = 1'b0;
 
       if (cfg.epoch == 0) begin
         clear_counts();
@@ -571,22 +768,19 @@ package gw_caps_ref_pkg;
           start(next_mode, cfg);
           restarts++;
         end else if (mode == MODE_THREAD) begin
-          state.trial_epoch = 1'b0;
-          for (int t = 0; t < NUM_THREADS; t++) begin
-            state.moved[t] = 1'b0;
-            in_force[t] = state.accepted[t];
-          end
+          if (state.trial_kind != TRIAL_NONE) ended_by_epoch_zero++;
+          end_running_trial();
+          for (int t = 0; t < NUM_THREADS; t++) in_force[t] = state.accepted[t];
         end
         return;
       end
 
       if (park_change) park_record = 1'b1;
+      if (settings_change) settings_record = 1'b1;
       if (counter >= settle_in_force(cfg)) begin
         for (int t = 0; t < NUM_THREADS; t++) begin
-          count[t] += longint'(commits[t]);
-          if (count[t] > COUNT_MASK) count[t] = COUNT_MASK;
-          total += longint'(commits[t]);
-          if (total > COUNT_MASK) total = COUNT_MASK;
+          count[t] = saturate(count[t] + longint'(commits[t]));
+          total = saturate(total + longint'(commits[t]));
         end
       end
 
@@ -600,6 +794,7 @@ package gw_caps_ref_pkg;
       last_count = count;
       last_total = total;
       last_was_trial = mode == MODE_THREAD && state.trial_epoch;
+      last_judged = 1'b0;
       last_accepted = 1'b0;
       last_guard_refused = 1'b0;
       last_void = 1'b0;

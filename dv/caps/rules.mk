@@ -2,12 +2,16 @@ CAPS_OUT := build/caps$(if $(COVERAGE),-cov)
 CAPS_VERILATOR ?= verilator
 CAPS_CXX ?= g++
 CAPS_SEEDS ?= 1 2 3
+# the testbench tasks take many minutes to compile with optimization, while a run takes seconds
 CAPS_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -CFLAGS -O1 $(if $(COVERAGE),$(COVERAGE_VFLAGS))
+  --x-initial unique --x-assign unique -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  $(if $(COVERAGE),$(COVERAGE_VFLAGS))
 # assertion failures are counted from the log, so the run goes on past the first
 CAPS_RUN := +verilator+rand+reset+2 +verilator+error+limit+1000000
 
-CAPS_CAPCTL_SRC := rtl/gw_pkg.sv rtl/gw_capctl.sv dv/caps/gw_caps_ref_pkg.sv dv/caps/gw_capctl_tb.sv \
+CAPS_CAPCTL_RTL := rtl/gw_capctl_epoch.sv rtl/gw_capctl_choice.sv rtl/gw_capctl_judge.sv rtl/gw_capctl_caps.sv \
+  rtl/gw_capctl.sv
+CAPS_CAPCTL_SRC := rtl/gw_pkg.sv $(CAPS_CAPCTL_RTL) dv/caps/gw_caps_ref_pkg.sv dv/caps/gw_capctl_tb.sv \
   $(if $(COVERAGE),dv/coverage/gw_capctl_cover.sv)
 CAPS_CSR_SRC := rtl/gw_pkg.sv rtl/gw_csr.sv dv/caps/gw_caps_ref_pkg.sv dv/caps/gw_csr_tb.sv
 
