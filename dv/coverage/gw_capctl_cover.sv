@@ -86,7 +86,8 @@ module gw_capctl_cover
   // Per-thread levels are sampled in the last cycle of every epoch of four cycles or more,
   // when o_level shows the levels of that epoch. Two trial epochs never follow each other, so
   // a level seen in two epochs in a row is an accepted level, and a trial that moved a level
-  // shows as a change that returns (refused) or stays (kept).
+  // shows as a change that returns (refused) or stays (kept). A trial of several pairs also
+  // returns between its pairs, which c_trial_refused counts as well.
   level_t [      NUM_THREADS-1:0] history_r      [HISTORY];
   logic   [$clog2(HISTORY+1)-1:0] samples_r;
   level_t                         start_low_r;
