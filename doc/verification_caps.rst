@@ -40,20 +40,29 @@ global bounce           steps to HIGH and LOW, steps past a bound, LOW equal to 
 threshold               a total equal to the stored total plus THRESHOLD and one more, THRESHOLD 0 and all ones
 grace                   GRACE epochs held whatever the count, then a first epoch, GRACE 0
 DR-15                   a level at HIGH that went into grace and then improved steps down, in both adaptive modes
-per-thread rules        reference and trial epochs, the joint phase first, kept and refused trials in both
-                        directions, the guard on every thread including the one on trial, SLACK, the thread phase
-                        and its return to the joint phase
-forced trials           trials at LOW and HIGH turned, a repeat of a refused forced trial skipped
-kept up to the bounds   joint and thread trials kept until a bound
-window and guard        commits before and after SETTLE, SETTLE below 3 and at EPOCH or more, guard refusals at
-                        SHIFT 0 to 31 with and without SLACK
+per-thread rules        far trials refused, then the joint phase, kept and refused trials in both directions, the
+                        guard on every thread including the one on trial, SLACK, the thread phase and its return to
+                        the joint phase, a HIGH write in a reference epoch without a trial
+far trials              far trials kept, refused, retried once without the threads below their floors, not retried
+                        below the bar, skipped when every thread is at the target, made void and chosen again,
+                        threads at LOW left there by a downward joint trial
+trial pairs             trials of 1, 2 and 3 pairs kept and refused on their sums, PAIRS 0, PAIRS written during a
+                        trial, a park in the reference epoch of the second pair, EPOCH 0 and a mode change in the
+                        second pair
+forced trials           a thread at LOW whose trial goes down forced upward, trials at HIGH turned, a repeat of a
+                        refused forced trial skipped, LOW equal to HIGH with both far stages skipped
+kept up to the bounds   joint trials kept until each bound
+window and guard        commits before and after SETTLE, SETTLE below 3 and at EPOCH or more, bar and floors taken at
+                        the reference epoch, BAR_SHIFT 0, guard refusals at SHIFT 0 to 31 with and without SLACK,
+                        trials made void by a SETTLE write
 parked threads          threads parked at the choice, void trials on a park change in the reference or trial epoch,
-                        one thread unparked
-THRESHOLD above counts  every trial refused, phases and grace going on
-per-thread timing       trial levels in force from cycle 3 of the epoch, caps one cycle later
-per-thread mode change  state cleared by a change to global mode and back
-invalid settings        LOW above HIGH, STEP 0 inside and outside the bounds, LEVEL_INIT 0, 2, 200 and 511, MODE 3,
-                        EPOCH 0 with a mode write
+                        one thread unparked, every thread parked but one in the second pair of a trial
+nothing counted         every trial refused, far stages, phases and grace going on
+per-thread timing       trial levels in force from cycle 3 of the epoch, EPOCH 0 in the evaluation and in a trial,
+                        a mode change in the evaluation
+per-thread mode change  state cleared by a change to global mode and back, far trial first
+invalid settings        LOW above HIGH, STEP 0 inside and outside the bounds with the far trials skipped, LEVEL_INIT
+                        0, 2, 200 and 511, MODE 3, EPOCH 0 with a mode write
 mode and EPOCH changes  mode writes in mid-epoch, a trial dropped by a mode change, EPOCH 0 dropping an evaluation
                         in flight, EPOCH lowered below the counter
 random inside bounds    four runs of 50,000 cycles per seed with random commit rates, parks, resets and register
@@ -61,15 +70,23 @@ random inside bounds    four runs of 50,000 cycles per seed with random commit r
 random                  the same with LOW, HIGH and LEVEL_INIT written at random
 ======================  ============================================================================================
 
-Each random test fails unless the model reached every outcome at least once
-(kept and refused trials in both directions, forced trials, joint trials kept,
-graces, turns passed in grace, both phase changes, references without a trial,
-restarts, global steps and graces, and void trials). Guard refusals and
-evaluations dropped by EPOCH 0 are too rare on some seeds of the two-thread
-build, so the directed cases require them. The small build has two threads, so
-its per-thread mode has three candidates. The per-thread tests with levels
-worked out by hand are for four threads, and in the small build they compare the
-unit with the model only.
+The random tests draw PAIRS from 0 to 3 and BAR_SHIFT from 0 to 8, with a
+write of other values now and then. Writes of EPOCH, SETTLE, LOW and HIGH are
+drawn at a quarter of the rate of the other fields, because each one that
+changes a value makes the running trial void. Each random test fails unless the
+model reached every outcome at least once: kept and refused trials in both
+directions, forced trials, joint trials kept, graces, turns passed in grace,
+both phase changes, references without a trial, restarts, global steps and
+graces, void trials (some on the settings record), far trials kept and refused
+in both stages, skipped far stages, void far trials, and trials of several pairs
+kept and refused. Guard refusals, far retries and evaluations dropped by EPOCH 0
+are too rare on some seeds of the two-thread build, so the directed cases
+require them. The small build has two threads, so its per-thread mode has three
+candidates. Most per-thread tests with levels worked out by hand are for four
+threads, and in the small build they compare the unit with the model only.
+
+A reference sum that saturates is not tested. It needs 2^32 commits in the
+reference epochs of one trial, over 2^30 cycles at four commits a cycle.
 
 Register block testbench
 ------------------------
@@ -85,7 +102,8 @@ because the specification gives its map for four threads.
 ======================  ============================================================================================
 Test                    Cases
 ======================  ============================================================================================
-reset values            every register after a reset under traffic, ``o_cfg`` against ``CFG_RESET``
+reset values            every register after a reset under traffic, ``o_cfg`` against ``CFG_RESET``, TRIAL and the
+                        GUARD reset value
 access types            all ones, zeros and random data to every configuration and status address, read back
 byte strobes            all 16 PSTRB patterns on every configuration register
 unmapped and unaligned  gaps, addresses past the last thread, unaligned and 200 random addresses
