@@ -317,32 +317,21 @@ cycles), ``fp`` (42% FPU, 14% loads) and ``two`` (thread 3 parked).
 Readings of the specification
 -----------------------------
 
+The rules of the cap controller are given in full by :doc:`units/gw_capctl`.
+The register block tests take these readings where :doc:`interface` leaves a
+choice open.
+
 ====================================  ================================================================================
 Subject                               Reading taken
 ====================================  ================================================================================
-a step from outside the bounds        limited to the bounds, keeping its direction
-a step up from HIGH                   lands on HIGH and turns down, leaving the level unchanged
-direction after a revert              the reverse of the trial's direction
-round-robin position                  thread 0 first after reset, kept over mode changes, moved only when a trial is
-                                      chosen
-the candidate just rejected           visited last, and passed over when every other candidate is
-candidates not reached by the search  not passed over, their grace kept
-threads moved by a joint trial        every thread unparked when the trial is chosen, including threads in grace or at
-                                      a bound
-turn of the joint direction           on acceptance, when the step of any moved thread came back reversed at a bound
-flags touched by a trial              only those of the candidate tried
-a second rejection with GRACE 0       clears the reversed flag and starts no grace
-a mode written back in an epoch       compared at the epoch end, no restart, and MODE 2 and 3 alike
-a mode write with EPOCH 0             in force from the cycle after the unit first sees it
 unaligned addresses                   unmapped, PSLVERR, read zero, nothing written
 a counter write                       clears the whole counter, tested with every strobe set
 LEVEL and occupancy reads             inputs held two cycles before an access
 stall causes                          at most one per thread and cycle
 ====================================  ================================================================================
 
-The specification does not say whether a running trial follows LOW, HIGH or STEP
-written during its epoch, or whether the epoch count survives EPOCH set to 0 and
-back. The random tests write LOW, HIGH and STEP only while no trial runs.
+The random cap controller tests write LOW, HIGH, STEP, EPOCH, SETTLE and TRIAL
+at any time, including while a trial runs.
 
 Results
 -------
