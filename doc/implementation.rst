@@ -176,14 +176,13 @@ Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC  RTL
 ``gw_capctl``    14,598  1,850.6     443.5 / 582.7  103.0 / 48.1  aecee5a
 ``gw_flush``     2,075   253.4       89.3 / 280.6   97.9 / 48.6   f3e2d82
 ``gw_replay``    2,479   323.3       119.9 / 490.6  104.1 / 51.5  86c31cd
-``gw_csr``       4,214   569.2       293.0 / 725.1  110.2 / 54.2  86c31cd
+``gw_csr``       4,607   622.7       294.0 / 735.3  107.3 / 53.5  2372566
 ===============  ======  ==========  =============  ============  =======
 
 Each unit of the table has every net routed, no router DRC violation and passes
 ``make pnr-check``. The logic of ``gw_freelist``, ``gw_acct`` and ``gw_replay``
 is the same in the present RTL (``gw_pkg`` only gains configuration fields that
-they do not read). ``gw_csr`` is laid out without the SETTLE and GUARD
-registers. The layouts of ``gw_freelist`` and ``gw_acct`` used the budgets of an
+they do not read). The layouts of ``gw_freelist`` and ``gw_acct`` used the budgets of an
 earlier SDC, tighter than the present lines by at most 31 ps and 116 ps, and
 that of ``gw_capctl`` the budgets of commit 6427690. ``gw_tsel`` took 65 minutes
 to lay out with two threads. ``gw_busy`` is routed on commit f3e2d82 without DRC

@@ -234,76 +234,88 @@ Level sweep and adaptive settings
 
 ``make measure-caps-fixed`` runs ``dv/caps/measure_caps.py sweep`` outside CI on
 every mix in fixed mode at every level from LOW 8 to HIGH 128 in STEP 8, on
-seeds 1 to 3, 480 runs in all with every harness check on. A fixed run spends
+seeds 1 to 3, 480 runs in all with every harness check on. A short run spends
 epoch 0 of 1,024 cycles at LEVEL_INIT 40, because a ``MODE`` write takes effect
 at the end of an epoch, and lasts 12 epochs (12,288 cycles). The monitor prints
-every thread's commits in each 128-cycle block of the window. The first 1,024
-cycles after the move to the fixed level are left out, so 10,240 cycles (80
-blocks) of every run are analysed, and epochs of any multiple of 128 cycles are
-built from the blocks.
+every thread's commits in each 128-cycle block of the window.
+``make measure-caps-spread`` gives from these logs the best level of each seed,
+its margin over the better neighbor, and the spread of the epoch total at epoch
+lengths of 512 to 8,192 cycles.
 
-``make measure-caps-spread`` computes from those logs, for every mix, the best
-level of each seed (highest commits per cycle) with its margin over the better
-neighbor and every thread's commits per cycle there, and the one-STEP change
-near the best, the mean of the change between adjacent levels within 2 STEP of
-the best, relative to the best. For every epoch length L, pooled over the runs
-within 2 STEP of the best level of each seed, it gives the standard deviation of
-the epoch total about its run mean and the RMS difference of adjacent epochs, as
-a whole and per thread. The adjacent-epoch difference is the quantity that
-per-thread mode decides on, because a trial epoch is judged against the
-reference epoch just before it (:doc:`units/gw_capctl`). A seed is used for a
-mix only when all 16 of its levels passed.
+The best of 16 short runs is biased upward on the noisy mixes, so the bar of the
+target comes from long runs. ``make measure-caps-long`` runs, for every mix and
+seed, the short sweep's best level and one STEP either side within LOW to HIGH,
+each in fixed mode over exactly the window of the adaptive runs (EPOCH 4,096,
+200 epochs, cycles 4,096 to 819,200). The best fixed rate of a seed is the best
+of its long runs. From the blocks of the long runs at that level,
+``spread --long`` forms epochs of 4,096 cycles counted from cycle 1,024 (SETTLE),
+takes them alternately as reference and trial epochs, sums P of each, and gives
+the RMS over the run of the difference of the sums as a percent of the reference
+sum, for the total and for every thread. This is the difference that a
+per-thread trial is judged on when nothing changes, so it is the noise that the
+bar and the guard must clear.
 
-The reset values of EPOCH, SETTLE, THRESHOLD and GUARD (:doc:`interface`) were
-chosen from this spread before any adaptive run, on the first 258 runs of the
-sweep (seeds 1 and 2, seed 1 alone for ``l2_pair``, ``fp_alu_split``,
-``chain_mixed`` and ``fdiv_queue``, harness of commit 66531a4). The figures in
-the table below are of those runs. The spread of the complete sweep is given
-under `Results`_.
+.. table:: Trial noise at equal levels, total (``make measure-caps-long``, seed 1, scripts of 901565a on RTL fd660ce)
+
+   ================  ========  =======  =======  =======  =======  =============
+   Mix               One STEP  P = 1    P = 2    P = 3    P = 4    Reference sum
+                                                                   at P = 1
+   ================  ========  =======  =======  =======  =======  =============
+   ``l2_chains``     37.5%     0.78%    0.47%    0.40%    0.37%    7,893
+   ``chain_serial``  9.3%      1.13%    0.85%    0.56%    0.54%    10,257
+   ``div_hogs``      23.9%     1.91%    1.36%    1.08%    1.05%    7,571
+   ``div_queue``     9.2%      13.15%   9.19%    6.50%    6.34%    1,121
+   ``div_pair``      9.6%      9.95%    7.14%    6.25%    5.50%    1,867
+   ``l2_alone``      0.37%     7.49%    4.35%    3.51%    2.81%    2,501
+   ``l2_pair``       0.00%     4.60%    3.13%    2.43%    2.43%    3,157
+   ``fp_alu_split``  0.27%     0.06%    0.05%    0.04%    0.03%    12,283
+   ``chain_mixed``   6.4%      2.17%    1.49%    1.38%    1.31%    10,197
+   ``fdiv_queue``    6.0%      11.21%   8.61%    6.72%    6.33%    1,340
+   ================  ========  =======  =======  =======  =======  =============
+
+The one-STEP change is the change of the window total between adjacent long
+levels near the best, relative to the best. Pooling seeds 1 and 2 gives nearly
+the same figures (``div_queue`` 14.0%, 9.9%, 7.5% and 7.0%).
+
+The reset values of the adaptive registers were set from the spread of the short
+sweep and checked against these long-run spreads before any adaptive run of the
+present rules. EPOCH, SETTLE, THRESHOLD and GUARD SHIFT
+keep the values chosen from the short sweep.
 
 =========  ==================  ==========================================================================================
 Register   Value               Reason
 =========  ==================  ==========================================================================================
 EPOCH      4,096               At 3,072 counted cycles the adjacent-epoch difference is 0.7% to 4% of the total on the
-                               mixes whose best level stands clearly above its neighbors (``l2_chains``,
-                               ``chain_serial``, ``div_hogs``, ``chain_mixed``), where one STEP changes the total by 11%
-                               to 35%. At 1,024 cycles two standard deviations are 3% to 17%, as large as the 3% margin
-                               of the target or larger.
+                               mixes whose best level stands clearly above its neighbors, where one STEP changes the total
+                               by 6% to 38%. At 1,024 cycles two standard deviations are 3% to 17%.
 SETTLE     1,024               After a one-STEP move the total settles within one 128-cycle block in most mixes. The
-                               slowest, ``chain_mixed`` raised to 48, stays about 35% low for 7 blocks (about 900
-                               cycles), and the 40-cycle chain threads drain 12 reorder buffer entries in about 550
-                               cycles.
-THRESHOLD  300                 Above two standard deviations of the adjacent-epoch difference of the total (31 to 142
-                               micro-ops RMS) on ``l2_chains``, ``chain_serial``, ``div_hogs``, ``fp_alu_split`` and
-                               ``fdiv_queue``, and below the change of 1,000 to 1,600 micro-ops of one STEP on the clear
-                               mixes. ``chain_mixed`` (357 RMS), ``l2_alone`` (185), ``l2_pair`` (315), ``div_queue``
-                               (220) and ``div_pair`` (298) are noisier, so false accepts are expected there.
-GUARD      SHIFT 3, SLACK 256  2^-3 (12.5%) is the largest power-of-two fraction within the 15% that the isolation target
-                               lets a neighbor lose. SLACK is two standard deviations (264, rounded to 256) of the
-                               adjacent-epoch difference of the noisiest thread that commits fewer than 1,000 micro-ops
-                               per window (``div_queue`` thread 3, 132 RMS of 393). Every thread of the ten mixes then
-                               has a floor at least two standard deviations below its reference except ``chain_mixed``
-                               thread 3 (673 RMS of 3,995), where a guard refusal on noise is possible.
+                               slowest, ``chain_mixed`` raised to 48, stays about 35% low for about 900 cycles.
+THRESHOLD  300                 Global mode only. Above two standard deviations of the adjacent-epoch difference of the
+                               total on ``l2_chains``, ``chain_serial``, ``div_hogs``, ``fp_alu_split`` and
+                               ``fdiv_queue``, and below the change of one STEP on the clear mixes.
+PAIRS      2                   Two pairs lower the noise by 17% to 42% against one. Further pairs gain less (``div_queue``
+                               13.2%, 9.2%, 6.5%, 6.3% for P = 1 to 4), because the program drifts over a trial, and
+                               each pair adds two epochs to every trial. With two pairs the far trials and four joint
+                               steps take 24 epochs, 12% of a run of 200.
+BAR_SHIFT  6                   2^-6 (1.6%) is below the one-STEP change of every mix whose best level stands clear (6.0%
+                               to 37.5%) and above the P = 2 noise of ``l2_chains``, ``chain_serial`` and
+                               ``fp_alu_split``. ``div_hogs`` and ``chain_mixed`` lie just below it (1.36% and 1.49%),
+                               so a trial without effect is kept there about one time in seven. On the divide mixes the
+                               noise is larger than any useful bar, and the search relies on far trials.
+GUARD      SHIFT 3, SLACK 384  2^-3 (12.5%) is the largest power-of-two fraction within the 15% that the isolation target
+                               lets a neighbor lose. With SLACK 384 every thread of the ten mixes has its floor at least
+                               2.7 standard deviations of its own P = 2 difference below its reference sum (the closest
+                               is ``div_queue`` thread 3, 193 micro-ops RMS of 1,162).
 =========  ==================  ==========================================================================================
 
-The noisy mixes stay at 3% to 22% at every measured length, because DIV, FDIV
-and miss bursts last hundreds of cycles. ``div_queue``, ``div_pair`` and
-``fdiv_queue`` have their best level at LOW with a one-STEP change of 4% to 9%
-of all four threads together, which no practical EPOCH resolves. ``l2_alone``,
-``l2_pair`` and ``fp_alu_split`` are flat near the best (one STEP 0.1% to 2%),
-so any level near the best is within 3%.
-
-``make measure-caps`` keeps the fixed logs of the same window, runs the missing
-ones, and then runs global and per-thread mode on seeds 1 to 3 with the reset
-values above for 200 epochs (819,200 cycles), counted from epoch 1. The longest
-climb, from LEVEL_INIT 40 to HIGH in joint steps of two epochs, takes 22 epochs,
-11% of the run. The fixed and adaptive runs differ in length, so the sweep
-compares commits per cycle. Per-thread mode is within 3% on a seed when it
-commits at least 0.97 times the best fixed rate of that seed, and the figure is
-the number of mixes within 3% on the worst seed. ``JOBS`` (5) runs go at a time
-at ``nice`` ``CAPS_NICE`` (10), and ``CAPS_SWEEP_FLAGS="--reuse"`` keeps the logs
-of a sweep that was cut. The fixed runs are short, so the best of 16 levels is
-biased upward on the noisy mixes.
+``make measure-caps`` takes the fixed logs of the same windows, runs any that
+are missing, and then runs per-thread and global mode on seeds 1 to 3 with the
+reset values for 200 epochs (819,200 cycles), counted from epoch 1. With
+``PAIRS`` 2 the far trials reach a bound by epoch 8. Per-thread mode is within
+3% on a seed when its window commits at least 0.97 times those of the best long
+fixed run of that seed, and the figure is the number of mixes within 3% on the
+worst seed. ``JOBS`` (5) runs go at a time at ``nice`` ``CAPS_NICE`` (10), and
+``CAPS_SWEEP_FLAGS="--reuse"`` keeps the passing logs of a sweep that was cut.
 
 ``make measure-isolation`` runs ``measure_caps.py isolation`` on seeds 1 to 3 in
 per-thread and in global mode with the same settings and a window of 86,016
