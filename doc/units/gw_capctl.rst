@@ -486,6 +486,20 @@ the spread of the fixed-level runs of ``make measure-caps-fixed``, before any
 adaptive run, as given in :doc:`../verification_caps` (Level sweep and adaptive
 settings).
 
+Structure
+---------
+
+====================  ===========================================================================================
+Module                Content
+====================  ===========================================================================================
+``gw_capctl``         mode, global climber, per-thread state, trial outcomes, level in force and assertions
+``gw_capctl_epoch``   epoch counter, counting window, park and settings records, epoch totals and the reference
+                      and trial sums, built up during the epoch so that the final sums are registered at E
+``gw_capctl_judge``   bar and floors of a reference epoch, compares of a trial epoch (E+1 and E+2)
+``gw_capctl_choice``  far stage and far retry, joint phase and the thread lap of a choice
+``gw_capctl_caps``    scaling of a level to the caps of the seven structures
+====================  ===========================================================================================
+
 Assertions
 ----------
 
