@@ -34,6 +34,7 @@ module gw_busy
   localparam int LOW_W = PREG_W / 2;
   localparam int HIGH_W = PREG_W - LOW_W;
   localparam int FP_SRC = 2;
+  localparam int TABLE = NUM_PORTS;
 
   // file 0 is the integer file, file 1 the FP file
   logic    [FILES-1:0][PREG_MAX-1:0] ready_r;
@@ -44,6 +45,14 @@ module gw_busy
   logic    [ NUM_LATE-1:0] late_live;
 
   logic [NUM_SLOTS-1:0][NUM_PORTS-1:0] wake_bit_columns;
+
+  // Lookup terms without the cancel mask are kept as nets, because the mapper sees no input
+  // arrival times and would otherwise bury the late mask under the table read and the tag
+  // compares. Each lookup tests its own copy of the bus poison to avoid a shared cancel test per
+  // bus and the buffer tree that carries it to every lookup.
+  (* keep *) logic [RENAME_WIDTH-1:0][NUM_SRCS-1:0] lookup_fixed;
+  (* keep *) logic [RENAME_WIDTH-1:0][NUM_SRCS-1:0][NUM_PORTS:0] lookup_found;
+  (* keep *) poison_t [RENAME_WIDTH-1:0][NUM_SRCS-1:0][NUM_PORTS:0] lookup_poison;
 
   logic  [FILES-1:0][WRITERS-1:0] writer_valid;
   preg_t [WRITERS-1:0] writer_preg;
@@ -152,62 +161,79 @@ module gw_busy
     end
   end
 
-  // dispatch lookup
+  // dispatch lookup, terms without the cancel mask
   always_comb begin
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       for (int k = 0; k < NUM_SRCS; k++) begin
-        tag_t    tag;
-        logic    ready;
-        poison_t poison;
+        tag_t tag;
+        logic late_match;
 
-        tag    = i_ds[s].src_tag[k];
-        ready  = 1'b0;
-        poison = '0;
+        tag = i_ds[s].src_tag[k];
 
         // Source 2 is always an FP register, so it reads the FP table alone and takes its file
         // bit as set (a_source2_fp).
+        lookup_found[s][k][TABLE] = 1'b0;
+        lookup_poison[s][k][TABLE] = '0;
         if (k == FP_SRC) begin
           if (int'(tag.preg) < FP_PREGS) begin
-            ready  = ready_r[1][tag.preg];
-            poison = poison_r[1][tag.preg];
+            lookup_found[s][k][TABLE]  = ready_r[1][tag.preg];
+            lookup_poison[s][k][TABLE] = poison_r[1][tag.preg];
           end
         end else if (in_file(tag)) begin
           if (tag.fp) begin
-            ready  = ready_r[1][tag.preg];
-            poison = poison_r[1][tag.preg];
+            lookup_found[s][k][TABLE]  = ready_r[1][tag.preg];
+            lookup_poison[s][k][TABLE] = poison_r[1][tag.preg];
           end else begin
-            ready  = ready_r[0][tag.preg];
-            poison = poison_r[0][tag.preg];
+            lookup_found[s][k][TABLE]  = ready_r[0][tag.preg];
+            lookup_poison[s][k][TABLE] = poison_r[0][tag.preg];
           end
         end
-        ready  = ready && !(|(poison & i_cancel_mask));
-        poison = poison & ~i_clear_mask;
 
-        // same-cycle bypass
         for (int b = 0; b < NUM_PORTS; b++) begin
-          if (wake_live[b] && (k == FP_SRC ? i_wake_tag[b].fp && i_wake_tag[b].preg == tag.preg
-              : i_wake_tag[b] == tag)) begin
-            ready  = 1'b1;
-            poison = wake_bits[b];
-          end
+          lookup_found[s][k][b] = i_wake_valid[b] && in_file(i_wake_tag[b]) &&
+              (k == FP_SRC ? i_wake_tag[b].fp && i_wake_tag[b].preg == tag.preg :
+               i_wake_tag[b] == tag);
+          lookup_poison[s][k][b] = lookup_found[s][k][b] ? i_wake_poison[b] : '0;
         end
+
+        late_match = 1'b0;
         for (int l = 0; l < NUM_LATE; l++) begin
-          if (late_live[l] && (k == FP_SRC ? i_late[l].tag.fp && i_late[l].tag.preg == tag.preg
-              : i_late[l].tag == tag)) begin
-            ready  = 1'b1;
-            poison = '0;
-          end
+          late_match |= late_live[l] && (k == FP_SRC
+              ? i_late[l].tag.fp && i_late[l].tag.preg == tag.preg : i_late[l].tag == tag);
+        end
+        lookup_fixed[s][k] = late_match || !i_ds[s].valid || !i_ds[s].src_valid[k]
+            || (k != FP_SRC && !tag.fp && tag.preg == preg_t'(ZERO_PREG));
+      end
+    end
+  end
+
+  // dispatch lookup, cancel and bus priority
+  // The result equals a table read overridden by each scheduled bus in turn, then by the late
+  // buses, invalid sources and register 0.
+  always_comb begin
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        logic    [NUM_PORTS:0] live;
+        logic    [NUM_PORTS:0] pick;
+        poison_t               poison;
+
+        for (int j = 0; j <= NUM_PORTS; j++) begin
+          live[j] = lookup_found[s][k][j] && !(|(lookup_poison[s][k][j] & i_cancel_mask));
         end
 
-        if (!i_ds[s].valid || !i_ds[s].src_valid[k]
-            || (k != FP_SRC && !tag.fp && tag.preg == preg_t'(ZERO_PREG))) begin
-          ready  = 1'b1;
-          poison = '0;
+        // higher buses first, the table last
+        for (int b = 0; b < NUM_PORTS; b++) begin
+          pick[b] = live[b] && !(|(live[NUM_PORTS-1:0] >> (b + 1)));
         end
-        if (!ready) poison = '0;
+        pick[TABLE] = live[TABLE] && !(|live[NUM_PORTS-1:0]);
 
-        o_src_ready[s][k]  = ready;
-        o_src_poison[s][k] = poison;
+        poison = '0;
+        for (int j = 0; j <= NUM_PORTS; j++) begin
+          if (pick[j]) poison |= lookup_poison[s][k][j];
+        end
+
+        o_src_ready[s][k]  = lookup_fixed[s][k] || (|live);
+        o_src_poison[s][k] = lookup_fixed[s][k] ? '0 : poison & ~i_clear_mask;
       end
     end
   end

@@ -74,7 +74,12 @@ before and no broadcast can have reached it.
 
 The lookup depends on the tag buses and on the masks of the same cycle, so the
 LSU status inputs reach the scheduler's entry write through ``gw_replay`` and
-this unit.
+this unit. The cancel mask arrives last, so each lookup first forms its
+candidates (the six scheduled buses and the table) with their poison, and the
+mask enters only the cancel test of each candidate, the priority and the poison
+select. Those candidate nets carry the ``keep`` attribute, because the mapper
+sees no input arrival times and would otherwise place the mask under the table
+read and the tag compares.
 
 Assertions
 ----------
