@@ -176,6 +176,7 @@ Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC  RTL
 ``gw_flush``     2,075   253.4       89.3 / 280.6   97.9 / 48.6   f3e2d82
 ``gw_replay``    2,479   323.3       119.9 / 490.6  104.1 / 51.5  86c31cd
 ``gw_csr``       4,214   569.2       293.0 / 725.1  110.2 / 54.2  86c31cd
+``gw_busy``      15,503  1,778.9     35.4 / 394.7   130.8 / 63.4  de1ccf4
 ===============  ======  ==========  =============  ============  =======
 
 Each unit of the table has every net routed, no router DRC violation and passes
@@ -185,9 +186,11 @@ they do not read). ``gw_csr`` is laid out without the SETTLE and GUARD
 registers. The layouts of ``gw_freelist`` and ``gw_acct`` used the budgets of an
 earlier SDC, tighter than the present lines by at most 31 ps and 116 ps, and
 that of ``gw_capctl`` the budgets of commit 6427690. ``gw_tsel`` took 65 minutes
-to lay out with two threads. ``gw_busy`` is routed on commit f3e2d82 without DRC
-violations but misses setup at WC by 5.1 ps, and ``gw_rat``, ``gw_rob`` and
-``gw_sched`` are not laid out on this RTL (see :doc:`known_issues`).
+to lay out with two threads and ``gw_busy`` 83 minutes. On commit f3e2d82
+``gw_busy`` missed setup at WC by 5.1 ps from the cancel mask to the dispatch
+lookup outputs, and its lookup now applies the mask after the table read and
+the tag compares. ``gw_rat``, ``gw_rob`` and ``gw_sched`` are not laid out on
+this RTL (see :doc:`known_issues`).
 
 Gate-level checks
 -----------------
