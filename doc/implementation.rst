@@ -177,6 +177,7 @@ Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC  RTL
 ``gw_flush``     2,075   253.4       89.3 / 280.6   97.9 / 48.6   f3e2d82
 ``gw_replay``    2,479   323.3       119.9 / 490.6  104.1 / 51.5  86c31cd
 ``gw_csr``       4,607   622.7       294.0 / 735.3  107.3 / 53.5  2372566
+``gw_busy``      15,503  1,778.9     35.4 / 394.7   130.8 / 63.4  de1ccf4
 ===============  ======  ==========  =============  ============  =======
 
 Each unit of the table has every net routed, no router DRC violation and passes
@@ -185,10 +186,11 @@ is the same in the present RTL (``gw_pkg`` only gains configuration fields that
 they do not read). The layouts of ``gw_freelist`` and ``gw_acct`` used the budgets of an
 earlier SDC, tighter than the present lines by at most 31 ps and 116 ps, and
 that of ``gw_capctl`` the budgets of commit 6427690. ``gw_tsel`` took 65 minutes
-to lay out with two threads. ``gw_busy`` is routed on commit f3e2d82 without DRC
-violations but misses setup at WC by 5.1 ps, and ``gw_rob`` and ``gw_sched``
-are not laid out on this RTL (see :doc:`known_issues`). ``gw_rat`` took 66
-minutes with two threads and 5.5 GB.
+to lay out with two threads, ``gw_rat`` 66 minutes and ``gw_busy`` 83
+minutes. ``gw_busy`` applies the cancel mask of its dispatch lookup after the
+table read and the tag compares, so the late mask passes through the last few
+cells only (:doc:`units/gw_busy`). ``gw_rob`` and ``gw_sched`` are not laid out
+on this RTL (see :doc:`known_issues`).
 
 Gate-level checks
 -----------------
