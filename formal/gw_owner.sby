@@ -18,7 +18,7 @@ pdr: mode prove
 pdr: timeout 3600
 deep: mode bmc
 deep: depth 10
-deep: timeout 3600
+deep: timeout 1200
 life: mode cover
 life: depth 10
 life: timeout 1800
@@ -33,7 +33,7 @@ cover: timeout 480
 prove: smtbmc bitwuzla
 base: abc bmc3
 pdr: abc pdr
-deep: smtbmc yices
+deep: abc bmc3
 life: smtbmc yices
 bmc: abc bmc3
 cover: smtbmc yices
