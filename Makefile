@@ -10,7 +10,7 @@ YOSYS     ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
 .PHONY: all ci lint elab test model formal formal-cover formal-owner-prove formal-ckpt-prove formal-owner-steps \
-  formal-owner-deep coverage mutants mutants-ci mutant-eqy sva-faults synth pnr clean
+  formal-owner-deep formal-owner-pdr coverage mutants mutants-ci mutant-eqy sva-faults synth pnr clean
 
 all: lint elab test
 
@@ -99,10 +99,13 @@ formal-ckpt-prove: formal-gw_ckpt_hold-prove
 # ownership from reset through a whole register lifetime, and the covers that show it fits
 formal-owner-deep: formal-gw_owner-deep formal-gw_owner-life
 
+# abc pdr on every assertion with the invariants, and on the ownership assertions alone
+formal-owner-pdr: formal-gw_owner-pdr formal-gw_owner-pdrown
+
 # Each group of assertion ids is one query. Ids 0 to 22 are the window rules and invariants, 23 to 50
 # the old registers, 51 to 82 the snapshots and 83 to 104 the RTL assertions. Every id must be in a group.
 # The first and last are asked one at a time, because groups of them time out.
-STEP_TIMEOUT ?= 1500
+STEP_TIMEOUT ?= 1200
 OWNER_STEP_GROUPS := $(shell seq 0 22) 23-36 37-50 51-54 55-58 59-62 63-66 67-70 71-74 75-78 79-82 \
   $(shell seq 83 104)
 OWNER_SOURCES := cfg/gw_cfg.svh ../rtl/gw_pkg.sv ../rtl/gw_freelist_file.sv ../rtl/gw_freelist.sv \

@@ -2,6 +2,7 @@
 prove
 base
 pdr
+pdrown
 deep
 life
 bmc
@@ -15,7 +16,9 @@ base: mode bmc
 base: depth 2
 base: timeout 1800
 pdr: mode prove
-pdr: timeout 3600
+pdr: timeout 1200
+pdrown: mode prove
+pdrown: timeout 1200
 deep: mode bmc
 deep: depth 10
 deep: timeout 1200
@@ -33,6 +36,7 @@ cover: timeout 480
 prove: smtbmc bitwuzla
 base: abc bmc3
 pdr: abc pdr
+pdrown: abc pdr
 deep: abc bmc3
 life: smtbmc yices
 bmc: abc bmc3
@@ -42,16 +46,19 @@ cover: smtbmc yices
 prove: read_slang -U SYNTHESIS -D FORMAL -D GW_OWNER_INVARIANTS gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_formal_reset.sv gw_owner.sv --top gw_owner
 base: read_slang -U SYNTHESIS -D FORMAL -D GW_OWNER_INVARIANTS gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_formal_reset.sv gw_owner.sv --top gw_owner
 pdr: read_slang -U SYNTHESIS -D FORMAL -D GW_OWNER_INVARIANTS gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_formal_reset.sv gw_owner.sv --top gw_owner
+pdrown: read_slang -U SYNTHESIS -D FORMAL gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_formal_reset.sv gw_owner.sv --top gw_owner
 deep: read_slang -U SYNTHESIS -D FORMAL gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_formal_reset.sv gw_owner.sv --top gw_owner
 life: read_slang -U SYNTHESIS -D FORMAL -D GW_OWNER_LIFE gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_formal_reset.sv gw_owner.sv --top gw_owner
 bmc: read_slang -U SYNTHESIS -D FORMAL gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_formal_reset.sv gw_owner.sv --top gw_owner
 cover: read_slang -U SYNTHESIS -D FORMAL gw_pkg.sv gw_freelist_file.sv gw_freelist.sv gw_rat_ckpt.sv gw_rat.sv gw_formal_reset.sv gw_owner.sv --top gw_owner
 prep -top gw_owner
+pdrown: chformal -assert -remove t:$check n:*a_owner_unique %d
 
 [files]
 prove: gw_cfg.svh cfg/gw_cfg.svh
 base: gw_cfg.svh cfg/gw_cfg.svh
 pdr: gw_cfg.svh cfg/gw_cfg.svh
+pdrown: gw_cfg.svh cfg/gw_cfg.svh
 deep: gw_cfg.svh cfg/gw_cfg.svh
 life: gw_cfg.svh cfg/gw_cfg.svh
 bmc: ../rtl/cfg/small/gw_cfg.svh
