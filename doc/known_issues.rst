@@ -55,12 +55,14 @@ CI time 51 minutes (3,070 s)        ``bash .ci/run``, commit  Above the half hou
                                                               ``test-rename`` (1,020 s), with run-once files and mutant
                                                               copies at ``-O0`` and ``gw_sched`` rows on the small
                                                               testbench.
-Register ownership                  ``make formal``, ``make   Bounded to 6 steps at the proof sizes, short of the 9 steps
-                                    formal-owner-prove``      of a whole register lifetime (reached in step 8 by ``make
-                                                              formal-owner-deep``). The induction of ``make
-                                                              formal-owner-steps`` is not closed, with ids 5, 13 and 14
-                                                              undecided at 144 to 400 s and 35 ids not run
-                                                              (:doc:`verification_formal`).
+Register ownership bound            ``make                    Fails. Bounded to 6 steps at the proof sizes, short of the
+                                    formal-owner-deep``       9 steps of a whole register lifetime, because step 6 is
+                                                              undecided at the 20-minute limit of ``abc bmc3`` and no
+                                                              other engine tried passed it (:doc:`verification_formal`).
+Unbounded register ownership        ``make                    Not closed. Ids 5, 6, 7, 14, 15, 17, 18, 21, 88 and 96 of
+                                    formal-owner-steps``,     the induction step are undecided at their limits, and
+                                    ``make                    ``abc pdr`` does not converge. No query is sat, so no
+                                    formal-owner-pdr``        counterexample to induction is known.
 Reorder buffer chains, live poison  ``make formal``           Bounded to 5 and 6 steps. Live poison is proved on
                                                               ``gw_replay`` and ``gw_sched_delay`` only, the rest in
                                                               simulation.

@@ -32,9 +32,10 @@ Reorder buffer, scheduler entries  16, 8        16, 8 (not used)
 =================================  ===========  =====================
 
 The ``bmc`` and ``cover`` tasks of ``formal/gw_owner.sby`` run the small build.
-The ``base``, ``prove``, ``pdr``, ``deep`` and ``life`` tasks and the induction
-steps run the proof sizes. After reset each thread maps seven integer and eight
-FP registers, so 9 integer and 8 FP registers are free, and two threads with six
+The ``base``, ``prove``, ``pdr``, ``pdrown``, ``deep`` and ``life`` tasks and
+the induction steps run the proof sizes. Two checkpoints are the fewest that
+``gw_pkg`` can index. After reset each thread maps seven integer and eight FP
+registers, so 9 integer and 8 FP registers are free, and two threads with six
 micro-ops each can hold 12 destinations, so both free lists can run empty. Note
 that these proofs cover no state with more than six micro-ops of one thread in
 flight or more than two checkpoints. Such states are checked only by the bounded
@@ -166,21 +167,31 @@ any of them can fail in a cycle that follows a cycle in which every assertion
 holds. The groups are ids of the model's assertions (``OWNER_STEP_GROUPS``). The
 script fails unless every assertion is in exactly one group and every query is
 unsat, so a pass of both parts proves every assertion in every reachable state.
-The model has 105 assertions. Ids 0 to 22 are the window rules of the harness
+Each query is stopped after ``STEP_TIMEOUT`` (1,200 s), and a stopped query is
+undecided and fails the target. The model has 105 assertions. Ids 0 to 22 are the window rules of the harness
 and the invariants other than old registers and snapshots. Ids 23 to 50 are the
 old registers, fourteen list entries per thread (six window, four DS, four R2).
 Ids 51 to 82 are the snapshots, sixteen mappings per checkpoint. Ids 83 to 104
 are the clocked assertions of ``gw_freelist_file`` and ``gw_rat``.
+
+``make formal-owner-pdr`` runs ``abc pdr`` on two models at the proof sizes.
+The ``pdr`` task holds every assertion with the invariants, and the ``pdrown``
+task only the ``a_owner_unique`` assertions of both files, without the
+invariants, so that the engine must find its own strengthening. A proof of
+either model holds on its own, because every assertion that it leaves out is
+removed and none becomes an assumption.
 
 With ``GW_OWNER_LIFE`` the harness follows the first integer register that slot
 0 takes after reset, through allocation in R1, dispatch, the committed map, the
 free list and a second allocation. It also notes a checkpoint taken by the same
 thread after the allocation and a mispredict of that thread before the second
 allocation. The ``life`` task covers both lifetimes, with and without the
-restore. The ``deep`` task checks ownership from reset to 10 steps, which holds
-the traces that the ``life`` task finds. It does not finish within the time of
-CI, so it runs only in its own target (``make formal-owner-deep``, with the
-``life`` task).
+restore. Each is reached in step 8, so a whole lifetime spans steps 0 to 8. The
+clocked assertions of ``gw_freelist_file`` see the state of the cycle before, so
+a bound of 10 steps (steps 0 to 9) checks ownership in every state of such a
+lifetime. The ``deep`` task is that bound. It runs ``abc bmc3`` under a limit of
+20 minutes, and only in its own target (``make formal-owner-deep``, with the
+``life`` task), because it does not finish within that limit.
 
 Other harnesses
 ---------------
@@ -239,42 +250,92 @@ load of about 25, where each solver gets about a third of a core.
 The whole target took 184 s with two jobs.
 
 The ownership proofs at the proof sizes run outside CI, because none of them
-finishes within the time of CI. Each group of ``make formal-owner-steps`` was
-run as a job of its own with the same query (``STEP_FILTER`` and ``STEP_GROUP``
-of the script, with ``-G LIMIT=6`` in place of the header define), on commits
-174b3b1 and 8db2dc4. Their models equal that of commit 79dfcf4 apart from source
-line numbers, except the one marked [#]_, so the target has not been run in one
-piece. Ownership is proved unbounded at the proof sizes only when every group is
-unsat, and it is not proved. Every old register and snapshot step is unsat, ids
-13 (speculative maps) and 14 (integer in-flight masks) are undecided, and the
-RTL assertions and the rest of the first rows are not solved.
+finishes within the time of CI. A whole register lifetime fits in 9 steps, and
+ownership is bounded to 6 steps (steps 0 to 5) at the proof sizes, so no bound
+covers a lifetime.
 
-.. table:: Ownership at the proof sizes
+.. table:: Ownership bound and lifetime at the proof sizes
 
-   ==================================================  ================  ==========================================  =======
-   Make target and part                                Engine            Result                                      Commit
-   ==================================================  ================  ==========================================  =======
-   ``formal-gw_owner-base``, 2 steps                   ``abc bmc3``      pass in 125 s                               79dfcf4
-   ``formal-owner-steps``, ids 0 to 4                  bitwuzla          each unsat, 38 s to 53 s                    8db2dc4
-   ``formal-owner-steps``, id 5                        bitwuzla          stopped after 144 s, undecided              8db2dc4
-   ``formal-owner-steps``, ids 6 to 10                 bitwuzla          not run
-   ``formal-owner-steps``, ids 11 and 12               bitwuzla          each unsat, 58 s and 71 s                   8db2dc4
-   ``formal-owner-steps``, ids 13 and 14               bitwuzla          each undecided at the 400 s limit           8db2dc4
-   ``formal-owner-steps``, ids 15 to 22 and 83 to 104  bitwuzla          not run
-   ``formal-owner-steps``, ids 23 to 36                bitwuzla          unsat in 748 s                              174b3b1
-   ``formal-owner-steps``, ids 37 to 50                bitwuzla          unsat in 1,109 s                            174b3b1
-   ``formal-owner-steps``, ids 51 to 82 in groups of   bitwuzla          all unsat, 127 s to 235 s each              8db2dc4
-   four
-   ``formal-gw_owner-life``, 10 steps                  ``smtbmc yices``  all 8 cover points reached, both            79dfcf4
-                                                                         lifetimes in step 8, 56 s
-   ``formal-gw_owner-deep``, 10 steps                  ``smtbmc yices``  steps 0 to 5 pass, step 6 undecided after   79dfcf4
-                                                                         7 minutes, stopped
-   ==================================================  ================  ==========================================  =======
+   =====================================  ===================  ==============================================  =======
+   Make target                            Engine               Result                                          Commit
+   =====================================  ===================  ==============================================  =======
+   ``formal-gw_owner-life``, 10 steps     ``smtbmc yices``     all 8 cover points reached, both lifetimes in   6f1b656
+                                                               step 8, 14 s
+   ``formal-gw_owner-deep``, 10 steps     ``abc bmc3``         steps 0 to 5 pass in 5 s, step 6 undecided at   6f1b656
+                                                               the 1,200 s limit, so the target fails
+   ``formal-gw_owner-base``, 2 steps      ``abc bmc3``         pass in 125 s                                   79dfcf4
+   =====================================  ===================  ==============================================  =======
+
+Other engines were run by hand on the ``deep`` task of commit 866dcec, some with
+the invariants compiled in as further assertions, and were stopped. None passes
+step 6. ``abc bmc3`` and ``smtbmc yices`` were slower with the invariants than
+without them.
+
+.. table:: Engines on the ``deep`` task
+
+   ==========================================  ==============================================================
+   Engine                                      Result
+   ==========================================  ==============================================================
+   ``abc bmc3 -c`` (CaDiCaL)                   steps 0 to 5 in 4 s, step 6 undecided after 6 minutes
+   ``abc bmc3`` after ``dc2`` and ``scorr``    steps 0 to 5 in 6 s, step 6 undecided after 14 minutes
+   ``btor btormc``                             steps 0 to 5 pass, and in step 6 the first 8 of 26 assertions
+                                               (``a_owner_unique`` of the FP file in 97 s), then
+                                               ``a_release_once`` of the FP file undecided after 7 minutes
+   ``smtbmc yices``                            steps 0 to 5 pass, step 6 undecided after 7 minutes (commit
+                                               79dfcf4)
+   ``smtbmc bitwuzla``, with the invariants    steps 0 to 3 in 22 s, step 4 in 256 s, step 5 undecided after
+                                               2 minutes
+   ``smtbmc yices``, with the invariants       steps 0 to 2 in 3 s, step 3 undecided after 5 minutes
+   ``abc bmc3``, with the invariants           steps 0 to 2 in 1 s, step 3 in 14 s, step 4 undecided after 1
+                                               minute
+   ==========================================  ==============================================================
+
+Each id of ``make formal-owner-steps`` below was asked as a query of its own,
+with ``STEP_FILTER`` of the script and the limit given, so the target has not
+been run in one piece. The models of commits 174b3b1 and 8db2dc4 equal that of
+commit 866dcec apart from source line numbers, except the one marked [#]_, and
+``formal/gw_owner.sv`` and the RTL it reads are unchanged since commit 866dcec.
+Ownership is proved unbounded at the proof sizes only when every id is unsat,
+and it is not proved. No query is sat, so no counterexample to induction has
+been found, and every id still open is undecided at its limit.
+
+.. table:: Induction step of ``make formal-owner-steps`` at the proof sizes, bitwuzla
+
+   ==========  ==================================================  ====================================  =======
+   Ids         Assertions                                          Result                                Commit
+   ==========  ==================================================  ====================================  =======
+   0 to 4      window rules, shares of R2                          each unsat, 38 s to 53 s              8db2dc4
+   5           committed maps distinct (``cmt_dup``)               undecided at the 1,200 s limit        866dcec
+   6           integer ownership (``owner_bad``)                   undecided at the 1,200 s limit        866dcec
+   7           FP ownership (``owner_bad``)                        undecided at the 1,200 s limit        866dcec
+   8 to 10     pre-selection in range, prefix and supply           each unsat, 13 s to 27 s              866dcec
+   11, 12      stage counts, destinations                          unsat, 58 s and 71 s                  8db2dc4
+   13          speculative maps                                    unsat in 121 s                        866dcec
+   14          integer in-flight masks                             undecided at the 1,200 s limit        866dcec
+   15          FP in-flight masks                                  undecided at the 1,200 s limit        866dcec
+   16          checkpoint claims                                   unsat in 16 s                         866dcec
+   17, 18      allocation masks, integer and FP                    each undecided at the 300 s limit     866dcec
+   19, 20      committed and speculative maps in range             unsat, 15 s and 17 s                  866dcec
+   21          speculative maps owned                              undecided at the 300 s limit          866dcec
+   22          masks in flight                                     unsat in 16 s                         866dcec
+   23 to 36    old registers of thread 0                           unsat in 748 s                        174b3b1
+   37 to 50    old registers of thread 1                           unsat in 1,109 s                      174b3b1
+   51 to 82    snapshots, in groups of four                        all unsat, 127 s to 235 s each        8db2dc4
+   83 to 104   clocked RTL assertions, except 88 and 96            each unsat, 13 s to 21 s              866dcec
+   88          ``a_release_once`` of the FP file                   undecided at the 300 s limit          866dcec
+   96          ``a_release_once`` of the integer file              undecided at the 1,200 s limit        866dcec
+   ==========  ==================================================  ====================================  =======
 
 .. [#] Ids 23 to 36 ran with the lifetime observer compiled in, which drives
    nothing that the assertions read.
 
-The whole induction step as one query (``formal-gw_owner-prove``) was undecided
-after 32 minutes, and ``abc pdr`` (``formal-gw_owner-pdr``) reached frame 3 in
-28 minutes with 9 of the 105 outputs proved. Both were stopped. They ran on the
-same sizes and invariants before commit 174b3b1.
+.. table:: ``make formal-owner-pdr``, ``abc pdr`` under a limit of 1,200 s
+
+   ==========  ==============================================  =======
+   Task        Result                                          Commit
+   ==========  ==============================================  =======
+   ``pdr``     undecided at the limit, 14 of the 105 outputs   2f122ed
+               proved
+   ``pdrown``  undecided at the limit in frame 7, neither      2f122ed
+               output proved
+   ==========  ==============================================  =======
