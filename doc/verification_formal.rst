@@ -278,9 +278,9 @@ without them.
    ==========================================  ==============================================================
    ``abc bmc3 -c`` (CaDiCaL)                   steps 0 to 5 in 4 s, step 6 undecided after 6 minutes
    ``abc bmc3`` after ``dc2`` and ``scorr``    steps 0 to 5 in 6 s, step 6 undecided after 14 minutes
-   ``btor btormc``                             steps 0 to 5 pass, and in step 6 the first 8 of 26 assertions
-                                               (``a_owner_unique`` of the FP file in 97 s), then
-                                               ``a_release_once`` of the FP file undecided after 7 minutes
+   ``btor btormc``                             steps 0 to 5 pass, in step 6 the first 8 of 26 assertions pass
+                                               (``a_owner_unique`` of the FP file in 97 s), and
+                                               ``a_release_once`` of the FP file is undecided after 7 minutes
    ``smtbmc yices``                            steps 0 to 5 pass, step 6 undecided after 7 minutes (commit
                                                79dfcf4)
    ``smtbmc bitwuzla``, with the invariants    steps 0 to 3 in 22 s, step 4 in 256 s, step 5 undecided after
