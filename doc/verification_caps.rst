@@ -348,125 +348,69 @@ at any time, including while a trial runs.
 Results
 -------
 
-========================================  =====================================  ======================  ======
+========================================  =====================================  ======================  =======
 Run                                       Result                                 Make target             Commit
-========================================  =====================================  ======================  ======
-``gw_regs.h`` offsets, fields, reset      124 checks, 0 errors                   ``test-csr``            df2d8b4
+========================================  =====================================  ======================  =======
+``gw_regs.h`` offsets, fields, reset      132 checks, 0 errors                   ``test-csr``            43611f4
 values
-register block, seeds 1 to 3              9 of 9 tests on each seed, 187,718 to  ``test-csr``            df2d8b4
-                                          188,212 checks per seed, 0 errors
+register block, seeds 1 to 3              9 of 9 tests on each seed, 188,025 to  ``test-csr``            43611f4
+                                          188,758 checks per seed, 0 errors
 ``COMMITTED`` wrap, 2^30 cycles           3 checks, 0 errors                     ``test-csr-wrap``       665b9e4
-cap controller, full build, seeds 1 to 3  19 of 19 tests on each seed,           ``test-capctl``         df2d8b4
-                                          17,223,664 checks per seed, 0 errors
-cap controller, small build, seed 7       19 of 19 tests, 10,014,138 checks,     ``test-capctl``         df2d8b4
-                                          0 errors
-top-level cap tests, seed 1               7 of 7 pass, no level error            ``test-top-caps``       2c81c75
-isolation check, per-thread mode, seed 1  0.998 (``alu``), 0.993 (``l2``),       ``test-top-caps``       2c81c75
-                                          0.996 (``fp``), 0.999 (``two``)
-fixed levels, 10 mixes, seeds 1 to 3      480 of 480 runs pass                   ``measure-caps-fixed``  f776c1e
-per-thread within 3% of the best fixed    missed, 5 of 10 mixes on each of       ``measure-caps``        914ff8f
-level                                     seeds 1 to 3
-isolation, per-thread mode                met, lowest 0.958 (``l2``), 0.997      ``measure-isolation``   914ff8f
-                                          (``alu``), 0.999 (``fp``), 0.998
+cap controller, full build, seeds 1 to 3  21 of 21 tests on each seed,           ``test-capctl``         f65b7b1
+                                          17,999,150 checks per seed, 0 errors,
+                                          0 divergences
+cap controller, small build, seed 7       21 of 21 tests, 10,323,293 checks, 0   ``test-capctl``         43611f4
+                                          errors, 0 divergences
+top-level cap tests, seed 1               7 of 7 pass, no level error            ``test-top-caps``       e7f4bce
+short fixed sweep, 10 mixes, seeds 1 to   480 of 480 runs pass                   ``measure-caps-fixed``  fd660ce
+3
+long fixed runs, 10 mixes, seeds 1 to 3   79 of 79 runs pass                     ``measure-caps-long``   fd660ce
+per-thread within 3% of the best long     met, 10 of 10 mixes on each of seeds   ``measure-caps``        44e938f
+fixed level                               1 to 3, lowest ratio 0.978
+isolation, per-thread mode                met, lowest 1.024 (``alu``), 1.013     ``measure-isolation``   44e938f
+                                          (``l2``), 1.002 (``fp``), 0.999
                                           (``two``)
-isolation, global mode                    met, lowest 0.986 (``l2``), 0.998      ``measure-isolation``   914ff8f
-                                          (``alu``), 0.998 (``fp``), 0.999
+isolation, global mode                    met, lowest 0.998 (``alu``), 0.986     ``measure-isolation``   44e938f
+                                          (``l2``), 0.998 (``fp``), 0.999
                                           (``two``)
-========================================  =====================================  ======================  ======
+========================================  =====================================  ======================  =======
 
-Commit 914ff8f has the RTL and harness of f776c1e. Its adaptive runs and
-isolation runs used the reset EPOCH, SETTLE, THRESHOLD and GUARD, and every
-isolation window held 21 epoch ends.
+Commit fd660ce has the RTL of 866dcec, before the present per-thread rules.
+Commit 44e938f is the RTL of 8ca2ac0 with the harness of e7f4bce and the scripts
+of 901565a, run with the reset EPOCH, SETTLE, THRESHOLD, GUARD and TRIAL, and
+every isolation window held 21 epoch ends. Fixed mode is the same in both, and
+the long runs of ``div_queue`` at level 8 and ``l2_chains`` at level 32 (seed 1)
+give the same commits of every thread on 44e938f as on fd660ce. The RTL of the
+present commit b9957cc differs from 8ca2ac0 in ``gw_busy`` only, and the
+per-thread run of ``div_queue`` (seed 1) gives the same commits of every thread
+on it. Global mode was not run in ``make measure-caps`` against the long fixed
+runs (:doc:`known_issues`).
 
-Adaptive runs against the best fixed level of each seed (``make measure-caps``,
-commit 914ff8f), as the ratio of commits per cycle on seeds 1, 2 and 3:
+Per-thread runs against the best long fixed level of each seed (``make
+measure-caps``), as the ratio of window commits on seeds 1, 2 and 3:
 
-================  ============  ===================  ===================  ===============
-Mix               Best fixed    Per-thread mode      Global mode          Trials kept of
-                  level                                                   run, per seed
-================  ============  ===================  ===================  ===============
-``l2_chains``     32/32/32      1.321/1.311/1.343    0.151/0.150/0.151    8/8/8 of 90-92
-``chain_serial``  32/32/32      0.988/1.008/0.984    0.262/0.261/0.262    1/3/1 of 82-88
-``div_hogs``      32/32/32      1.066/1.076/0.996    0.379/0.379/0.382    5/7/3 of 84-88
-``div_queue``     8/8/8         0.858/0.877/0.856    0.898/0.912/0.894    0/1/1 of 82-83
-``div_pair``      8/8/8         0.809/0.968/0.895    0.832/0.870/0.819    3/9/5 of 86-89
-``l2_alone``      120/120/128   0.837/0.851/0.847    0.893/0.864/0.896    0/6/0 of 82-83
-``l2_pair``       128/72/80     0.871/0.875/0.853    0.910/0.902/0.907    2/2/1 of 82-83
-``fp_alu_split``  48/40/48      0.999/0.999/1.000    0.923/0.923/0.921    0/0/0 of 82
-``chain_mixed``   40/40/40      1.145/1.132/1.135    0.506/0.507/0.537    4/4/7 of 87-89
-``fdiv_queue``    8/8/8         0.802/0.808/0.800    0.866/0.864/0.841    0/1/2 of 82-83
-================  ============  ===================  ===================  ===============
+================  ============  ===================  ======================
+Mix               Best long     Per-thread mode      Levels after epoch 199
+                  fixed level                        of seed 1 (threads 0 to
+                                                     3)
+================  ============  ===================  ======================
+``l2_chains``     32/32/32      1.175/1.158/1.175    16, 16, 32, 64
+``chain_serial``  32/32/32      0.987/0.978/0.990    32, 24, 40, 40
+``div_hogs``      32/32/32      1.215/1.076/0.989    8, 8, 8, 96
+``div_queue``     8/8/8         1.532/1.257/1.518    16, 8, 8, 72
+``div_pair``      8/8/8         1.401/1.501/1.371    8, 16, 72, 16
+``l2_alone``      120/120/128   0.988/0.987/0.990    120, 120, 112, 120
+``l2_pair``       120/80/88     0.992/0.992/0.991    128, 112, 112, 128
+``fp_alu_split``  48/48/48      0.993/0.993/0.993    48, 40, 40, 40
+``chain_mixed``   48/48/48      1.101/1.094/1.098    32, 32, 32, 72
+``fdiv_queue``    8/8/8         1.518/1.680/1.430    8, 8, 16, 56
+================  ============  ===================  ======================
 
-Per-thread mode gives each thread its own level, so it can beat every common
-fixed level (``l2_chains``, ``chain_mixed``). The five missed mixes are those
-whose epoch total at 3,072 counted cycles is small: THRESHOLD 300 is 30% of the
-``div_queue`` total of 1,011, 22% of ``fdiv_queue``, 17% of ``div_pair``, 12% of
-``l2_alone`` and 9% of ``l2_pair``, against 2.5% to 3.4% of ``fp_alu_split`` and
-``chain_serial``. Their one-STEP change near the best is 0.4% to 9%, so almost
-every trial is refused and the levels stay near LEVEL_INIT 40 (in
-``div_queue`` seed 1 no level other than 40 was ever accepted). A bar that scales
-with the count is needed. Global mode has no target of its own. Its runs do
-not print their levels, so its low ratios on ``l2_chains``, ``chain_serial``,
-``div_hogs`` and ``chain_mixed``, mixes whose rate falls steeply above level 32
-or 40, are not analysed.
-
-Spread of the complete fixed sweep (``make measure-caps-spread`` on the logs of
-``make measure-caps-fixed``, commit f776c1e), seeds 1, 2 and 3. The best level
-here is taken over the analysed cycles only, so it can differ from the best
-level of the whole window above. The margin is the best level's commits over
-those of its better neighbor.
-
-================  ============  ====================  ==========================
-Mix               Best level    Commits per cycle     Margin
-================  ============  ====================  ==========================
-``l2_chains``     32/32/32      2.564/2.571/2.557     +21.65%/+21.99%/+21.55%
-``chain_serial``  32/32/32      3.339/3.350/3.356     +8.58%/+8.56%/+8.82%
-``div_hogs``      32/32/32      2.485/2.421/2.438     +15.15%/+13.89%/+13.74%
-``div_queue``     8/8/8         0.367/0.355/0.361     +12.94%/+9.54%/+9.54%
-``div_pair``      8/8/8         0.633/0.596/0.629     +6.31%/+8.35%/+17.63%
-``l2_alone``      120/80/128    0.837/0.861/0.838     +1.42%/+0.42%/+3.04%
-``l2_pair``       128/104/80    1.029/1.035/1.029     +0.12%/+0.04%/+0.05%
-``fp_alu_split``  48/48/48      3.998/3.997/3.998     +0.04%/+0.01%/+0.11%
-``chain_mixed``   40/40/40      3.306/3.293/3.288     +2.65%/+1.06%/+1.24%
-``fdiv_queue``    8/8/8         0.456/0.451/0.466     +6.55%/+6.91%/+9.05%
-================  ============  ====================  ==========================
-
-One-STEP change near the best, relative to the best, and the spread and
-adjacent-epoch difference at L 3,072 (in percent of the mean total, and in
-micro-ops of the mean total with the number of pairs):
-
-================  ==========  ===========================  ============================
-Mix               One-STEP    Spread / adjacent-epoch      Adjacent-epoch difference
-================  ==========  ===========================  ============================
-``l2_chains``     34.75%      0.46 / 0.64                  28.9 of 4,504 (30)
-``chain_serial``  14.03%      0.77 / 1.13                  99.0 of 8,732 (30)
-``div_hogs``      24.59%      3.18 / 4.45                  236.0 of 5,305 (30)
-``div_queue``     8.21%       12.97 / 18.73                189.3 of 1,011 (18)
-``div_pair``      9.09%       10.34 / 14.90                255.6 of 1,716 (18)
-``l2_alone``      1.76%       4.76 / 7.09                  181.2 of 2,556 (24)
-``l2_pair``       0.37%       3.24 / 5.18                  164.4 of 3,176 (26)
-``fp_alu_split``  1.61%       0.76 / 0.82                  99.2 of 12,110 (30)
-``chain_mixed``   11.44%      3.87 / 4.63                  411.9 of 8,905 (30)
-``fdiv_queue``    5.41%       6.58 / 9.74                  130.3 of 1,338 (18)
-================  ==========  ===========================  ============================
-
-Spread and adjacent-epoch difference at other epoch lengths, in percent of the
-mean epoch total:
-
-================  =============  =============  =============  =============
-Mix               L 512          L 1,024        L 2,048        L 4,096
-================  =============  =============  =============  =============
-``l2_chains``     1.55 / 2.35    0.99 / 1.44    0.68 / 0.93    0.48 / 0.67
-``chain_serial``  1.85 / 2.40    1.43 / 2.14    1.01 / 1.47    0.51 / 0.72
-``div_hogs``      8.89 / 12.55   6.30 / 8.82    4.21 / 5.90    2.37 / 3.35
-``div_queue``     25.45 / 36.66  16.43 / 22.37  12.99 / 19.90  9.70 / 13.71
-``div_pair``      23.65 / 35.50  16.04 / 22.07  12.82 / 17.72  10.89 / 15.41
-``l2_alone``      13.18 / 19.01  9.35 / 13.59   6.17 / 8.32    2.86 / 4.05
-``l2_pair``       9.90 / 14.70   6.67 / 9.00    6.10 / 9.62    5.00 / 7.08
-``fp_alu_split``  1.57 / 2.08    1.20 / 1.75    0.85 / 1.00    0.53 / 0.75
-``chain_mixed``   4.85 / 4.24    4.47 / 3.87    4.24 / 4.43    3.88 / 5.49
-``fdiv_queue``    22.62 / 32.97  15.01 / 21.65  9.75 / 12.87   5.71 / 8.08
-================  =============  =============  =============  =============
-
-With 10,240 analysed cycles per run, L 4,096 gives one adjacent pair per run,
-so that column is uncertain. Longer epochs give no pair and were not measured.
+Per-thread mode gives each thread its own level, so it beats every common fixed
+level where the threads differ. In the divide mixes the far trial down is kept
+on every seed, so every thread runs at LOW from epoch 4, and later thread
+trials raise the integer thread alone (to 72 in ``div_queue``), so the mix commits 26% to 68%
+more than at the best common level. The flat mixes (``l2_alone``,
+``l2_pair``, ``fp_alu_split``) end within one or two STEPs of their best
+level and lose about 1% to the trial epochs, and ``chain_serial`` loses 1% to
+2.2% for the same reason.
