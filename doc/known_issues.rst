@@ -22,21 +22,24 @@ Saturated one-thread rates          ``make                    3.967 and 3.998, m
                                     measure-rate-saturated``  saturated. Checkpoints are held by branches waiting for a
                                                               port, and a checkpoint freed in cycle c can be taken only in
                                                               c+1 (:doc:`interface`).
-Per-thread mode within 3%           ``make measure-caps``,    5 of 10 mixes on each of seeds 1 to 3, against 8. THRESHOLD
-                                    commit 914ff8f            is a count of micro-ops, 2.5% to 3.4% of the epoch total of
-                                                              the fast mixes and 9% to 30% of ``div_queue``, ``div_pair``,
-                                                              ``fdiv_queue``, ``l2_alone`` and ``l2_pair``. Nearly every
-                                                              trial of those five is refused (none in ``div_queue`` seed
-                                                              1), so their levels stay near LEVEL_INIT 40 while their best
-                                                              fixed level is 8 or 72 to 128 (:doc:`verification_caps`).
-Noisy cap mixes                     ``make measure-caps``     At every measured epoch length the adjacent-epoch difference
-                                                              of ``div_queue``, ``div_pair`` and ``fdiv_queue`` exceeds
-                                                              the one-STEP change of their total, so one epoch against one
-                                                              reference cannot resolve their best level.
+Thread levels near the best         ``make measure-caps``     Weakness. On the divide mixes the summed difference of two
+                                                              pairs varies by 7% to 10% at equal levels, more than one
+                                                              thread's step changes the total, so thread trials near the
+                                                              best are kept almost at random and thread levels wander by a
+                                                              step or two (:doc:`design_review`, R5-3).
 Guard of per-thread trials                                    Weakness. Each accepted trial can lower a guarded thread to
-                                                              its floor below its reference, and the accepted epoch
-                                                              becomes the next reference, so losses can compound over
-                                                              successive trials, each one bounded.
+                                                              its floor below its reference, and later trials take their
+                                                              reference afresh, so losses can compound over successive
+                                                              trials, each one bounded. The guard does not know the miss
+                                                              hold (R5-6).
+Drain longer than SETTLE                                      Weakness. The drain of a lowered thread that holds more than
+                                                              its new caps for longer than SETTLE falls into the counted
+                                                              window, so such a trial is judged partly on the drain
+                                                              (R5-5).
+Global mode against the long runs   ``make measure-caps``     Not run. The global runs of ``make measure-caps`` were not
+                                                              made against the long fixed runs, to leave the machine to
+                                                              the per-thread runs. Global mode has no target of its own,
+                                                              and ``make measure-isolation`` ran it.
 Cap mixes                                                     Weakness. No mix has its best level reliably at HIGH.
 ==================================  ========================  ============================================================
 
@@ -47,21 +50,21 @@ Tests and checks
 Item                                Make target               Reason
 ==================================  ========================  ============================================================
 Soak on the present RTL             ``make soak``             Not run. The soak of 100 seeds is of commits 8a5dd54 and
-                                                              665b9e4, and on commit 1624bea only seeds 1001 to 1008 ran,
-                                                              to free the machine.
+                                                              665b9e4, before the present per-thread rules of
+                                                              ``gw_capctl`` and the dispatch lookup of ``gw_busy``.
 CI time 51 minutes (3,070 s)        ``bash .ci/run``, commit  Above the half hour aimed at. The longest parts are the
                                     1810f83                   mutants (1,924 s), ``test-sched`` (1,911 s), the full
                                                               coverage model (1,467 s), ``test-capctl`` (1,347 s) and
                                                               ``test-rename`` (1,020 s), with run-once files and mutant
                                                               copies at ``-O0`` and ``gw_sched`` rows on the small
                                                               testbench.
-Register ownership bound            ``make                    Fails. Bounded to 6 steps at the proof sizes, short of the
-                                    formal-owner-deep``       9 steps of a whole register lifetime, because step 6 is
+Register ownership bound            ``make                    Fails. Bounded to 6 steps at the proof sizes, short of the 9
+                                    formal-owner-deep``       steps of a whole register lifetime, because step 6 is
                                                               undecided at the 20-minute limit of ``abc bmc3`` and no
                                                               other engine tried passed it (:doc:`verification_formal`).
 Unbounded register ownership        ``make                    Not closed. Ids 5, 6, 7, 14, 15, 17, 18, 21, 88 and 96 of
-                                    formal-owner-steps``,     the induction step are undecided at their limits, and
-                                    ``make                    ``abc pdr`` does not converge. No query is sat, so no
+                                    formal-owner-steps``,     the induction step are undecided at their limits, and ``abc
+                                    ``make                    pdr`` does not converge. No query is sat, so no
                                     formal-owner-pdr``        counterexample to induction is known.
 Reorder buffer chains, live poison  ``make formal``           Bounded to 5 and 6 steps. Live poison is proved on
                                                               ``gw_replay`` and ``gw_sched_delay`` only, the rest in
@@ -80,18 +83,19 @@ Range checks of ``gw_rename_sva``   ``make sva-faults``       Weakness. ``INT_PR
                                                               build, so the integer out-of-range terms of ``a_cmt_range``,
                                                               ``a_spec_range`` and ``a_pre_range`` can fire only in the
                                                               small build.
-Per-thread rules at the top level   ``make test-top-caps``    Weakness. No top-level test reaches a joint phase entered
-                                                              after a run of accepted thread trials, a skipped repeat
-                                                              trial or an evaluation dropped by EPOCH 0, which only the
-                                                              unit testbench covers. Top-level runs shorter than one epoch
-                                                              of 4,096 cycles check the climber at its reset levels only.
+Per-thread rules at the top level   ``make test-top-caps``    Weakness. No top-level test reaches a far retry, a joint
+                                                              phase entered after a run of accepted thread trials or a
+                                                              skipped repeat trial, which only the unit testbench covers.
+                                                              Top-level runs shorter than one epoch of 4,096 cycles check
+                                                              the climber at its reset levels only.
 Unreached code of ``gw_capctl``     ``make coverage``,        Weakness. Six lines (92 to 96, 730 and 731 of
                                     commit 1810f83            ``gw_capctl.sv``) and five branches are reached by no test,
                                                               and why has not been analysed.
 Random cap tests                    ``make test-capctl``      Weakness. Each random test requires every outcome at least
-                                                              once, except guard refusals and evaluations dropped by EPOCH
-                                                              0, which some seeds of the two-thread build never reach. The
-                                                              directed cases require them.
+                                                              once, except guard refusals, far retries and evaluations
+                                                              dropped by EPOCH 0, which some seeds of the two-thread build
+                                                              never reach. The directed cases require them. No test
+                                                              saturates a reference sum, which needs over 2^30 cycles.
 Lost slots during a mispredict      ``make                    Weakness. With four threads the group is almost always full,
                                     test-top-measure``        so only the 12 to 14 open cycles per seed of the two-thread
                                                               runs can show a lost slot.
