@@ -102,52 +102,49 @@ Results
 ===================================  ==============================  ======================================  =========
 Item                                 Result                          Make target                             Commit
 ===================================  ==============================  ======================================  =========
-Full build, cells, flops, area       1,073,917, 60,674, 122,708 um2  ``make synth``                          fd66d05
-Full build, worst setup, WC / BC     +110.5 / +1061.8 ps, no         ``make synth``                          fd66d05
+Full build, cells, flops, area       1,079,358, 61,708, 123,553 um2  ``make synth``                          b9957cc
+Full build, worst setup, WC / BC     +100.2 / +1060.4 ps, no         ``make synth``                          b9957cc
                                      failing endpoint
-Full build, worst hold, WC / BC      +73.8 / +36.7 ps                ``make synth``                          fd66d05
+Full build, worst hold, WC / BC      +73.8 / +36.7 ps                ``make synth``                          b9957cc
 Small build placed, cells, flops,    120,120, 8,497, 14,630.7 um2    ``make small-place``                    df9fdb6
 area
 Small build placed, worst setup, WC  +123.1 / +937.5 ps, 0 failing   ``make small-place``                    df9fdb6
 / BC                                 endpoints
 Small build placed, worst hold, WC   +73.9 / +36.7 ps                ``make small-place``                    df9fdb6
 / BC
-Unit layouts passing every check     6 of 11 with the logic of the   ``make pnr-units``, ``make pnr-check``  see below
-                                     present RTL, ``gw_csr`` on an
-                                     earlier RTL
+Unit layouts passing every check     8 of 11 with the logic of the   ``make pnr-units``, ``make pnr-check``  see below
+                                     present RTL, ``gw_capctl`` on
+                                     an earlier RTL
 Reset from X on the small netlist    pass, 195 checks, 0 errors      ``make gate-reset``                     c2c65c1
 Top-level runs on the small netlist  12 of 12 pass, 93,779 cycles    ``make gate-top``                       df9fdb6
 ===================================  ==============================  ======================================  =========
 
-``make synth`` is not completed on the present RTL (see :doc:`known_issues`), so
-the full-build figures are of the RTL of commit fd66d05. In that engine the
-worst path runs from the flush restore of ``gw_flush`` (``o_restore``) through
-``gw_replay`` into the miss marks of ``gw_rob``, 62 logic levels and 2,472 ps,
+``make synth`` was run in its steps (``synth-unit-UNIT`` for every unit and
+``gw_top``, then ``synth-sta``). The netlists of ``gw_rob``, ``gw_sched``,
+``gw_rat``, ``gw_freelist``, ``gw_replay`` and ``gw_flush`` come from commit
+8010344, whose files of those units are the same as in b9957cc. The worst path
+runs from the flush restore of ``gw_flush`` (``o_restore``) through
+``gw_replay`` into the miss marks of ``gw_rob``, 61 logic levels and 2,483 ps,
 and the ALU wakeup and select loop of ``gw_sched`` closes in one cycle. Wire
-load is not counted before placement, and the full build is not placed. The
-units whose RTL changed since were synthesized again, each as its own top under
-the port budgets (``make synth-unit-UNIT`` and ``make synth-unit-sta-UNIT``), so
-a path through a unit is charged the budgets of both neighbors. Slacks are in
-ps. ``synth-unit-gw_sched`` and ``synth-unit-gw_rob`` need about 4.7 GB and 5.4
-GB.
+load is not counted before placement, and the full build is not placed. Each
+row below is a unit timed inside the whole engine. Slacks are in ps.
+``synth-unit-gw_sched`` and ``synth-unit-gw_rob`` need about 4.7 GB and 5.5 GB.
 
-===============  =======  ======  ==========  ==============  ============  =======
-Unit             Cells    Flops   Area (um2)  Setup WC / BC   Hold WC / BC  Commit
-===============  =======  ======  ==========  ==============  ============  =======
-``gw_rob``       253,368  14,058  28,471      110.5 / 1266.7  99.8 / 49.4   fd66d05
-``gw_sched``     222,445  11,903  26,063      288.0 / 1319.8  96.0 / 47.7   fd66d05
-``gw_rat``       210,674  13,432  23,893      461.6 / 1571.2  73.8 / 36.7   fd66d05
-``gw_busy``      162,654  4,917   17,902      513.7 / 1454.4  126.2 / 61.9  fd66d05
-``gw_freelist``  102,170  9,480   12,392      266.9 / 1470.6  103.5 / 51.5  fd66d05
-``gw_acct``      47,507   1,827   5,235       199.9 / 503.5   109.7 / 54.3  2dfd967
-``gw_tsel``      41,194   2,874   4,691       529.7 / 576.4   96.2 / 47.7   2dfd967
-``gw_capctl``    27,361   1,480   3,159       637.9 / 694.2   99.3 / 49.1   2dfd967
-``gw_csr``       6,685    946     911         547.3 / 830.6   99.5 / 49.1   2dfd967
-``gw_flush``     5,457    312     588         279.1 / 363.9   107.1 / 52.4  2dfd967
-``gw_replay``    4,555    391     534         106.6 / 493.6   103.2 / 50.9  2dfd967
-===============  =======  ======  ==========  ==============  ============  =======
-
-The rows of commit fd66d05 are timed inside the whole engine by ``make synth``.
+===============  =======  ======  ==========  ===============  ============
+Unit             Cells    Flops   Area (um2)  Setup WC / BC    Hold WC / BC
+===============  =======  ======  ==========  ===============  ============
+``gw_rob``       252,439  14,058  28,450      100.2 / 1264.3   99.8 / 49.4
+``gw_sched``     222,445  11,903  26,063      271.9 / 1326.7   96.0 / 47.7
+``gw_rat``       210,674  13,432  23,893      461.6 / 1571.2   73.8 / 36.7
+``gw_busy``      156,470  4,917   17,361      573.0 / 1465.5   111.9 / 55.3
+``gw_freelist``  102,170  9,480   12,392      266.9 / 1472.1   103.5 / 51.5
+``gw_acct``      47,507   1,827   5,235       525.4 / 1380.6   105.0 / 53.0
+``gw_tsel``      41,194   2,874   4,691       624.5 / 1642.2   96.2 / 47.7
+``gw_capctl``    29,837   1,559   3,440       1412.1 / 2037.8  78.7 / 38.7
+``gw_csr``       6,734    955     919         658.3 / 1664.5   98.9 / 49.0
+``gw_flush``     5,329    312     575         1479.4 / 1727.0  110.1 / 54.5
+``gw_replay``    4,555    391     534         545.9 / 1462.9   103.2 / 50.9
+===============  =======  ======  ==========  ===============  ============
 
 ``make small-place`` places and resizes the whole small engine and times it with
 placement parasitics. ``gw_flush`` drives its flush, flush-pending and restore
