@@ -112,9 +112,8 @@ Small build placed, worst setup, WC  +123.1 / +937.5 ps, 0 failing   ``make smal
 / BC                                 endpoints
 Small build placed, worst hold, WC   +73.9 / +36.7 ps                ``make small-place``                    df9fdb6
 / BC
-Unit layouts passing every check     8 of 11 with the logic of the   ``make pnr-units``, ``make pnr-check``  see below
-                                     present RTL, ``gw_capctl`` on
-                                     an earlier RTL
+Unit layouts passing every check     9 of 11 with the logic of the   ``make pnr-units``, ``make pnr-check``  see below
+                                     present RTL
 Reset from X on the small netlist    pass, 195 checks, 0 errors      ``make gate-reset``                     c2c65c1
 Top-level runs on the small netlist  12 of 12 pass, 93,779 cycles    ``make gate-top``                       df9fdb6
 ===================================  ==============================  ======================================  =========
@@ -170,7 +169,7 @@ Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC  RTL
 ``gw_rat``       14,265  1,964.5     554.0 / 669.7  56.8 / 32.7   866dcec
 ``gw_freelist``  4,979   642.0       568.4 / 767.3  110.0 / 53.8  65d21ae
 ``gw_acct``      14,601  1,719.2     32.0 / 397.2   126.1 / 61.0  65d21ae
-``gw_capctl``    14,598  1,850.6     443.5 / 582.7  103.0 / 48.1  aecee5a
+``gw_capctl``    15,709  2,008.2     419.9 / 571.2  101.1 / 50.2  2372566
 ``gw_flush``     2,075   253.4       89.3 / 280.6   97.9 / 48.6   f3e2d82
 ``gw_replay``    2,479   323.3       119.9 / 490.6  104.1 / 51.5  86c31cd
 ``gw_csr``       4,607   622.7       294.0 / 735.3  107.3 / 53.5  2372566
@@ -181,8 +180,7 @@ Each unit of the table has every net routed, no router DRC violation and passes
 ``make pnr-check``. The logic of ``gw_freelist``, ``gw_acct`` and ``gw_replay``
 is the same in the present RTL (``gw_pkg`` only gains configuration fields that
 they do not read). The layouts of ``gw_freelist`` and ``gw_acct`` used the budgets of an
-earlier SDC, tighter than the present lines by at most 31 ps and 116 ps, and
-that of ``gw_capctl`` the budgets of commit 6427690. ``gw_tsel`` took 65 minutes
+earlier SDC, tighter than the present lines by at most 31 ps and 116 ps. ``gw_tsel`` took 65 minutes
 to lay out with two threads, ``gw_rat`` 66 minutes and ``gw_busy`` 83
 minutes. ``gw_busy`` applies the cancel mask of its dispatch lookup after the
 table read and the tag compares, so the late mask passes through the last few

@@ -18,6 +18,11 @@ Loads wait for older stores                                   Performance limita
                                                               store waiting on its operands holds back every younger load
                                                               of its thread, which fills the scheduler in rare bursts of
                                                               measure-1t.
+Isolation after reset               ``make                    0.805 against 0.85 on seed 1. The 4,000-cycle window with
+                                    test-top-measure``        the miss chain falls on the first trial epochs after reset,
+                                    (``isolation``), commit   in which the far trial down runs every thread at LOW. Over
+                                    f072aca                   21 epoch ends ``make measure-isolation`` gives 0.999 or more
+                                                              in per-thread mode.
 Saturated one-thread rates          ``make                    3.967 and 3.998, missed with P0 and P1 (or P0 to P2)
                                     measure-rate-saturated``  saturated. Checkpoints are held by branches waiting for a
                                                               port, and a checkpoint freed in cycle c can be taken only in
@@ -52,12 +57,10 @@ Item                                Make target               Reason
 Soak on the present RTL             ``make soak``             Not run. The soak of 100 seeds is of commits 8a5dd54 and
                                                               665b9e4, before the present per-thread rules of
                                                               ``gw_capctl`` and the dispatch lookup of ``gw_busy``.
-CI time 51 minutes (3,070 s)        ``bash .ci/run``, commit  Above the half hour aimed at. The longest parts are the
-                                    1810f83                   mutants (1,924 s), ``test-sched`` (1,911 s), the full
-                                                              coverage model (1,467 s), ``test-capctl`` (1,347 s) and
-                                                              ``test-rename`` (1,020 s), with run-once files and mutant
-                                                              copies at ``-O0`` and ``gw_sched`` rows on the small
-                                                              testbench.
+CI time                             ``bash .ci/run``          Weakness. Not measured alone on this commit. The run of
+                                                              commit b2770e9 took 1,266 s of wall time (21 minutes) on
+                                                              eight cores with layouts and measurement runs beside it, and
+                                                              the landing CI of commit 866dcec took 1,307 s.
 Register ownership bound            ``make                    Fails. Bounded to 6 steps at the proof sizes, short of the 9
                                     formal-owner-deep``       steps of a whole register lifetime, because step 6 is
                                                               undecided at the 20-minute limit of ``abc bmc3`` and no
@@ -88,9 +91,9 @@ Per-thread rules at the top level   ``make test-top-caps``    Weakness. No top-l
                                                               skipped repeat trial, which only the unit testbench covers.
                                                               Top-level runs shorter than one epoch of 4,096 cycles check
                                                               the climber at its reset levels only.
-Unreached code of ``gw_capctl``     ``make coverage``,        Weakness. Six lines (92 to 96, 730 and 731 of
-                                    commit 1810f83            ``gw_capctl.sv``) and five branches are reached by no test,
-                                                              and why has not been analysed.
+Unreached code of ``gw_capctl``     ``make coverage``         Weakness. Six lines (58, 59, 61 and 62 of ``gw_capctl.sv``,
+                                                              29 and 30 of ``gw_capctl_caps.sv``) and five branches are
+                                                              reached by no test, and why has not been analysed.
 Random cap tests                    ``make test-capctl``      Weakness. Each random test requires every outcome at least
                                                               once, except guard refusals, far retries and evaluations
                                                               dropped by EPOCH 0, which some seeds of the two-thread build
@@ -126,26 +129,18 @@ Implementation
 ==================================  ========================  ============================================================
 Item                                Make target               Reason
 ==================================  ========================  ============================================================
-Unit layouts                        ``make pnr-units``        ``gw_busy`` (commit f3e2d82) is routed without DRC
-                                                              violations but misses setup at WC by 5.1 ps. Not finished
-                                                              for ``gw_rat``, ``gw_rob`` and ``gw_sched``. ``gw_csr``
-                                                              passes only with the RTL before its SETTLE and GUARD
-                                                              registers, and its layout on commit f776c1e stopped in
-                                                              detailed route when it reached the 5 GB memory limit it was
-                                                              given. The large units need one to two hours of detailed
-                                                              route and up to 18 GB each, which did not fit beside the
-                                                              other runs.
+Unit layouts                        ``make pnr-units``        ``gw_rob`` and ``gw_sched`` are not laid out on the present
+                                                              RTL. They need one to two hours of detailed route and up to
+                                                              18 GB each, which did not fit beside the cap measurements.
 Output and input budgets            ``make port-budgets``     Weakness. Output budgets are required against the ideal
                                                               clock, so a unit's own insertion delay (185 ps in gw_rob) is
                                                               charged to them, and input budgets leave out the driver's
                                                               insertion delay.
-Full build on the present RTL       ``make synth``            Not completed. ``synth-unit-gw_sched`` and
-                                                              ``synth-unit-gw_rob`` were stopped by the out-of-memory
-                                                              killer in ABC while layouts ran, and ``gw_rat``,
-                                                              ``gw_busy``, ``gw_freelist`` and the whole-engine timing are
-                                                              not run. The whole-engine figures are of commit fd66d05.
-Full build not placed               ``make synth``            Its slack of +110.5 ps at WC leaves out wire load.
-Size of the full build              ``make synth``            1,073,917 cells and 60,674 flops, 3.6 times the
+Gate-level checks on the present    ``make gate-reset``,      Not run. The figures are of the netlists of commits c2c65c1
+RTL                                 ``make gate-top``         and df9fdb6, before the present ``gw_capctl`` and
+                                                              ``gw_busy``.
+Full build not placed               ``make synth``            Its slack of +100.2 ps at WC leaves out wire load.
+Size of the full build              ``make synth``            1,079,358 cells and 61,708 flops, 3.6 times the
                                                               architecture's estimate of 300,000 cells and above its
                                                               55,000 flops, mostly in the read and write ports of the
                                                               shared tables.
