@@ -95,15 +95,15 @@ check and top-level runs use the synthesized small-build netlist.
 | The same over the whole of measure-1t | 4 | 3.999 on each of seeds 1 to 3 (missed), 0 slots lost with room for the group | `make test-top-measure` (measure-1t) | b1faceb |
 | The same with P0, P1 and the checkpoints saturated (35% branches) | 4 | 3.967, worst of seeds 1 to 3 (missed) | `make measure-rate-saturated` (measure-1t-35) | not recorded |
 | The same with P0 to P2 saturated (20% branches) | 4 | 3.998, worst of seeds 1 to 3 (missed) | `make measure-rate-saturated` (measure-1t-20) | not recorded |
-| Renames per cycle, four threads, ALU mix, no misses | at least 3.6 | 4.000, worst of seeds 1 to 3 | `make test-top-measure` (measure-4t) | b1faceb |
-| Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.00 to 3.01, seeds 1 to 3 | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) | b1faceb |
-| Rename slots lost by other threads during a mispredict | 0 | 0 on seeds 1 to 3 | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) | b1faceb |
-| Neighbors' commits with thread 0 in a 300-cycle miss chain | at least 85% | 99.3%, seed 1 | `make test-top-measure` (measure-isolation) | b1faceb |
-| The same with the controller acting, per-thread and global mode, 21 epoch ends in each window | at least 85% | 95.8% per-thread and 98.6% global (both `l2`), lowest of seeds 1 to 3 | `make measure-isolation` | 914ff8f |
-| Per-thread mode within 3% of the best fixed cap | 8 of 10 mixes on the worst seed | 5 of 10 on each of seeds 1 to 3 (missed) | `make measure-caps` | 914ff8f |
-| Line coverage of `rtl/` | 90% | 99.8% | `make coverage` | 1810f83 |
-| Branch coverage of `rtl/` | 90% | 99.1% | `make coverage` | 1810f83 |
-| Test-plan cover points | every point | 150 of 150 | `make coverage` | 1810f83 |
+| Renames per cycle, four threads, ALU mix, no misses | at least 3.6 | 3.881, worst of seeds 1 to 3 | `make test-top-measure` (measure-4t) | b2770e9 |
+| Mispredict resolution to first new-path micro-op in R1 | at most 4 cycles | at most 4, mean 3.00 to 3.01, seeds 1 to 3 | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) | b2770e9 |
+| Rename slots lost by other threads during a mispredict | 0 | 0 on seeds 1 to 3 | `make test-top-measure` (measure-mispredict, measure-mispredict-2t) | b2770e9 |
+| Neighbors' commits with thread 0 in a 300-cycle miss chain, 4,000-cycle window after reset | at least 85% | 80.5%, seed 1 (missed, the window falls on the first far trial) | `make test-top-measure` (measure-isolation) | b2770e9 |
+| The same with the controller acting, per-thread and global mode, 21 epoch ends in each window | at least 85% | 99.9% per-thread (`two`) and 98.6% global (`l2`), lowest of seeds 1 to 3 and of the four variants | `make measure-isolation` | 44e938f |
+| Per-thread mode within 3% of the best fixed cap, the best from long fixed runs near the short sweep's best | 8 of 10 mixes on the worst seed | 10 of 10 on each of seeds 1 to 3, lowest ratio 0.978 | `make measure-caps`, `make measure-caps-long` | 44e938f, fd660ce |
+| Line coverage of `rtl/` | 90% | 99.8% | `make coverage` | b2770e9 |
+| Branch coverage of `rtl/` | 90% | 99.2% | `make coverage` | b2770e9 |
+| Test-plan cover points | every point | 150 of 150 | `make coverage` | b2770e9 |
 
 ## Checks
 
@@ -114,21 +114,21 @@ check and top-level runs use the synthesized small-build netlist.
 | Formal proofs, small build | pass in 184 s: ownership bounded to 6 steps, picker progress and checkpoint holding unbounded (k-induction, k = 1), reorder buffer chains to 5 steps, live poison to 6 | `make formal` | 79dfcf4 |
 | Ownership bound at the proof sizes (2 threads, 24 registers per file, 2 checkpoints, a window of 6) | fails: steps 0 to 5 pass in 5 s with `abc bmc3`, step 6 undecided at the 20-minute limit, short of a whole register lifetime, which the cover traces reach in step 8 (14 s) | `make formal-owner-deep` | 6f1b656 |
 | Unbounded ownership at the proof sizes | not closed: no query is sat, 95 of 105 ids unsat, ids 5, 6, 7, 14, 15 and 96 undecided at 20 minutes and 17, 18, 21 and 88 at 5 minutes, `abc pdr` undecided at 20 minutes on all 105 assertions (14 proved) and on ownership alone | `make formal-owner-steps`, `make formal-owner-pdr` | 866dcec, 2f122ed, 8db2dc4, 174b3b1 |
-| Top-level random runs | 22 runs, 1,055,584 cycles over 22 seeds, all pass | `make test-top-random` | 8a5dd54 |
-| Directed top-level tests | 17 of 17 pass | `make test-top-directed` | d063c96 |
-| Cap controller and register block unit tests | test-capctl 19 of 19 on the full build, seeds 1 to 3, and on the small build, seed 7, 0 divergences from the reference package; test-csr 9 of 9 on seeds 1 to 3, register header 124 checks | `make test-capctl`, `make test-csr` | df2d8b4 |
-| Cap controller at the top | 7 of 7 pass with no level error (caps-trace, caps-hold, caps-uncapped, caps-floor, caps-park, caps-thread-bounds, caps-thread-low), and the isolation check of seed 1 in per-thread mode gives 0.998 (ALU), 0.993 (L2), 0.996 (FP), 0.999 (two neighbors) | `make test-top-caps` | 2c81c75 |
-| Top-level runs on the small build | 12 of 12 pass | `make test-top-small` | 05602ef |
-| Mutants | 30 rows: 27 killed, M19 and M31 equivalent by eqy, M01 waived by reasoning, 2,099 s | `make mutants-ci` | 56ee0ec |
+| Top-level random runs | 22 runs over 22 seeds, all pass | `make test-top-random` | b2770e9 |
+| Directed top-level tests | 17 of 17 pass | `make test-top-directed` | b2770e9 |
+| Cap controller and register block unit tests | test-capctl 21 of 21 on the full build, seeds 1 to 3, and on the small build, seed 7, 0 divergences from the reference package; test-csr 9 of 9 on seeds 1 to 3, register header 132 checks | `make test-capctl`, `make test-csr` | f622a71 |
+| Cap controller at the top | 7 of 7 pass with no level error (caps-trace, caps-hold, caps-uncapped, caps-floor, caps-park, caps-thread-bounds, caps-thread-low) | `make test-top-caps` | b2770e9 |
+| Top-level runs on the small build | 12 of 12 pass | `make test-top-small` | b2770e9 |
+| Mutants | 30 rows: 26 killed, M19 and M31 equivalent by eqy, M01 waived by reasoning; M37 left the table (its line is gone) and M40, drawn in its place, is killed | `make mutants-ci`, `dv/mutants/run.sh` (M40) | b2770e9, f072aca |
 | Assertions on planted faults | baseline passes, 5 of 5 faults fire their assertion (reorder buffer chains, map and pre-selection ranges) | `make sva-faults` | 07b3beb |
 | Soak, 100 seeds of a million cycles | 100 runs, 100,029,399 cycles, 0 failures | `make soak` | 8a5dd54, 665b9e4 |
-| Soak, partial | seeds 1001 to 1008 pass, 8,002,419 cycles, the rest not run | `make soak` | 1624bea |
-| Full-build synthesis and timing before placement | 1,073,917 cells, 60,674 flops, setup +110.5 ps at WC and +1061.8 ps at BC, hold +73.8 and +36.7 ps (not completed on the present RTL) | `make synth` | fd66d05 |
+| Soak on the present RTL | not run | `make soak` | none |
+| Full-build synthesis and timing before placement | 1,079,358 cells, 61,708 flops, setup +100.2 ps at WC and +1060.4 ps at BC, hold +73.8 and +36.7 ps | `make synth` (its steps) | b9957cc |
 | Small engine placed, placement parasitics, reset gated at the engine ports only | 120,120 cells, 8,497 flops, 14,630.7 um2, setup +123.1 ps at WC and +937.5 ps at BC, hold +73.9 and +36.7 ps | `make small-place` | df9fdb6 |
-| Unit layouts to detailed route | 6 of 11 pass every check with the logic of the present RTL (gw_tsel, gw_freelist, gw_acct, gw_capctl, gw_flush, gw_replay), gw_csr on an earlier RTL, gw_busy routed but 5.1 ps short of setup at WC, gw_rat, gw_rob and gw_sched not finished | `make pnr-units`, `make pnr-check` | 65d21ae to f3e2d82, see `doc/implementation.rst` |
-| Top-level runs on the synthesized small netlist | 12 of 12 pass, 93,779 cycles | `make gate-top` | f776c1e |
-| Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | f776c1e |
-| CI wall time | 51 minutes (3,070 s) on a clean clone with an empty cache, eight cores, four parts at once, 19 of 19 parts passed | `bash .ci/run` | 1810f83 |
+| Unit layouts to detailed route | 9 of 11 pass every check with the logic of the present RTL (gw_tsel, gw_rat, gw_freelist, gw_acct, gw_capctl, gw_flush, gw_replay, gw_csr, gw_busy, the last at +35.4 ps setup at WC), gw_rob and gw_sched not laid out | `make pnr-units`, `make pnr-check` | 65d21ae to de1ccf4, see `doc/implementation.rst` |
+| Top-level runs on the synthesized small netlist, before the present gw_capctl and gw_busy | 12 of 12 pass, 93,779 cycles | `make gate-top` | f776c1e |
+| Reset from X on the synthesized small netlist, before the present gw_capctl and gw_busy | pass, 195 checks, 0 errors | `make gate-reset` | f776c1e |
+| CI wall time | 1,266 s on eight cores with layouts and measurements beside it, 19 parts of which 16 passed and 3 failed before the fixes of f072aca; the landing CI of 866dcec took 1,307 s | `bash .ci/run` | b2770e9 |
 
 Missed targets, unfinished checks and their reasons are listed in
 `doc/known_issues.rst`. Details of every figure are in `doc/`.
