@@ -354,14 +354,18 @@ Name                          Seeds                         Value               
 ``rename_1t_20``              1 to 3                        3.998 on each seed, 45 to 75          missed  not recorded
                                                             ``STALL_CKPT`` and 24 to 54
                                                             ``STALL_POOL`` cycles
-``rename_4t``                 1 to 3                        4.000 on every seed                   met     b1faceb
-``mispredict_to_r1``          1 to 3, four and two threads  at most 4, mean 3.00 to 3.01          met     b1faceb
-``mispredict_lost_slots``     1 to 3, four and two threads  0                                     met     b1faceb
-``isolation``                 1                             0.993                                 met     b1faceb
+``rename_4t``                 1 to 3                        3.881 worst, seed 2                   met     b2770e9
+``mispredict_to_r1``          1 to 3, four and two threads  at most 4, mean 3.00 to 3.01          met     b2770e9
+``mispredict_lost_slots``     1 to 3, four and two threads  0                                     met     b2770e9
+``isolation``                 1                             0.805                                 missed  b2770e9
 ============================  ============================  ====================================  ======  ============
 
-The rows of commit b1faceb are from ``make test-top-measure`` with the harness
-of commit 0616bce, the two saturated rates from ``make measure-rate-saturated``.
+The rows of commits b1faceb and b2770e9 are from ``make test-top-measure``, the
+latter on the coverage model of CI, and the two saturated rates from ``make
+measure-rate-saturated``. The ``isolation`` window of 4,000 cycles falls on the
+first trial epochs after reset, in which the far trial down of per-thread mode
+runs every thread at LOW (:doc:`known_issues`). The ``rename_1t`` rows gave the
+same figures on b2770e9.
 In ``rename_1t_35`` P0 and P1 issue 0.96 and 0.94 per cycle and the thread holds
 8.9 checkpoints on average.
 
