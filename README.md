@@ -128,7 +128,7 @@ check and top-level runs use the synthesized small-build netlist.
 | Unit layouts to detailed route | 9 of 11 pass every check with the logic of the present RTL (gw_tsel, gw_rat, gw_freelist, gw_acct, gw_capctl, gw_flush, gw_replay, gw_csr, gw_busy, the last at +35.4 ps setup at WC), gw_rob and gw_sched not laid out | `make pnr-units`, `make pnr-check` | 65d21ae to de1ccf4, see `doc/implementation.rst` |
 | Top-level runs on the synthesized small netlist, before the present gw_capctl and gw_busy | 12 of 12 pass, 93,779 cycles | `make gate-top` | f776c1e |
 | Reset from X on the synthesized small netlist, before the present gw_capctl and gw_busy | pass, 195 checks, 0 errors | `make gate-reset` | f776c1e |
-| CI wall time | 1,266 s on eight cores with layouts and measurements beside it, 19 parts of which 16 passed and 3 failed before the fixes of f072aca; the landing CI of 866dcec took 1,307 s | `bash .ci/run` | b2770e9 |
+| CI wall time | 806 s (13 minutes), 19 of 19 parts passed, on a clean clone with an empty HOME, eight cores, four parts at once, with a layout and synthesis beside it | `bash .ci/run` | f072aca |
 
 Missed targets, unfinished checks and their reasons are listed in
 `doc/known_issues.rst`. Details of every figure are in `doc/`.
