@@ -57,10 +57,6 @@ Item                                Make target               Reason
 Soak on the present RTL             ``make soak``             Not run. The soak of 100 seeds is of commits 8a5dd54 and
                                                               665b9e4, before the present per-thread rules of
                                                               ``gw_capctl`` and the dispatch lookup of ``gw_busy``.
-CI time                             ``bash .ci/run``          Weakness. Not measured alone on this commit. The run of
-                                                              commit b2770e9 took 1,266 s of wall time (21 minutes) on
-                                                              eight cores with layouts and measurement runs beside it, and
-                                                              the landing CI of commit 866dcec took 1,307 s.
 Register ownership bound            ``make                    Fails. Bounded to 6 steps at the proof sizes, short of the 9
                                     formal-owner-deep``       steps of a whole register lifetime, because step 6 is
                                                               undecided at the 20-minute limit of ``abc bmc3`` and no
