@@ -137,6 +137,10 @@ def edge_of(text):
     raise ValueError(f'asynchronous control {text} is not a single pin')
 
 
+def edge_pin(text):
+    return edge_of(text).split()[1]
+
+
 def both_value(attrs, variable):
     # the state of a variable when clear and preset are asserted together
     code = attrs.get('clear_preset_var' + variable)
@@ -153,12 +157,24 @@ def state_block(group):
     clear = attrs.get('clear')
     preset = attrs.get('preset')
     if group['kind'] == 'ff':
+        clock = verilog(attrs['clocked_on'])
         sensitivity = [edge_of(attrs['clocked_on'])]
         if clear:
             sensitivity.append(edge_of(clear))
         if preset:
             sensitivity.append(edge_of(preset))
-        lines.append(f'  always @({" or ".join(sensitivity)})')
+
+        # With both controls, releasing one must hand the state to the other,
+        # so every edge of the clock and the controls wakes the block, and the
+        # last clock level tells the active clock edge from a release.
+        if clear and preset:
+            sensitivity = [f'{edge} {edge_pin(text)}' for text in (attrs['clocked_on'], clear, preset)
+                           for edge in ('posedge', 'negedge')]
+            lines.append(f'  logic {state}_clock_last;')
+        lines.append(f'  always @({" or ".join(sensitivity)}) begin')
+        if clear and preset:
+            lines.append(f'    {state}_clock_last <= {clock};')
+
         branches = []
         if clear and preset:
             both = both_value(attrs, '1')
@@ -174,7 +190,11 @@ def state_block(group):
             lines.append(f'    {keyword} ({condition}) {state} <= {value};')
             keyword = 'else if'
         update = f'{state} <= {verilog(attrs["next_state"])};'
-        lines.append(f'    else {update}' if branches else f'    {update}')
+        if clear and preset:
+            lines.append(f'    else if ({clock} & ~{state}_clock_last) {update}')
+        else:
+            lines.append(f'    else {update}' if branches else f'    {update}')
+        lines.append('  end')
     else:
         enable = verilog(attrs['enable'])
         lines.append('  always_latch begin')
@@ -194,7 +214,7 @@ def state_block(group):
 
 # The platform's Verilog models are built from UDPs and specify blocks, which
 # Verilator does not take, so each cell is written again from its Liberty group.
-def model(cell):
+def model(cell, module_name=None):
     pins = [g for g in cell['groups'] if g['kind'] == 'pin']
     states = [g for g in cell['groups'] if g['kind'] in STATE_GROUPS]
     if any(g['kind'] in ('statetable', 'bus', 'bundle') for g in cell['groups']):
@@ -216,7 +236,7 @@ def model(cell):
     state_lines = []
     for group in states:
         state_lines += state_block(group)
-    return [f'module {cell["name"]} ('] + [',\n'.join(ports)] + [');'] + state_lines + body + ['endmodule', '']
+    return [f'module {module_name or cell["name"]} ('] + [',\n'.join(ports)] + [');'] + state_lines + body + ['endmodule', '']
 
 
 def used_cells(netlist, known):
@@ -227,6 +247,15 @@ def used_cells(netlist, known):
 
 def cell_names(path):
     return set(re.findall(r'\bcell\s*\(\s*"?([\w]+)"?\s*\)', read_text(path)))
+
+
+def read_cells(libraries, wanted):
+    cells = {}
+    for path, names in libraries.items():
+        needed = names.intersection(wanted) - cells.keys()
+        if needed:
+            cells.update(parse_cells(path, needed))
+    return cells
 
 
 def main():
@@ -242,11 +271,7 @@ def main():
     if not wanted:
         sys.exit(f'{args.netlist}: no cell of the given libraries is instantiated')
 
-    cells = {}
-    for path, names in libraries.items():
-        needed = names.intersection(wanted) - cells.keys()
-        if needed:
-            cells.update(parse_cells(path, needed))
+    cells = read_cells(libraries, wanted)
 
     text = []
     for name in wanted:

@@ -33,7 +33,7 @@ SMALL_TOP = $(SMALL_DIR)/gw_top/results/asap7/gw_small/base
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: synth synth-netlist synth-sta small-sta small-place small-place-sta port-budgets pnr pnr-units pnr-check unit-sizes unit-table gate-netlist gate-reset gate-top
+.PHONY: synth synth-netlist synth-sta small-sta small-place small-place-sta port-budgets pnr pnr-units pnr-check unit-sizes unit-table gate-netlist gate-reset gate-top gate-models-check
 
 # netlist timing, $(1) run directory, $(2) netlist files, $(3) top, $(4) units to report
 define netlist_sta
@@ -223,6 +223,15 @@ $(GATE_MODELS): $(SMALL_TOP)/1_2_yosys.v $(GW_ROOT)/syn/gate_models.py
 	@mkdir -p $(GATE_DIR)
 	python3 $(GW_ROOT)/syn/gate_models.py --netlist $< --out $@ $(call orfs_var,WC_LIB_FILES)
 
+# every cell that gate_models.py can write, against the platform model in Icarus
+GATE_CHECK_DIR = $(SMALL_DIR)/gate-models
+gate-models-check:
+	@mkdir -p $(GATE_CHECK_DIR)
+	nice -n 10 python3 $(GW_ROOT)/syn/gate_models_check.py --dir $(GATE_CHECK_DIR) \
+	  --iverilog $(IVERILOG) --vvp $(VVP) $(addprefix --platform ,$(CELL_MODELS)) \
+	  $(call orfs_var,WC_LIB_FILES) > $(GATE_CHECK_DIR)/check.log 2>&1; \
+	  status=$$?; cat $(GATE_CHECK_DIR)/check.log; exit $$status
+
 $(GATE_DIR)/gw_cfg.h: $(GW_ROOT)/rtl/cfg/small/gw_cfg.svh
 	@mkdir -p $(GATE_DIR)
 	sed 's/^`/#/' $< > $@
@@ -245,7 +254,7 @@ $(GATE_BIN): $(GATE_DIR)/obj/Vgw_tb_top.mk $(GATE_DIR)/gw_cfg.h $(TOP_SOURCES) $
 # Synthesis ties off the committed-ownership vectors of gw_rat, so the
 # ownership check cannot run here. Nothing is excused, so the known-failing
 # list of the RTL runs is not read.
-gate-top: gate-netlist
+gate-top: gate-netlist gate-models-check
 	$(MAKE) --no-print-directory $(GATE_BIN)
 	nice -n 10 python3 $(GW_ROOT)/dv/harness/top_runs.py --bin $(GATE_BIN) --logs $(GATE_DIR)/logs \
 	  --jobs $(GATE_JOBS) --known-failing /dev/null --skip-check ownership $(GATE_RUNS)
