@@ -12,100 +12,76 @@ Levels and caps
 
 The level in force for thread t is FIXED_LEVEL[t] in fixed mode, the shared
 level in global mode, and in per-thread mode the thread's accepted level or,
-while it is moved by a trial, its trial level. Each cycle the caps
+while a trial moves it, its trial level. Each cycle the caps
 ``max(1, min(level * ratio / 8, size))`` and the miss caps
 ``max(1, min(MISS_LEVEL * ratio / 8, size))`` are registered, so a level or
-register change reaches ``gw_acct`` one cycle later. ``o_level`` is registered
-in the same way and is what the LEVEL status register reads. Both registers
-take the values of the reset configuration (LEVEL_INIT and its caps) in reset.
-
-Every cap is at least 1, whatever the level and ratio. A checkpoint cap of 0
-would stop a thread at its next branch for good, so a level below 8 would
-hang the thread in any mode.
+register change reaches ``gw_acct`` one cycle later. ``o_level``, which the
+LEVEL status register reads, is registered in the same way. In reset both
+registers take LEVEL_INIT and its caps.
 
 Epochs and the counting window
 ------------------------------
 
-The epoch counter c counts cycles from 0. The EPOCH in force is the register
-value, except that in per-thread mode a value of 1 or 2 acts as 3. The SETTLE
-in force is the register value, except that in per-thread mode a value below
-3 acts as 3. The epoch ends in the cycle in which c is the EPOCH in force
-minus 1 or more, so lowering EPOCH in mid-epoch ends the epoch at once. The
-mode that decides both minimums is the mode in force in that cycle.
-
-The per-thread minimums follow from the evaluation latency. The evaluation
-takes three cycles, and the levels it chooses reach the caps in cycle 3 of
-the next epoch (see `Timing`_). With SETTLE at 3 or more the first counted
-cycle therefore runs at the caps of the trial or of the reference.
+The epoch counter c counts cycles from 0. The EPOCH and SETTLE in force are the
+register values, except that in per-thread mode an EPOCH of 1 or 2 acts as 3
+and a SETTLE below 3 acts as 3, the mode being the mode in force in that cycle.
+The epoch ends in the cycle in which c is the EPOCH in force minus 1 or more,
+so lowering EPOCH in mid-epoch ends the epoch at once.
 
 In every mode the unit keeps one count per thread and a total. A micro-op on
-commit slot k in a cycle with c at or above the SETTLE in force is added to
-the count of its thread and to the total. Commits in cycles with c below it
-are not counted. The counts of an epoch therefore cover cycles SETTLE to
-EPOCH - 1, the last cycle included, and restart from zero in the first cycle
-of the next epoch. Each count and the total are 32 bits and saturate at
-``2^32 - 1``.
-
-A lowered cap does not reclaim anything, so a thread whose level falls only
-stops allocating until its holdings drain below the new caps. The uncounted
-start of the epoch takes that drain. Global mode counts the same window, so
-both adaptive modes compare equal windows.
+the commit port in a cycle with c at or above the SETTLE in force is added to
+the count of its thread and to the total. The counts of an epoch therefore
+cover cycles SETTLE to EPOCH - 1 and restart from zero in the first cycle of
+the next epoch. Each count and the total are 32 bits and saturate at
+``2^32 - 1``. The uncounted start of the epoch takes the drain of a thread whose
+level fell, and both adaptive modes count the same window.
 
 EPOCH 0 stops adaptation. In every cycle in which EPOCH is 0 the epoch
 counter, the counts, the total and the park record are held at zero, no epoch
-ends, and in per-thread mode the epoch kind becomes reference (see
-`Per-thread mode`_). When EPOCH is written above zero again, an epoch starts
-from c = 0.
+ends, and in per-thread mode the epoch kind becomes reference. When EPOCH is
+written above zero again, an epoch starts from c = 0.
 
-Park state
-~~~~~~~~~~
+Park and settings records
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Thread t is parked in cycle c when ``i_park_active[t]`` is high in c.
 ``i_park_active`` is the engine's ``i_park`` registered once by ``gw_flush``,
-so it is high in c when ``i_park`` was high in c - 1, and low in the first
-cycle after reset. The park state changes in cycle c when ``i_park_active``
-of any thread in c differs from its value in c - 1, where the value before
-the first cycle after reset is taken as low. Every epoch keeps a park record,
-which is set when the park state changes in any cycle of the epoch, its first
-and last cycles included.
+and it is low in the first cycle after reset. The park state changes in cycle
+c when ``i_park_active`` of any thread differs from its value in c - 1, the
+value before the first cycle after reset being taken as low. The park record
+of an epoch is set when the park state changes in any cycle of the epoch, its
+first and last cycles included.
 
-Settings record
-~~~~~~~~~~~~~~~
-
-Every epoch also keeps a settings record, which is set when the value of the
-EPOCH, SETTLE, LEVEL_LOW or LEVEL_HIGH register in any cycle of the epoch, its
-first and last cycles included, differs from its value in the cycle before. In
-the first cycle after reset no record is set. While EPOCH is 0 the record is
-held clear, and a change in the first cycle in which EPOCH is non-zero again
-does not set it, because the epoch that starts there runs wholly at the new
-values. Per-thread mode makes a trial
-void when either record of one of its epochs is set, so that every epoch of a
-trial is counted over the same window and every trial level stays within the
-bounds it was chosen in.
+The settings record of an epoch is set when the value of the EPOCH, SETTLE,
+LEVEL_LOW or LEVEL_HIGH register in any cycle of the epoch, its first and last
+cycles included, differs from its value in the cycle before. No record is set
+in the first cycle after reset. While EPOCH is 0 the record is held clear, and
+a change in the first cycle in which EPOCH is non-zero again does not set it,
+because the epoch that starts there runs wholly at the new values. Per-thread
+mode makes a trial void when either record of one of its epochs is set, so
+every epoch of a trial is counted over the same window and every trial level
+stays within the bounds it was chosen in.
 
 Bounds and steps
 ----------------
 
-The bounds are LOW and HIGH, swapped when LOW is above HIGH. Level
-arithmetic is exact. A sum or difference of a level and STEP is formed one
-bit wider than a level, a difference below zero is taken as zero, and only
-then is the result compared with the bounds. STEP 0 leaves every level
-unchanged in both adaptive modes, also when it lies outside the bounds.
+The bounds are LOW and HIGH, swapped when LOW is above HIGH. A sum or
+difference of a level and STEP is formed one bit wider than a level, a
+difference below zero is taken as zero, and only then is the result compared
+with the bounds. STEP 0 leaves every level unchanged in both adaptive modes,
+also outside the bounds, and leaves the global direction unchanged.
 
-Global mode keeps the step rule of the reference climber. A step moves the
-level by STEP in its direction and the result is compared with the bounds. A
-result at or above HIGH becomes HIGH with the direction down. A result at or
-below LOW becomes LOW with the direction up. STEP 0 leaves the level and the
-direction unchanged. With a non-zero STEP the same rule brings a level that
-lies outside the bounds onto a bound at its first step.
+In global mode a step moves the level by STEP in its direction. A result at or
+above HIGH becomes HIGH with the direction down, and a result at or below LOW
+becomes LOW with the direction up. With a non-zero STEP this brings a level
+outside the bounds onto a bound at its first step.
 
-Per-thread mode uses a step that never turns a direction by itself. A level is
-blocked upward when it is HIGH or more, and blocked downward when it is LOW or
-less. A step of an unblocked level is ``clamp(level + STEP)`` upward and
-``clamp(level - STEP)`` downward, where clamp limits a value to LOW..HIGH. A
-blocked level keeps its value, and so does every level when STEP is 0. A level
-outside the bounds is therefore brought inside by its first step that is not
-blocked and not of size 0.
+In per-thread mode a step never turns a direction by itself. A level is blocked
+upward when it is HIGH or more, and downward when it is LOW or less. A step of
+an unblocked level is ``clamp(level + STEP)`` upward and ``clamp(level - STEP)``
+downward, where clamp limits a value to LOW..HIGH, and a blocked level keeps its
+value. A level outside the bounds is therefore brought inside by its first step
+that is neither blocked nor of size 0.
 
 Global mode
 -----------
@@ -113,10 +89,10 @@ Global mode
 Global mode is the hill climber of the reference paper (Güngörer and Küçük,
 "Dynamic Capping of Physical Register Files in Simultaneous Multi-threading
 Processors for Performance", section 2 and Algorithm 1), with the bounds and
-grace rules fixed. The count used is the total of the epoch's window. An
-improvement is a total that exceeds the stored total by more than THRESHOLD,
-which is counted in micro-ops per counted window. In the last cycle of an
-epoch:
+grace rules fixed (DR-15). The count used is the total of the epoch's window,
+and an improvement is a total that exceeds the stored total by more than
+THRESHOLD. In the last cycle of an epoch, with the register values of that
+cycle:
 
 1. In a grace period, the grace count is decremented and the level holds.
    When it reaches zero the next evaluation is a first epoch.
@@ -125,13 +101,7 @@ epoch:
 3. Otherwise the level holds and a grace period of GRACE epochs starts (with
    GRACE 0 the next evaluation is a first epoch).
 
-The evaluation uses the register values of the last cycle, and the new level
-is in force from the next cycle.
-
-When no improvement is possible, because THRESHOLD exceeds every total or
-no cycle is counted (SETTLE at or above the EPOCH in force), the climber still
-steps on every first epoch. The level then takes one step every GRACE + 2
-epochs and moves from bound to bound.
+The new level is in force from the next cycle.
 
 Per-thread mode
 ---------------
@@ -140,38 +110,18 @@ Per-thread mode searches for a level per thread with trials. A trial moves one
 thread by one step (a thread trial), every unparked thread by one step (a joint
 trial) or every unparked thread to a bound (a far trial). It runs P pairs of
 epochs, each a reference epoch at the accepted levels followed by a trial epoch
-at the trial levels, and is judged on the counts summed over its reference
-epochs against those summed over its trial epochs. P is the PAIRS field of
-TRIAL, latched when the trial is chosen, and a PAIRS of 0 acts as 1.
+at the trial levels, and is judged on the counts summed over its trial epochs
+against those summed over its reference epochs. P is the PAIRS field of TRIAL,
+latched when the trial is chosen, and a PAIRS of 0 acts as 1.
 
-Rules
-~~~~~
-
-The rules answer four problems of a per-thread search:
-
-* Noise. A count over one epoch varies by 7% to 30%, while one step of every
-  thread changes the total by 10.6% at most. A trial is therefore decided on the
-  difference between epochs of the two configurations run alternately, which
-  cancels a drift of the program that is slow against one pair, and summing P
-  pairs lowers the spread of that difference by about the square root of P. The
-  bar is a fraction ``2^-BAR_SHIFT`` of the reference sum, so it scales with the
-  count. An absolute margin would refuse every trial of a slow mix and accept
-  noise on a fast one.
-* Drain. A lowered level shows its cost inside its own epoch and its gain only
-  later. The counting window starts SETTLE cycles into every epoch, so a
-  lowered level is counted after its drain when the drain is shorter than
-  SETTLE.
-* Speed. From LEVEL_INIT a level needs up to 11 steps to reach a bound, and
-  each step takes a whole trial. After reset and after every mode change,
-  two far trials come first, which move every unparked thread to LOW and then to
-  HIGH, so a mix whose best level lies at or near a bound gets there in at most
-  two trials. Joint steps follow until a joint step has been refused in both
-  directions. The joint phase returns when thread trials keep being accepted in
-  one direction, or keep being refused.
-* Trading. The total counts a gain of one thread against the loss of another,
-  so a trial that takes from one thread to give to another could be kept on
-  noise. A trial is kept only if no unparked thread, the thread on trial
-  included, falls below a floor derived from its reference sum.
+The alternation cancels a program drift that is slow against one pair, and the
+bar is a fraction of the reference sum, so it scales with the count. After
+reset and after every mode change two far trials come first, to LOW and then to
+HIGH, because a level can need 11 steps to reach a bound. Joint steps follow
+until a joint step has been refused in both directions, and then thread trials.
+The total can hide one thread's loss behind another's gain, so a trial is kept
+only if every thread unparked at its choice stays above a floor taken from its
+own reference sum.
 
 State
 ~~~~~
@@ -211,15 +161,14 @@ stored bar and floors               not set                 bar and per-thread f
 End of a reference epoch
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let C[u] be thread u's count of the epoch and C_total the epoch total. When
-no trial is running, the reference sum of every thread becomes C[u] and the
+Let C[u] be thread u's count of the epoch and C_total the epoch total. When no
+trial is running, the reference sum of every thread becomes C[u] and the
 reference total becomes C_total. When a trial is running, C[u] is added to the
 reference sum of u and C_total to the reference total, and the void record is
 set when the park record or the settings record of the epoch is set. Let R[u]
-be the reference sum that results and R_total the reference total. Sums and
-totals are 32 bits and saturate at ``2^32 - 1``, so R_total can be less than
-the sum of R[u] over the threads.
-The unit stores the bar
+be the resulting reference sum and R_total the reference total. Sums and totals
+are 32 bits and saturate at ``2^32 - 1``, so R_total can be less than the sum
+of R[u] over the threads. The unit stores the bar
 
 ``R_total + (R_total >> BAR_SHIFT)``, with the shifted term taken as 0 when
 BAR_SHIFT is 0,
@@ -238,7 +187,7 @@ choice of the next epoch. The threads unparked at the choice are those with
 number.
 
 1. If u is below 2, the next epoch is a reference epoch and the choice changes
-   no other state. The caps do not apply then, so a trial could not be
+   no other state, because the caps do not apply and a trial could not be
    measured.
 2. If the far stage is not none, the target is LOW for the stage down and HIGH
    for the stage up. When STEP is 0 the far stage becomes none. When every
@@ -266,19 +215,19 @@ number.
 8. In the thread phase the threads are considered in turn from the turn
    pointer, wrapping after the last thread, for at most one lap of
    NUM_THREADS threads. The lap stops at the chosen thread, so the threads
-   after it are not considered and keep their grace counts. A parked thread is passed over. A thread with a grace
-   count above zero is passed over and its grace count is decremented. A
-   thread that is blocked in its own direction while its reversed flag is set
-   is not run. It counts as refused in both directions, so its direction is
-   kept, its reversed flag is cleared, its grace count becomes GRACE, the
-   refusal count is incremented, the accepted run count becomes 0, and it is
-   passed over. The first thread in the lap that is not passed over is
-   chosen, and the turn pointer moves to the thread after it. If the chosen
-   thread is blocked in its own direction, the trial is forced, so its
-   direction turns and its reversed flag is set. The thread then takes one
-   step in its direction, which is the direction of the trial. If no thread is
-   chosen in the lap, the turn pointer stays and the next epoch is a reference
-   epoch.
+   after it are not considered and keep their grace counts. A parked thread is
+   passed over. A thread with a grace count above zero is passed over and its
+   grace count is decremented. A thread that is blocked in its own direction
+   while its reversed flag is set is not run. It counts as refused in both
+   directions, so its direction is kept, its reversed flag is cleared, its
+   grace count becomes GRACE, the refusal count is incremented, the accepted
+   run count becomes 0, and it is passed over. The first thread in the lap
+   that is not passed over is chosen, and the turn pointer moves to the thread
+   after it. If the chosen thread is blocked in its own direction, the trial
+   is forced, so its direction turns and its reversed flag is set. The thread
+   then takes one step in its direction, which is the direction of the trial.
+   If no thread is chosen in the lap, the turn pointer stays and the next
+   epoch is a reference epoch.
 
 When a trial is chosen, it is running from the next epoch on, with P taken from
 PAIRS in the last cycle of the reference epoch and one pair begun. The void
@@ -304,22 +253,21 @@ A trial whose void record is set is void. It ends with no outcome. The accepted
 levels return, the next epoch is a reference epoch with no trial running, and
 no other state changes. Changes made at its choice (grace counts, the turn
 pointer, the turn of a forced trial and the effects of candidates that were not
-run) stand, and a far trial keeps its stage and its far retry, so it is
-chosen again.
+run) stand, and a far trial keeps its stage and its far retry, so it is chosen
+again.
 
 Otherwise, when fewer than P pairs have begun, the next epoch is the reference
 epoch of the next pair, at the accepted levels, and nothing else changes.
 
 Otherwise the trial is judged. Let T[u] be thread u's trial sum and T_total the
-trial total. The guarded threads are the threads unparked at
-the choice, which includes the thread of a thread trial. The trial is accepted
-when both hold:
+trial total. The guarded threads are the threads unparked at the choice, which
+includes the thread of a thread trial. The trial is accepted when both hold:
 
 * ``T_total`` is greater than the stored bar, and
 * ``T[u]`` is at least the stored floor of u for every guarded thread u.
 
-The outcome is applied as follows. The trial ends, and the next epoch is a
-reference epoch with no trial running.
+The trial then ends, and the next epoch is a reference epoch with no trial
+running.
 
 ======  ==================================================  ==================================================
 Trial   Accepted                                            Refused
@@ -345,22 +293,15 @@ thread  The thread takes its trial level as its accepted    The thread's directi
 
 When the thread phase starts, every thread's direction is set to the joint
 direction as it stands after the refusal, every reversed flag and the joint
-reversed flag are cleared, and the refusal count and accepted run
-count become 0. Grace counts are kept.
+reversed flag are cleared, and the refusal count and accepted run count become
+0. Grace counts are kept.
 
 Far and joint trials leave the directions, reversed flags and grace counts of
-the threads unchanged, and they move threads that rest in grace. The thread
-phase runs until 2u thread trials in a row have been refused, or u in a row
-have been accepted in the same direction, with u taken at the choice that
-checks it. The first gives every thread the chance to be refused in both
-directions. The second hands a common move of every thread back to joint
-steps. A far trial changes no state but the accepted levels, the far stage and
-the far retry.
-
-A far trial refused only on floors is run again once without the threads
-that lost, because a thread that loses at a bound (an integer thread beside
-divide-bound threads at LOW, for example) would otherwise keep every other
-thread from that bound.
+the threads unchanged, and they move threads that rest in grace. A far trial
+changes no state but the accepted levels, the far stage and the far retry. The
+thread phase runs until 2u thread trials in a row have been refused, or u in a
+row have been accepted in the same direction, with u taken at the choice that
+checks it.
 
 Timing
 ~~~~~~
@@ -395,51 +336,36 @@ when the mode changes in one of those cycles.
 Special cases
 ~~~~~~~~~~~~~
 
-* A thread parked at a choice is not moved by the trial and keeps its accepted
-  level. A park or unpark in any epoch of a trial makes the trial void.
-* With one unparked thread, or none, no trial is chosen. A trial already
-  running goes on to the end of its next trial epoch at its trial levels and
-  is then void, because a park changed in one of its epochs.
-* A write of EPOCH, SETTLE, LEVEL_LOW or LEVEL_HIGH that changes its value
-  while a trial runs makes the trial void at the end of its next trial epoch.
-* The bar does not wrap, so a reference sum that saturates refuses the trial.
-  With no cycle counted both sums are zero and every trial is refused. The
-  levels then never move, while the far stage, phases, flags and grace counts
-  go on as for refused trials.
-* STEP 0 skips the far trials and runs every other trial at the accepted
-  levels. The levels hold, and the decisions move only the phases, flags and
-  grace counts.
+Most cases follow from the rules above. These do not, or not plainly.
+
+* When a park leaves fewer than two threads unparked, a trial already running
+  goes on to the end of its next trial epoch at its trial levels and is then
+  void.
+* With no cycle counted both sums are zero and every trial is refused. The
+  levels never move, while the far stage, phases, flags and grace counts go on
+  as for refused trials. A reference sum that saturates also refuses the trial,
+  because the bar does not wrap.
 * While EPOCH is 0 the accepted levels are in force from the second cycle in
   which EPOCH is 0 on. The first such cycle keeps the levels in force of the
-  cycle before it, because the epoch kind becomes reference at its end. The
-  epoch that starts when EPOCH becomes non-zero is a reference epoch with no
-  trial running. A
-  trial running when EPOCH is written to 0 ends without a judgement and
-  changes no other state, and a far trial keeps its stage.
-* PAIRS written while a trial runs applies from the next trial.
+  cycle before it, because the epoch kind becomes reference at its end. A trial
+  running when EPOCH is written to 0 ends without a judgement and changes no
+  other state, and a far trial keeps its stage. The epoch that starts when
+  EPOCH becomes non-zero is a reference epoch with no trial running.
 
 Limitations
 ~~~~~~~~~~~
 
-The guard bounds the loss of a thread in one trial only. Successive accepted
-trials can each cost a thread up to its guard margin, so the losses compound
-over a run of trials. The guard does not know the miss hold, so a thread held
-at MISS_LEVEL is guarded and tried like any other.
-
-Where one thread's step changes the total by less than the spread of the
-summed difference, a thread trial is kept or refused almost at random, so
-thread levels can wander by a step or two about the best level. Such a step
-costs little by the same measure. The rules rely on the far and joint trials,
-whose change is larger, to find the common level.
-
-The drain of a lowered thread that holds more than its new caps for longer
-than SETTLE falls into the counted window of the trial epoch, and the
-reference epoch after it can start below its own caps. Such a trial is judged
-partly on the drain.
-
-The far trials are taken only after reset and after a mode change, so a
-program that changes its best level later is followed by joint and thread
-steps alone.
+The guard bounds the loss of a thread in one trial only, so losses can
+compound over a run of accepted trials. It does not know the miss hold, and a
+thread held at MISS_LEVEL is guarded and tried like any other. Where one
+thread's step changes the total by less than the spread of the summed
+difference, thread trials are kept almost at random and thread levels wander by
+a step or two about the best level, which costs little by the same measure. A
+drain longer than SETTLE falls into the counted window of the trial epoch, and
+the reference epoch after it can start below its own caps, so such a trial is
+judged partly on the drain. The far trials are taken only after reset and
+after a mode change, so a program whose best level moves later is followed by
+joint and thread steps alone.
 
 Mode changes
 ------------
@@ -449,42 +375,20 @@ in which EPOCH is 0, when the MODE field of CTRL in that cycle names another
 mode than the mode in force. MODE 2 and 3 are the same mode. A CTRL write that
 leaves the mode as it is changes nothing in the unit, and so does a change of
 MODE that is written back before the epoch ends. A CTRL write takes effect at
-the end of its access phase, so a write whose access phase is the last cycle
-of an epoch is taken at the end of the next epoch.
+the end of its access phase, so a write whose access phase is the last cycle of
+an epoch is taken at the end of the next epoch.
 
 No per-thread evaluation is made for the epoch in which the mode changes, and
-an evaluation in flight is dropped. The new mode's levels are in force from
-the cycle after the change (FIXED_LEVEL in fixed mode, LEVEL_INIT in both
-adaptive modes), and ``o_level`` and the caps follow one cycle later. The
-adaptive state takes the values of the table above, and global mode starts
-with a first epoch. In fixed mode a write of FIXED_LEVEL[t] is in force from
-the cycle after its access phase.
+an evaluation in flight is dropped. The new mode's levels are in force from the
+cycle after the change (FIXED_LEVEL in fixed mode, LEVEL_INIT in both adaptive
+modes), and ``o_level`` and the caps follow one cycle later. The adaptive state
+takes the values of the state table, and global mode starts with a first
+epoch. In fixed mode a write of FIXED_LEVEL[t] is in force from the cycle after
+its access phase.
 
-Registers
----------
-
-============================  ====================================================================
-Register                      Use
-============================  ====================================================================
-EPOCH                         epoch length in cycles
-SETTLE                        first counted cycle of every epoch
-THRESHOLD                     margin by which a total must exceed its stored total in global mode,
-                              in micro-ops per counted window of EPOCH - SETTLE cycles
-TRIAL                         PAIRS of every per-thread trial and BAR_SHIFT of its bar (BAR_SHIFT
-                              0 leaves the bar at the reference sum)
-GUARD                         SHIFT and SLACK of the per-thread floor (SHIFT 0 turns the guard
-                              off)
-GRACE                         epochs of rest in global mode, turns of rest in per-thread mode
-LOW, HIGH, STEP, LEVEL_INIT   bounds, step and starting level of both adaptive modes
-============================  ====================================================================
-
-Reset values
-~~~~~~~~~~~~
-
-The reset values of EPOCH, SETTLE, THRESHOLD, TRIAL and GUARD are chosen from
-the spread of the fixed-level runs of ``make measure-caps-fixed``, before any
-adaptive run, as given in :doc:`../verification_caps` (Level sweep and adaptive
-settings).
+The reset values of EPOCH, SETTLE, THRESHOLD, TRIAL and GUARD were chosen from
+the spread of the fixed-level runs of ``make measure-caps-fixed``, as given in
+:doc:`../verification_caps` (Level sweep and adaptive settings).
 
 Structure
 ---------
@@ -507,8 +411,7 @@ The unit asserts that a global step of non-zero size stays within the bounds,
 that trials run only in per-thread mode, that the evaluation pipeline is empty
 at every per-thread epoch end, that a thread trial moves its own thread alone,
 that no trial moves a thread parked at its choice, that a far trial moves every
-thread it moves to the same bound at its choice, that the thread of a
-thread trial is not in grace, that a reversed flag and a grace count are never
-both set, that no trial level lies outside the bounds unless it equals the
-accepted level at its choice, and that every cap lies between 1 and its
-structure size.
+thread it moves to the same bound at its choice, that the thread of a thread
+trial is not in grace, that a reversed flag and a grace count are never both
+set, that no trial level lies outside the bounds unless it equals the accepted
+level at its choice, and that every cap lies between 1 and its structure size.
