@@ -21,12 +21,11 @@ Wrapper output                       Signal                                     
 A test is a random or program-driven run with a fixed seed. It passes once each
 thread has committed its whole program, all stores are released and the final
 register reads agree with the reference, and fails on a failed check, an RTL
-assertion, a hang or the cycle limit. Each cycle the outputs are read first,
-because every output except ``o_prdata``, ``o_pslverr`` and ``o_pready`` comes
-from flops or from flops gated by ``i_rst_n``. Commits are checked, then flushes
-(so a full flush sees the same cycle's commits), then issues, then the clear and
-cancel masks. The models then drive the inputs, the model is evaluated with the
-clock low so that an APB read can be sampled, and the edge is applied.
+assertion, a hang or the cycle limit. Each cycle the outputs, which come from
+flops, are read first. Commits are checked, then flushes (so a full flush sees
+the same cycle's commits), then issues, then the clear and cancel masks. The
+models then drive the inputs, the model is evaluated with the clock low so that
+an APB read can be sampled, and the edge is applied.
 
 Stimulus
 --------
@@ -37,20 +36,19 @@ The reference numbers every transferred micro-op in its thread's sequence,
 rewinds the numbers on recovery and expects ``seq`` to be the number modulo 512
 from a base learned at the first sequence number after reset.
 
-A random program is a list of micro-ops whose values the reference computes in
-program order. Results are a 64-bit hash of the thread, the index, the class and
-the source values. A load reads 1 to 8 bytes at ``(src0 + imm) mod 256`` of the
-thread's own memory, and a store writes the low bytes of ``src1``. Each register
-starts at a value of its own and every free register at a marker, so a read of a
-wrong or unwritten register is seen. A branch requests a checkpoint with
-probability 0.9, and a test can turn aligned quads into groups of four (or
-three) checkpointed branches. A few micro-ops carry a decode or execution
-exception, which traps without writing the destination, the next index being the
-handler. In ISS mode each thread runs the commit log of one test program
-(``build/iss/*.log``, from ``dv/iss``). Values come from the log's register
-writes and from the LSU model's memory, and a trap record becomes a decode
-exception when ``rv_decode`` raises one with the same cause and an execution
-exception otherwise.
+In a random program the reference computes every value in program order.
+Results are a 64-bit hash of the thread, the index, the class and the source
+values. A load reads 1 to 8 bytes at ``(src0 + imm) mod 256`` of the thread's
+own memory, and a store writes the low bytes of ``src1``. Each register starts
+at a value of its own and every free register at a marker, so a read of a wrong
+or unwritten register is seen. A branch requests a checkpoint with probability
+0.9, and a test can turn aligned quads into groups of four (or three)
+checkpointed branches. A few micro-ops carry a decode or execution exception,
+which traps without writing the destination, the next index being the handler.
+In ISS mode each thread runs the commit log of one test program
+(``build/iss/*.log``, from ``dv/iss``), with values from the log and the LSU
+model's memory. A trap record becomes a decode exception when ``rv_decode``
+raises one with the same cause, and an execution exception otherwise.
 
 Decode presents a prefix of up to four micro-ops per thread and holds it until
 it transfers, withholding or shortening groups at random. Checkpointed branches
@@ -81,15 +79,15 @@ STORE        P4        I+3 on the port                    none
 
 A checkpointed branch resolves on the resolution port of its issue port in its
 completion cycle. DIV and FDIV hold their busy input from issue to the cycle
-before their report, and raise it at random (``p_unit_busy``, 0.05) besides. The
-units keep the poison of each bundle and obey the clear and cancel masks. In the
-flush cycle a report that falls due for a killed micro-op is still sent with
-probability 0.5, because the engine must drop it. The LSU reports one status per
-load issue in I+3 (miss, bank conflict, and a pair conflict of the P4 load when
-both ports issue), fills a miss on late bus 0 after ``miss_min`` to ``miss_max``
-cycles, merges a load's value from the youngest older issued store of its thread
-and the memory, and releases committed stores in order, 1 to 4 at a time, after
-``release_delay`` cycles.
+before their report, and raise it at random besides (``p_unit_busy``, 0.05).
+The units obey the clear and cancel masks. A report that falls due in the flush
+cycle for a killed micro-op is still sent with probability 0.5, because the
+engine must drop it. The LSU reports one status per load issue in I+3 (miss,
+bank conflict, and a pair conflict of the P4 load when both ports issue), fills
+a miss on late bus 0 after ``miss_min`` to ``miss_max`` cycles, merges a load's
+value from the youngest older issued store of its thread and the memory, and
+releases committed stores in order, 1 to 4 at a time, after ``release_delay``
+cycles.
 
 Checks
 ------
@@ -142,9 +140,9 @@ Counters            every 97 cycles the ``OCC_*`` and ``COMMITTED`` of one threa
 ==================  ==================================================================================================
 
 The reference also follows each micro-op from its R1 cycle on ``o_r1_slot``
-until it commits or is killed. A resource counts as allocated at the end of its
-R1 cycle and as returned at the end of the cycle in which its commit, flush or
-store release is seen. These checks run in each cycle.
+until it commits or is killed. A resource is allocated at the end of its R1
+cycle and returned at the end of the cycle of its commit, flush or store
+release. These checks run in each cycle.
 
 ==================  ==================================================================================================
 Check               Rule
@@ -175,10 +173,8 @@ Fetch gate          high in c when ``i_park`` was high in c-2 and c-1, or ``GATE
 ==================  ==================================================================================================
 
 The cap model (``Climber`` and ``CapRegs``) follows :doc:`interface` (Cap
-levels, Cap timing) and :doc:`units/gw_capctl`. It takes each APB write with its
-strobes at the end of the access phase, starts its epoch counter at zero in the
-first cycle after reset, and ends an epoch when the counter reaches ``EPOCH``
-less one.
+levels, Cap timing) and :doc:`units/gw_capctl`, with its epoch counter at zero
+in the first cycle after reset.
 
 Tests
 -----
@@ -194,16 +190,15 @@ parked every 300 cycles on average) and ``iss`` (four log programs with
 mispredicts, misses and conflicts). The ``caps-*`` and ``isolation-*`` runs are
 described in :doc:`verification_caps`.
 
-A test name with ``@rand`` runs with ``+verilator+rand+reset+2``. The run lists
-are in ``dv/harness/runs.mk`` as test, seed and cycles, and ``top_runs.py``
-starts them ``TOP_JOBS`` (8) at a time on ``build/top/obj/Vgw_tb_top``
-(``--test``, ``--seed``, ``--run-cycles`` and the options of ``tb_main.cc``),
-with logs in ``build/top/logs``. A run given ``--run-cycles`` ends each program
-where decode stands at that cycle, then drains and makes its end checks. A run
-without its ``summary`` line counts as failed, and a target fails if any run
-failed or missed, except a run listed in ``dv/harness/known_failing.txt``, which
-must have its line in :doc:`known_issues`. ``--skip-check=NAME`` turns one
-every-cycle check off.
+The run lists are in ``dv/harness/runs.mk`` as test, seed and cycles, and
+``top_runs.py`` starts them ``TOP_JOBS`` (8) at a time on
+``build/top/obj/Vgw_tb_top`` with logs in ``build/top/logs``. A test name with
+``@rand`` runs with ``+verilator+rand+reset+2``. A run given ``--run-cycles``
+ends each program where decode stands at that cycle, then drains and makes its
+end checks, and ``--skip-check=NAME`` turns one every-cycle check off. A run
+without its ``summary`` line counts as failed. A target fails if any run failed
+or missed, except a run listed in ``dv/harness/known_failing.txt``, which must
+have its line in :doc:`known_issues`.
 
 ==========================  ==========================================================================================
 Make target                 Runs
@@ -226,21 +221,20 @@ Make target                 Runs
                             cycles per second
 ==========================  ==========================================================================================
 
-The small build has every size of its ``gw_cfg.svh`` and random programs on
-architectural registers 0 to 7, and runs each check. ``iss`` and the
-measurements need 32 registers and four threads. ``build/top/soak/summary.txt``
-gives the commit (with ``-dirty`` when tracked files differed, which does not
-count), the runs, cycles, failures and any shortfall. The soak is run once on
-the final RTL of every change that lands RTL.
+The small build runs every check, with random programs on architectural
+registers 0 to 7. ``iss`` and the measurements need 32 registers and four
+threads. ``build/top/soak/summary.txt`` gives the commit (a ``-dirty`` commit
+does not count), the runs, cycles, failures and any shortfall. The soak is run
+on the final RTL of every change that lands RTL.
 
 Directed tests
 --------------
 
-A directed test writes its own program per thread and steers the neighbor models
-through hooks. The reference and each check run unchanged, and each test adds
-the checks of its own rule and fails if its case was never reached. Where a case
-needs events of several threads in one cycle, the test repeats it in rounds and
-sweeps the release times of held results, so it does not depend on the pipeline
+A directed test writes its own program per thread and steers the neighbor
+models through hooks. The reference and every check run unchanged, and each
+test adds the checks of its own rule and fails if its case was never reached. A
+case that needs events of several threads in one cycle is repeated in rounds
+with swept release times of held results, so it does not depend on the pipeline
 depth. Every directed test clears ``MISS_HOLD_EN`` and checks in each cycle that
 a micro-op is in R1 at most once and never in its transfer cycle, that no two
 unresolved branches carry the same ``ckpt``, and that a waiting checkpoint
@@ -317,10 +311,9 @@ Name                          Setting                                           
                               cycles 1,000 to 5,000 with thread 0 parked, smallest ratio
 ============================  =========================================================================  =============
 
-The mix of ``rename_1t`` was chosen from the port table before it was run, so
-that at four per cycle each group of ports carries about two thirds of its issue
-rate (P0 to P2 69%, P0 and P1 branches 33%, P3 and P4 64%, P5 67%) and no pool
-comes near its size.
+At four per cycle the mix of ``rename_1t`` loads each group of ports to about
+two thirds of its issue rate (P0 to P2 69%, P0 and P1 branches 33%, P3 and P4
+64%, P5 67%), and no pool comes near its size.
 
 A thread u other than the recovering one loses a slot in a window cycle when it
 has queued micro-ops and takes fewer than ``min(4, queued)`` while the group has
@@ -340,34 +333,32 @@ window.
 Results
 -------
 
-============================  ============================  ====================================  ======  ============
-Name                          Seeds                         Value                                 Result  Commit
-============================  ============================  ====================================  ======  ============
-``rename_1t``                 1 to 3                        3.999 on each seed (105, 97 and 110   missed  b1faceb
-                                                            slots short of 400,000), lost to a
-                                                            full scheduler (100, 89 and 107) or
-                                                            all 16 checkpoints held (5, 8 and 3)
-``rename_1t_lost_with_room``  1 to 3                        0 on each seed                        met     b1faceb
-``rename_1t_free``            1 to 3                        4.000 on each seed                    met     b1faceb
-``rename_1t_35``              1 to 3                        3.970, 3.972, 3.967, every stall      missed  not recorded
-                                                            ``STALL_CKPT``
-``rename_1t_20``              1 to 3                        3.998 on each seed, 45 to 75          missed  not recorded
-                                                            ``STALL_CKPT`` and 24 to 54
-                                                            ``STALL_POOL`` cycles
-``rename_4t``                 1 to 3                        3.881 worst, seed 2                   met     b2770e9
-``mispredict_to_r1``          1 to 3, four and two threads  at most 4, mean 3.00 to 3.01          met     b2770e9
-``mispredict_lost_slots``     1 to 3, four and two threads  0                                     met     b2770e9
-``isolation``                 1                             0.805                                 missed  b2770e9
-============================  ============================  ====================================  ======  ============
+The rows of b2770e9 ran on the coverage model of CI, and the ``rename_1t`` rows
+gave the same figures on b2770e9. The ``isolation`` window falls on the first
+trial epochs after reset (:doc:`known_issues`).
 
-The rows of commits b1faceb and b2770e9 are from ``make test-top-measure``, the
-latter on the coverage model of CI, and the two saturated rates from ``make
-measure-rate-saturated``. The ``isolation`` window of 4,000 cycles falls on the
-first trial epochs after reset, in which the far trial down of per-thread mode
-runs every thread at LOW (:doc:`known_issues`). The ``rename_1t`` rows gave the
-same figures on b2770e9.
-In ``rename_1t_35`` P0 and P1 issue 0.96 and 0.94 per cycle and the thread holds
-8.9 checkpoints on average.
+============================  ==========================================  ======  ==========================  ============
+Name                          Value                                       Result  Make target                 Commit
+============================  ==========================================  ======  ==========================  ============
+``rename_1t``                 3.999 on each of seeds 1 to 3 (105, 97 and  missed  ``test-top-measure``        b1faceb
+                              110 slots short of 400,000), lost to a
+                              full scheduler (100, 89 and 107) or all 16
+                              checkpoints held (5, 8 and 3)
+``rename_1t_lost_with_room``  0 on each of seeds 1 to 3                   met     ``test-top-measure``        b1faceb
+``rename_1t_free``            4.000 on each of seeds 1 to 3               met     ``test-top-measure``        b1faceb
+``rename_1t_35``              3.970, 3.972, 3.967 on seeds 1 to 3, every  missed  ``measure-rate-saturated``  not recorded
+                              stall ``STALL_CKPT``, P0 and P1 issuing
+                              0.96 and 0.94 per cycle, 8.9 checkpoints
+                              held on average
+``rename_1t_20``              3.998 on each of seeds 1 to 3, 45 to 75     missed  ``measure-rate-saturated``  not recorded
+                              ``STALL_CKPT`` and 24 to 54 ``STALL_POOL``
+                              cycles
+``rename_4t``                 3.881 worst of seeds 1 to 3, seed 2         met     ``test-top-measure``        b2770e9
+``mispredict_to_r1``          at most 4, mean 3.00 to 3.01, seeds 1 to 3  met     ``test-top-measure``        b2770e9
+                              with four and two threads
+``mispredict_lost_slots``     0, seeds 1 to 3 with four and two threads   met     ``test-top-measure``        b2770e9
+``isolation``                 0.805, seed 1                               missed  ``test-top-measure``        b2770e9
+============================  ==========================================  ======  ==========================  ============
 
 =======================  ====================================================  =====================  ================
 Run                      Result                                                Make target            Commit
@@ -420,20 +411,16 @@ The testbench takes these readings where :doc:`interface` leaves room.
 * ``o_parked``, ``o_fetch_gate``, ``o_spec_cancel`` and ``o_spec_clear`` are
   checked from the second reset cycle, because they come from flops that are not
   gated by ``i_rst_n``.
-* The shadow-slot phase counts the first cycle after reset as cycle 0.
 * A thread reports parked within 64 cycles of holding nothing.
 * After reset in the small build thread t maps x1 to x7 to integer registers
   ``1+7t`` to ``7+7t`` and f0 to f7 to FP registers ``8t`` to ``8t+7``.
 * Two issues on one port may share a result cycle when the earlier one is killed
   or cancelled by the cycle of the later issue.
-* A missed load is still the missed head in the cycle of its fill.
 * A thread that takes no slot has a share that stops at its queue head, so a cap
   that this micro-op would exceed is the cause of that cycle.
 * The miss hold follows :doc:`units/gw_acct` (Caps in force), and the caps in
   force in cycle c follow the level and registers of cycle c-1. A thread is
   parked for the climber when its ``i_park`` was high in the previous cycle.
-* A ``MODE`` write with ``EPOCH`` 0 restarts the controller at the end of the
-  first cycle in which the register holds the new mode.
 * The scheduler count compared with its cap is the ``OCC_SCHED`` of the same
   cycle, and the checkpoint count the reference count at the start of the cycle.
 
