@@ -8,26 +8,23 @@ so the assertions of both units run in every test. Expected values come from the
 reference model ``gw_caps_ref_pkg.sv`` (the three cap modes, the cap derivation
 and a random generator), written from :doc:`interface` and
 :doc:`units/gw_capctl`. ``gw_capctl_tb.sv`` tests the cap controller and
-``gw_csr_tb.sv`` the register block with an APB4 master and a register model.
-``gw_csr_wrap.cc`` is a C++ harness that counts ``COMMITTED`` across its 32-bit
-wrap, and ``gw_regs_test.cc`` checks ``sw/include/gw_regs.h`` against the
-register tables. ``rules.mk`` gives ``test-capctl``, ``test-csr`` and
-``test-csr-wrap``.
+``gw_csr_tb.sv`` the register block. ``gw_csr_wrap.cc`` counts ``COMMITTED``
+across its 32-bit wrap, and ``gw_regs_test.cc`` checks ``sw/include/gw_regs.h``
+against the register tables. ``rules.mk`` gives ``test-capctl``, ``test-csr``
+and ``test-csr-wrap``.
 
 Cap controller testbench
 ------------------------
 
 The testbench drives ``i_cfg``, ``i_commit`` and ``i_park_active`` and compares
-``o_level``, ``o_cap`` and ``o_miss_cap`` with the model in every cycle. The
-model registers its outputs from the level in force and the configuration of the
-previous cycle. Commits are placed in random slots, because only their number
-counts. Epochs of 8 to 64 cycles are used, so a run covers tens of thousands of
-epochs. During reset the testbench presents the reset values of ``MODE`` and
-``LEVEL_INIT``, as ``gw_top`` does. Directed tests set the commits of each epoch
-exactly, and their levels, worked out by hand from :doc:`units/gw_capctl`, are
-checked against both the unit and the model. After a mismatch in a random test
-the model state of the two cycles before it is printed and both sides are reset,
-so each divergence is counted once.
+``o_level``, ``o_cap`` and ``o_miss_cap`` with the model in every cycle. Commits
+are placed in random slots, because only their number counts. Epochs of 8 to 64
+cycles give tens of thousands of epochs per run. During reset the testbench
+presents the reset values of ``MODE`` and ``LEVEL_INIT``, as ``gw_top`` does.
+Directed tests set the commits of each epoch exactly, and their levels, worked
+out by hand from :doc:`units/gw_capctl`, are checked against both the unit and
+the model. After a mismatch in a random test both sides are reset, so each
+divergence is counted once.
 
 ======================  ============================================================================================
 Test                    Cases
@@ -70,8 +67,9 @@ random inside bounds    four runs of 50,000 cycles per seed with random commit r
 random                  the same with LOW, HIGH and LEVEL_INIT written at random
 ======================  ============================================================================================
 
-The random tests draw PAIRS from 0 to 3 and BAR_SHIFT from 0 to 8, with a
-write of other values now and then. Writes of EPOCH, SETTLE, LOW and HIGH are
+The random tests write LOW, HIGH, STEP, EPOCH, SETTLE and TRIAL at any time,
+including while a trial runs. They draw PAIRS from 0 to 3 and BAR_SHIFT from 0
+to 8, with other values now and then. Writes of EPOCH, SETTLE, LOW and HIGH are
 drawn at a quarter of the rate of the other fields, because each one that
 changes a value makes the running trial void. Each random test fails unless the
 model reached every outcome at least once: kept and refused trials in both
@@ -81,12 +79,9 @@ graces, void trials (some on the settings record), far trials kept and refused
 in both stages, skipped far stages, void far trials, and trials of several pairs
 kept and refused. Guard refusals, far retries and evaluations dropped by EPOCH 0
 are too rare on some seeds of the two-thread build, so the directed cases
-require them. The small build has two threads, so its per-thread mode has three
-candidates. Most per-thread tests with levels worked out by hand are for four
-threads, and in the small build they compare the unit with the model only.
-
-A reference sum that saturates is not tested. It needs 2^32 commits in the
-reference epochs of one trial, over 2^30 cycles at four commits a cycle.
+require them. Most directed per-thread tests are worked out for four threads,
+and in the small build they compare the unit with the model only. A reference
+sum that saturates is not tested, because it needs over 2^30 cycles.
 
 Register block testbench
 ------------------------
@@ -117,20 +112,18 @@ counter wrap            ``COMMITTED`` counted at four a cycle for 2^30 cycles an
 ======================  ============================================================================================
 
 The wrap of the stall counters is not run, because 2^32 cycles take over an
-hour. ``+wrap=N`` on the register block testbench counts every counter for N
-cycles and was run for 20 million.
+hour. ``+wrap=N`` counts every counter for N cycles and was run for 20 million.
 
 Top level
 ---------
 
 The top-level cap runs use the harness of :doc:`verification_top` with the
 monitor of ``dv/harness/tb_caps.cc``. The monitor programs the registers through
-APB, counts micro-ops on the commit port and keeps its own climber of both
-adaptive modes, written from :doc:`units/gw_capctl`. It takes no value from
-inside the engine except ``r1_slot``. In the middle of every epoch it reads
-``LEVEL`` of every thread and compares it with the model. The same climber is
-the cap model of the top-level invariants, which compare ``o_level`` with it in
-every cycle of every top-level run.
+APB, counts micro-ops on the commit port and reads ``LEVEL`` of every thread in
+the middle of every epoch. Its climber of both adaptive modes, written from
+:doc:`units/gw_capctl`, is also the cap model that every top-level run compares
+with ``o_level`` in every cycle. It takes no value from inside the engine except
+``r1_slot``.
 
 For every allocated group the monitor checks that each thread's integer and FP
 registers, reorder buffer, load queue and store queue entries, counted after the
@@ -180,26 +173,24 @@ Test                    Setting                                             Pass
 In fixed mode the ``caps-trace`` mix commits about 1,710 micro-ops per counted
 window at level 16, 2,230 at 28 and 2,490 at 40, so from LEVEL_INIT 28 the far
 trial down is refused and the far trial up is kept. Thread 0 commits only 16 to
-90 micro-ops per window, so a guard without slack often refuses on its noise.
-SLACK is therefore 64 during the far trials and 0 after them, which gives guard
-refusals in the thread phase. ``caps-thread-bounds`` counts no cycle, because
-SETTLE equals EPOCH, so every trial is refused and a thread trial is the only
-move of one thread alone. Its pause drops the evaluation of the last thread
-trial, and the trial chosen after the pause is judged rather than void, because
-the change of EPOCH in the first cycle after EPOCH 0 sets no settings record. ``caps-thread-low`` expects ``l2_chains``, whose best
-fixed level is 32, to keep its far trial down to LOW. Its register writes in
-epoch 0 are followed by a fixed epoch, so per-thread mode starts again with the
-new bounds and with no settings change in its first epoch.
+90 micro-ops per window, and its noise would often make a guard without slack
+refuse. SLACK is 64 during the far trials and 0 after them to give guard
+refusals in the thread phase. ``caps-thread-bounds`` counts no cycle (SETTLE
+equals EPOCH), so every trial is refused and a thread trial is the only move of
+one thread alone. Its pause drops the evaluation of the last thread trial, and
+the trial chosen after the pause is judged, because the change of EPOCH in the
+first cycle after EPOCH 0 sets no settings record. ``caps-thread-low`` expects
+``l2_chains`` (best fixed level 32) to keep its far trial down to LOW. Its
+register writes in epoch 0 are followed by a fixed epoch, so per-thread mode
+starts again with the new bounds and no settings change in its first epoch.
 
-A write of EPOCH, SETTLE, LOW or HIGH in epoch 0 of a per-thread run sets the
-settings record of that epoch and makes the first trial void, so ``caps-park``
-counts only trials made void by a park change, and ``caps-thread-bounds`` runs
-its far trial down a second time.
+A write of EPOCH, SETTLE, LOW or HIGH in epoch 0 of a per-thread run makes the
+first trial void, so ``caps-park`` counts only trials made void by a park
+change, and ``caps-thread-bounds`` runs its far trial down a second time.
 
-``make test-top-caps`` runs these on seed 1 and is part of ``make test``. A
-failing run listed in ``dv/caps/known_failing.txt`` or a missed isolation target
-in ``dv/harness/known_missed.txt`` is reported as a known issue, and neither
-list has an entry of this target.
+``make test-top-caps`` runs these on seed 1 and is part of ``make test``.
+Neither ``dv/caps/known_failing.txt`` nor ``dv/harness/known_missed.txt`` has an
+entry of this target.
 
 Mixes
 ~~~~~
@@ -208,11 +199,11 @@ The ten mixes of ``dv/tests/cases/caps_mixes.txt`` set per thread the class
 weights, the share and fill time of missing loads, dependent load chains, the
 register window and decode backpressure. Other threads run the integer mix of
 the rename measurements, and no mix has exceptions. At the reset ratios the caps
-of four threads at level 32 add up to the size of every pool, so a thread that
-holds its caps while it waits takes room from the others above level 32. Divide
-threads queue in the one divider, which a low level keeps short. Memory-bound
-threads beside idle ones gain from high levels. Fills of 40 cycles stay below
-the reset ``MISS_DELAY`` of 48.
+of four threads at level 32 add up to the size of every pool, so above level 32
+a thread that holds its caps while it waits takes room from the others. Divide
+threads queue in the one divider, which a low level keeps short, and
+memory-bound threads beside idle ones gain from high levels. Fills of 40 cycles
+stay below the reset ``MISS_DELAY`` of 48.
 
 ================  ==========================================================================================
 Mix               Threads
@@ -234,26 +225,25 @@ Level sweep and adaptive settings
 
 ``make measure-caps-fixed`` runs ``dv/caps/measure_caps.py sweep`` outside CI on
 every mix in fixed mode at every level from LOW 8 to HIGH 128 in STEP 8, on
-seeds 1 to 3, 480 runs in all with every harness check on. A short run spends
-epoch 0 of 1,024 cycles at LEVEL_INIT 40, because a ``MODE`` write takes effect
-at the end of an epoch, and lasts 12 epochs (12,288 cycles). The monitor prints
-every thread's commits in each 128-cycle block of the window.
-``make measure-caps-spread`` gives from these logs the best level of each seed,
-its margin over the better neighbor, and the spread of the epoch total at epoch
-lengths of 512 to 8,192 cycles.
+seeds 1 to 3, 480 runs with every harness check on. A short run spends epoch 0
+of 1,024 cycles at LEVEL_INIT 40, because a ``MODE`` write takes effect at the
+end of an epoch, and lasts 12 epochs (12,288 cycles). The monitor prints every
+thread's commits in each 128-cycle block of the window. From these logs
+``make measure-caps-spread`` gives the best level of each seed, its margin over
+the better neighbor, and the spread of the epoch total at epoch lengths of 512
+to 8,192 cycles.
 
 The best of 16 short runs is biased upward on the noisy mixes, so the bar of the
 target comes from long runs. ``make measure-caps-long`` runs, for every mix and
 seed, the short sweep's best level and one STEP either side within LOW to HIGH,
 each in fixed mode over exactly the window of the adaptive runs (EPOCH 4,096,
 200 epochs, cycles 4,096 to 819,200). The best fixed rate of a seed is the best
-of its long runs. From the blocks of the long runs at that level,
-``spread --long`` forms epochs of 4,096 cycles counted from cycle 1,024 (SETTLE),
-takes them alternately as reference and trial epochs, sums P of each, and gives
-the RMS over the run of the difference of the sums as a percent of the reference
-sum, for the total and for every thread. This is the difference that a
-per-thread trial is judged on when nothing changes, so it is the noise that the
-bar and the guard must clear.
+of its long runs. From the long runs at that level, ``spread --long`` forms
+epochs of 4,096 cycles counted from cycle 1,024 (SETTLE), takes them alternately
+as reference and trial epochs, sums P of each, and gives the RMS of the
+difference of the sums as a percent of the reference sum, for the total and for
+every thread. This is the noise of a per-thread trial that changes nothing,
+which the bar and the guard must clear.
 
 .. table:: Trial noise at equal levels, total (``make measure-caps-long``, seed 1, scripts of 901565a on RTL fd660ce)
 
@@ -277,10 +267,7 @@ The one-STEP change is the change of the window total between adjacent long
 levels near the best, relative to the best. Pooling seeds 1 and 2 gives nearly
 the same figures (``div_queue`` 14.0%, 9.9%, 7.5% and 7.0%).
 
-The reset values of the adaptive registers were set from the spread of the short
-sweep and checked against these long-run spreads before any adaptive run of the
-present rules. EPOCH, SETTLE, THRESHOLD and GUARD SHIFT
-keep the values chosen from the short sweep.
+The reset values of the adaptive registers rest on these spreads.
 
 =========  ==================  ==========================================================================================
 Register   Value               Reason
@@ -312,10 +299,11 @@ GUARD      SHIFT 3, SLACK 384  2^-3 (12.5%) is the largest power-of-two fraction
 are missing, and then runs per-thread and global mode on seeds 1 to 3 with the
 reset values for 200 epochs (819,200 cycles), counted from epoch 1. With
 ``PAIRS`` 2 the far trials reach a bound by epoch 8. Per-thread mode is within
-3% on a seed when its window commits at least 0.97 times those of the best long
-fixed run of that seed, and the figure is the number of mixes within 3% on the
-worst seed. ``JOBS`` (5) runs go at a time at ``nice`` ``CAPS_NICE`` (10), and
-``CAPS_SWEEP_FLAGS="--reuse"`` keeps the passing logs of a sweep that was cut.
+3% on a seed when its window commits at least 0.97 times those
+of the best long fixed run of that seed, and the figure is the number of mixes
+within 3% on the worst seed. ``JOBS`` (5) runs go at a time at ``nice``
+``CAPS_NICE`` (10), and ``CAPS_SWEEP_FLAGS="--reuse"`` keeps the passing logs of
+a sweep that was cut.
 
 ``make measure-isolation`` runs ``measure_caps.py isolation`` on seeds 1 to 3 in
 per-thread and in global mode with the same settings and a window of 86,016
@@ -329,7 +317,6 @@ cycles), ``fp`` (42% FPU, 14% loads) and ``two`` (thread 3 parked).
 Readings of the specification
 -----------------------------
 
-The rules of the cap controller are given in full by :doc:`units/gw_capctl`.
 The register block tests take these readings where :doc:`interface` leaves a
 choice open.
 
@@ -342,49 +329,43 @@ LEVEL and occupancy reads             inputs held two cycles before an access
 stall causes                          at most one per thread and cycle
 ====================================  ================================================================================
 
-The random cap controller tests write LOW, HIGH, STEP, EPOCH, SETTLE and TRIAL
-at any time, including while a trial runs.
-
 Results
 -------
 
-========================================  =====================================  ======================  =======
-Run                                       Result                                 Make target             Commit
-========================================  =====================================  ======================  =======
-``gw_regs.h`` offsets, fields, reset      132 checks, 0 errors                   ``test-csr``            43611f4
+======================================  ================================================  ======================  =======
+Run                                     Result                                            Make target             Commit
+======================================  ================================================  ======================  =======
+``gw_regs.h`` offsets, fields, reset    132 checks, 0 errors                              ``test-csr``            43611f4
 values
-register block, seeds 1 to 3              9 of 9 tests on each seed, 188,025 to  ``test-csr``            43611f4
-                                          188,758 checks per seed, 0 errors
-``COMMITTED`` wrap, 2^30 cycles           3 checks, 0 errors                     ``test-csr-wrap``       665b9e4
-cap controller, full build, seeds 1 to 3  21 of 21 tests on each seed,           ``test-capctl``         f65b7b1
-                                          17,999,150 checks per seed, 0 errors,
-                                          0 divergences
-cap controller, small build, seed 7       21 of 21 tests, 10,323,293 checks, 0   ``test-capctl``         43611f4
-                                          errors, 0 divergences
-top-level cap tests, seed 1               7 of 7 pass, no level error            ``test-top-caps``       e7f4bce
-short fixed sweep, 10 mixes, seeds 1 to   480 of 480 runs pass                   ``measure-caps-fixed``  fd660ce
+register block, seeds 1 to 3            9 of 9 tests on each seed, 188,025 to 188,758     ``test-csr``            43611f4
+                                        checks per seed, 0 errors
+``COMMITTED`` wrap, 2^30 cycles         3 checks, 0 errors                                ``test-csr-wrap``       665b9e4
+cap controller, full build, seeds 1     21 of 21 tests on each seed, 17,999,150 checks    ``test-capctl``         f65b7b1
+to 3                                    per seed, 0 errors, 0 divergences
+cap controller, small build, seed 7     21 of 21 tests, 10,323,293 checks, 0 errors, 0    ``test-capctl``         43611f4
+                                        divergences
+top-level cap tests, seed 1             7 of 7 pass, no level error                       ``test-top-caps``       e7f4bce
+short fixed sweep, 10 mixes, seeds 1    480 of 480 runs pass                              ``measure-caps-fixed``  fd660ce
+to 3
+long fixed runs, 10 mixes, seeds 1 to   79 of 79 runs pass                                ``measure-caps-long``   fd660ce
 3
-long fixed runs, 10 mixes, seeds 1 to 3   79 of 79 runs pass                     ``measure-caps-long``   fd660ce
-per-thread within 3% of the best long     met, 10 of 10 mixes on each of seeds   ``measure-caps``        44e938f
-fixed level                               1 to 3, lowest ratio 0.978
-isolation, per-thread mode                met, lowest 1.024 (``alu``), 1.013     ``measure-isolation``   44e938f
-                                          (``l2``), 1.002 (``fp``), 0.999
-                                          (``two``)
-isolation, global mode                    met, lowest 0.998 (``alu``), 0.986     ``measure-isolation``   44e938f
-                                          (``l2``), 0.998 (``fp``), 0.999
-                                          (``two``)
-========================================  =====================================  ======================  =======
+per-thread within 3% of the best long   met, 10 of 10 mixes on each of seeds 1 to 3,      ``measure-caps``        44e938f
+fixed level                             lowest ratio 0.978
+isolation, per-thread mode              met, lowest 1.024 (``alu``), 1.013 (``l2``),      ``measure-isolation``   44e938f
+                                        1.002 (``fp``), 0.999 (``two``)
+isolation, global mode                  met, lowest 0.998 (``alu``), 0.986 (``l2``),      ``measure-isolation``   44e938f
+                                        0.998 (``fp``), 0.999 (``two``)
+======================================  ================================================  ======================  =======
 
 Commit fd660ce has the RTL of 866dcec, before the present per-thread rules.
 Commit 44e938f is the RTL of 8ca2ac0 with the harness of e7f4bce and the scripts
-of 901565a, run with the reset EPOCH, SETTLE, THRESHOLD, GUARD and TRIAL, and
-every isolation window held 21 epoch ends. Fixed mode is the same in both, and
-the long runs of ``div_queue`` at level 8 and ``l2_chains`` at level 32 (seed 1)
-give the same commits of every thread on 44e938f as on fd660ce. The RTL of the
-present commit b9957cc differs from 8ca2ac0 in ``gw_busy`` only, and the
-per-thread run of ``div_queue`` (seed 1) gives the same commits of every thread
-on it. Global mode was not run in ``make measure-caps`` against the long fixed
-runs (:doc:`known_issues`).
+of 901565a, run with the reset register values, and every isolation window held
+21 epoch ends. Fixed mode is the same in both, and the long runs of
+``div_queue`` at level 8 and ``l2_chains`` at level 32 (seed 1) give the same
+commits of every thread on 44e938f as on fd660ce. The RTL of b9957cc differs
+from 8ca2ac0 in ``gw_busy`` only, and the per-thread run of ``div_queue`` (seed
+1) gives the same commits of every thread on it. Global mode was not run in
+``make measure-caps`` against the long fixed runs (:doc:`known_issues`).
 
 Per-thread runs against the best long fixed level of each seed (``make
 measure-caps``), as the ratio of window commits on seeds 1, 2 and 3:
@@ -406,11 +387,10 @@ Mix               Best long     Per-thread mode      Levels after epoch 199
 ``fdiv_queue``    8/8/8         1.518/1.680/1.430    8, 8, 16, 56
 ================  ============  ===================  ======================
 
-Per-thread mode gives each thread its own level, so it beats every common fixed
-level where the threads differ. In the divide mixes the far trial down is kept
-on every seed, so every thread runs at LOW from epoch 4, and later thread
-trials raise the integer thread alone (to 72 in ``div_queue``), so the mix commits 26% to 68%
-more than at the best common level. The flat mixes (``l2_alone``,
-``l2_pair``, ``fp_alu_split``) end within one or two STEPs of their best
-level and lose about 1% to the trial epochs, and ``chain_serial`` loses 1% to
-2.2% for the same reason.
+Per-thread mode beats every common fixed level where the threads differ. In
+the divide mixes the far trial down is kept on every seed, so every thread runs
+at LOW from epoch 4, and later thread trials raise the integer thread alone (to
+72 in ``div_queue``), which gives 26% to 68% more commits than the best common
+level. The flat mixes (``l2_alone``, ``l2_pair``, ``fp_alu_split``) end within
+one or two STEPs of their best level and lose about 1% to the trial epochs, and
+``chain_serial`` loses 1% to 2.2% for the same reason.
