@@ -3,14 +3,12 @@ Load speculation and replay protocol
 
 A load's dependents are woken before its status is known, on the assumption that
 it hits. Every speculative wakeup carries the bit of the load's shadow slot, and
-each value woken from it inherits the bit. When the status arrives the bit is
-cleared everywhere (hit), or each micro-op holding it is cancelled and waits for
-a correct wakeup (miss or bank conflict). The engine and the execution units
-agree on the outcome through ``o_spec_clear`` and ``o_spec_cancel``. The port
-view is specified in :doc:`interface` (Speculative issue and cancel), and each
-unit's part is in :doc:`units/gw_sched`, :doc:`units/gw_busy` and
-:doc:`units/gw_replay`. The protocol was model-checked in Murphi before its RTL
-was written, and the rules below include what the models showed to be necessary.
+each value woken from it inherits the bit. On a hit the bit is cleared
+everywhere. On a miss or a bank conflict each micro-op holding it is cancelled
+and waits for a correct wakeup. The execution units learn the outcome from
+``o_spec_clear`` and ``o_spec_cancel``, whose port view is specified in
+:doc:`interface` (Speculative issue and cancel). The unit parts are in
+:doc:`units/gw_sched`, :doc:`units/gw_busy` and :doc:`units/gw_replay`.
 
 Cycles are counted from S, the cycle in which the picker selects the load. The
 load appears on its issue port in S+1, the cycle I of :doc:`interface`.
@@ -37,11 +35,10 @@ Poison bits
 A poison mask has one bit per shadow slot (10 bits). The delay-line broadcast of
 a load in S+3 carries its own slot bit and its source bits as they stood at
 selection. An ALU micro-op broadcasts in its select cycle with the bits of its
-sources, so its dependent can be selected in the next cycle. The late buses
-(fills, DIV and FDIV) carry no bits. Every scheduler source and every busy-table
-register keeps the mask it was woken with, and a source that is speculatively
-ready at dispatch inherits the mask of the busy-table register or of the
-same-cycle bypass.
+sources. The late buses (fills, DIV and FDIV) carry no bits. Every scheduler
+source and every busy-table register keeps the mask it was woken with, and a
+source that is speculatively ready at dispatch inherits the mask of the
+busy-table register or of the same-cycle bypass.
 
 The ``poison`` of an issue bundle is the union of the masks of its sources when
 it was selected. It never holds the load's own slot bit, because a miss puts
@@ -105,30 +102,27 @@ A slot is held from S to S+4 and freed by the engine's delay line at the end of
 S+4, whatever the LSU reports and whether or not the issue was cancelled or
 killed (DR-09). The LSU reports a status for each load issue, and the engine
 ignores those of cancelled or killed issues. A bit that outlives the hit that
-retired it can be cancelled by the next load in the slot. Without
-``o_spec_clear`` a DIV selected in S+4 on a hit, whose entry is then released,
-would be dropped when the slot's next load misses and never complete, and the
-same holds for a missed load in the LSU issued with the bit of a load that hit.
+retired it could be cancelled by the next load in the slot, which is why the
+units must obey ``o_spec_clear`` (R2-3).
 
 A flush of thread t in cycle F kills t's waiting, issued and cancelled entries
 at the end of F, clears the live flag of the slot of every killed load and drops
 the delay-line stages of killed loads. A micro-op of t selected in F and killed
 is not issued, so it takes no slot and owes no status. The models issue it
-anyway, the more general case, since its status is then ignored like that of any
-killed load.
+anyway, which is the more general case.
 
 A load is selected only after every older store of its thread has left the
-scheduler, and the LSU forwards store data to it. Stores have no destination and
-wake nothing, so neither model contains them. A load held back by a store is
-close to a load dispatched later, which both models cover. What is left out is a
-ready load held while younger micro-ops of its thread already wait.
+scheduler, and the LSU forwards store data to it. Stores wake nothing, so
+neither model contains them. A load held back by a store is close to a load
+dispatched later, which both models cover, but a ready load held while younger
+micro-ops of its thread already wait is left out.
 
 Models
 ------
 
 Two Murphi models are in ``dv/model``. ``make model`` generates each verifier
-with rumur, compiles it with ``-O2 -mcx16`` and runs it on two threads. Both
-check that:
+with rumur, compiles it with ``-O2 -mcx16`` and runs it on two verifier threads.
+Both check that:
 
 * each micro-op that completes does so exactly once and never before its
   producer,
@@ -144,18 +138,18 @@ check that:
   without fairness assumptions, while an environment that conflicts forever is
   not reported.
 
-``replay_msg.m`` models the messages between the engine and the units: issue,
-speculative wakeup, status, clear, cancel, fill, completion and flush kill, on
-an ordered path to the units (depth 3) and one back from the LSU and from the
-other units (depth 2 each). The dispatch lookup and every wakeup are separate
+``replay_msg.m`` models the messages between the engine and the units (issue,
+speculative wakeup, status, clear, cancel, fill, completion and flush kill) on
+an ordered path to the units of depth 3 and paths of depth 2 back from the LSU
+and from the other units. The dispatch lookup and every wakeup are separate
 steps, so clears and cancels can meet them. One thread runs L1 (load), DV (DIV
 on L1), L2 (load on L1), AL (ALU on L2) and A2 (ALU on AL), with one flush of
 any suffix, and a message that the receiving state does not expect fails an
-assertion. Cycle timing is replaced by ordering: a status follows its load's
-wakeup, a micro-op runs only when its bits are resolved, and an ALU consumer
-runs after its producer. The model leaves out a second slot per load port, a
-second thread, stores, MUL and DIV busy. A full channel stalls its sender, and
-issues are told apart by a one-bit issue number.
+assertion. Ordering replaces cycle timing. A status follows its load's wakeup,
+a micro-op runs only when its bits are resolved, and an ALU consumer runs after
+its producer. A full channel stalls its sender, and issues are told apart by a
+one-bit issue number. The model leaves out a second slot per load port, a
+second thread, stores, MUL and DIV busy.
 
 ``replay_cycle.m`` models the pipeline cycle by cycle: select from flops with
 the oldest-first picker, ALU broadcast at select, the load delay line to S+3,
@@ -213,11 +207,10 @@ own slot bit         A load's issue bundle carries     cancel of the missed load
 Counterexamples as directed tests
 ---------------------------------
 
-Each counterexample is reduced to a case of the ``gw_sched`` unit testbench
-(:doc:`verification_sched`). The message model found the same faults and its
-counterexamples reduce to the same cases. ``status_by_slot`` was found while the
-cycle model kept one LSU record per micro-op, as an RTL tracking loads by entry
-would.
+Each counterexample of the cycle model is reduced to a case of the ``gw_sched``
+unit testbench (:doc:`verification_sched`), and those of the message model
+reduce to the same cases. ``status_by_slot`` is the counterexample to an engine
+that matches a status by the load's entry instead of its slot.
 
 ==================  ================================================  ================================================
 Case                Stimulus                                          Expected
