@@ -20,25 +20,24 @@ fails on a latch, a loop, or an undriven or multiply driven net), ``iss-check``
 (``test-rename``, ``test-sched``, ``test-capctl``, ``test-csr``), the top-level
 tests (``test-top-*``), ``test-top-measure-known``, ``formal``, ``mutants-ci``
 and ``coverage``. The tests run on fixed seeds, with random initial state and
-reset under traffic. The long measurements (``measure-caps``,
-``measure-isolation``, ``measure-rate-saturated``), ``soak``, ``model``,
-``mutant-eqy``, ``sched-eqy`` and the targets of :doc:`implementation` run
-outside CI. In CI the models and unit testbenches are the coverage builds, and
-the ``coverage`` part reads the files that the test parts leave, so no test runs
-twice. Every assumption of a formal harness and every proved property is also a
-concurrent assertion in ``dv/sva``, bound into both top-level builds.
+reset under traffic. In CI the models and unit testbenches are the coverage
+builds, and ``coverage`` reads the files that the test parts leave, so no test
+runs twice. The long measurements, ``soak``, ``model``, ``mutant-eqy``,
+``sched-eqy`` and the targets of :doc:`implementation` run outside CI. Every
+assumption of a formal harness and every proved property is also a concurrent
+assertion in ``dv/sva``, bound into both top-level builds.
 
 Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` lists one-line faults with their line, kind, old and
-new text and the make target that must catch them. ``dv/mutants/draw.py`` drew
+new text and the make target that must catch them. ``dv/mutants/draw.py`` draws
 the lines from the unit files with ``shuf`` and a fixed random source, 15 from
-control logic and 15 from data paths, and picked each fault from its fixed
+control logic and 15 from data paths, and picks each fault from its fixed
 operator list. A line is control logic when it holds an ``if``, a ``case``, a
 ``?:``, a logical operator or an equality test, or a name containing ``valid``,
-``ready``, ``state``, ``pend``, ``flush``, ``kill`` or ``release``. The table
-was committed before any row ran. A row leaves it only when its fault does not
+``ready``, ``state``, ``pend``, ``flush``, ``kill`` or ``release``. The table is
+committed before any row runs. A row leaves it only when its fault does not
 build or its text is gone, and moves to ``dv/mutants/left.tsv`` with its reason,
 and ``draw.py --append`` adds rows in its place.
 
@@ -70,10 +69,6 @@ Unit             Rows                                       Test                
 ``gw_capctl``    M12, M38 (control), M39 (data)             ``test-capctl``     killed
 ===============  =========================================  ==================  =====================================
 
-M31 to M36 come from a second draw, for M03, M08, M15, M16 and M30, whose lines
-are gone, and M22, which does not build. M37 to M39 were drawn on commit 0c46b58
-for M10, M33 and M35, whose lines left ``gw_capctl`` with its per-thread rules.
-
 ===============================  =======================================================  ==============  ============
 Check                            Result                                                   Make target     Commit
 ===============================  =======================================================  ==============  ============
@@ -88,12 +83,11 @@ M31 on ``gw_acct_ckpt``, full    stopped after 48 of 715 partitions, none failed
 ===============================  =======================================================  ==============  ============
 
 ``syn/eqy_rev.sh`` proves with eqy that one unit of the tree is equivalent to a
-gold version. Both sides are read through slang with ``SYNTHESIS`` defined, so
-the assertions are left out, and every partition is tried with SAT to depth 5
-and then with SymbiYosys (smtbmc, yices) to depth 10. The script prints
-``equivalent`` and exits with 0 only when eqy reports the designs equivalent,
-and a failed or unfinished proof or the time-out (``EQY_TIMEOUT``, 1800 s) exits
-with 1. ``-m ID`` takes the gold from the unit file and the gate from a copy
+gold version. Both sides are read through slang with ``SYNTHESIS`` defined, and
+every partition is tried with SAT to depth 5 and then with SymbiYosys (smtbmc,
+yices) to depth 10. The script prints ``equivalent`` and exits with 0 only when
+eqy reports the designs equivalent, and with 1 on a failed or unfinished proof or the time-out
+(``EQY_TIMEOUT``, 1800 s). ``-m ID`` takes the gold from the unit file and the gate from a copy
 with mutant ID applied (``make mutant-eqy``), ``-l REV UNIT`` compares
 ``gw_pkg.sv`` and every ``UNIT*.sv`` of commit REV, flattened, with those of the
 tree (``make sched-eqy``), and ``-r REV UNIT`` takes ``rtl/UNIT.sv`` of commit
@@ -108,12 +102,11 @@ checks of ``dv/sva`` guard, so they are shown to fire on deliberate faults.
 ``make sva-faults``, outside CI, first runs ``smoke`` 1 on the unchanged small
 build, where it must pass. It then applies each row of ``dv/faults/faults.tsv``
 to its own copy of the tree under ``build/sva-faults`` with
-``dv/mutants/apply.sh``, builds the small model at ``-O0`` and runs ``smoke`` 1.
-A row passes only when the run fails and its log holds the failure of the row's
-assertion, and ``make sva-faults FAULTS=F3`` runs one row. F3 runs with
-``--skip-check=ownership``, because the harness ownership check otherwise fails
-the run one cycle before the assertion samples. The integer out-of-range terms
-cannot fail in the full build (see :doc:`known_issues`).
+``dv/mutants/apply.sh``, builds the small model at ``-O0`` and runs ``smoke`` 1. A row passes only when the run fails and its
+log holds the failure of the row's assertion (``FAULTS=F3`` runs one row). F3
+runs with ``--skip-check=ownership``, because the harness ownership check
+otherwise fails the run one cycle before the assertion samples. The integer
+out-of-range terms can fire only in the small build (:doc:`known_issues`).
 
 ===  ========================  ============================================  =====================================
 Row  Assertion                 Fault                                         Also fired
@@ -137,15 +130,13 @@ Coverage
 --------
 
 ``make coverage`` builds the top-level models and unit testbenches with
-``--coverage-line`` and ``--coverage-user`` (``COVERAGE=1``), runs each run of
-``make test`` with assertions and the every-cycle checks on, merges the files
-with ``verilator_coverage`` and checks the result with
-``dv/coverage/report.py``. The cover points of the test plan are cover
-properties in bind modules. Toggle coverage is not collected. The report counts
-as lines the source lines that Verilator's line points name, covered when any of
-their points was reached, and as branches every arm and ``?:`` or ``if``
-outcome, merged over instances and both builds. A unit is ``gw_X`` with its
-``gw_X_*.sv`` files.
+``--coverage-line`` and ``--coverage-user`` (``COVERAGE=1``), runs each run of ``make test`` with
+assertions and the every-cycle checks on, merges the files with
+``verilator_coverage`` and checks the result with ``dv/coverage/report.py``.
+Toggle coverage is not collected. A line is a source line that Verilator's line
+points name, covered when any of its points was reached, and a branch is an arm
+or a ``?:`` or ``if`` outcome, merged over instances and both builds. A unit is
+``gw_X`` with its ``gw_X_*.sv`` files.
 
 The report fails when a run left no coverage file, a line of a file is not a
 coverage record, its counts differ from the summary of ``verilator_coverage``, a
@@ -180,15 +171,15 @@ Unit             Lines                   Branches
 all of ``rtl/``  2,538 of 2,544 (99.8%)  577 of 582 (99.1%)
 ===============  ======================  ==================
 
-The figures are from ``make coverage`` in the coverage part of ``bash .ci/run``
-on commit 1810f83, where all 150 cover points were hit. The lines and branches
-of ``gw_capctl`` not reached are listed in ``build/coverage/uncovered.txt``.
+The figures are from ``make coverage`` in ``bash .ci/run`` on commit 1810f83,
+where all 150 cover points were hit. The lines and branches not reached are
+listed in ``build/coverage/uncovered.txt``.
 
-The cover points are in ``dv/coverage/gw_top_cover.sv`` (bound to ``gw_top``),
-``gw_sched_cover.sv`` and ``gw_unit_cover.sv``, compiled only into the top-level
-coverage builds. Verilator merges the points of a generate loop into one
-counter, so every per-thread point is written out per thread through
-``gw_thread_cover``. Each failing case of :doc:`design_review` has points named
+The cover points of the test plan are cover properties in the bind modules
+``dv/coverage/gw_top_cover.sv``, ``gw_sched_cover.sv`` and
+``gw_unit_cover.sv``, compiled only into the top-level coverage builds.
+Verilator merges the points of a generate loop into one counter, so every
+per-thread point is written out per thread through ``gw_thread_cover``. Each failing case of :doc:`design_review` has points named
 after it (``c_dr01_restore_commit_append`` to ``c_dr15_thread_at_low``), and the
 corner cases and invariants of the requirements have
 ``c_mispredict_commit_trap``, ``c_ckpt_all_held``, ``c_cap_lowered_below_held``,
