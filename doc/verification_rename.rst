@@ -3,19 +3,18 @@ Rename unit verification
 
 The rename testbench ``dv/rename/gw_rename_tb.sv`` runs ``gw_rat`` and
 ``gw_freelist`` in Verilator, connected as in ``gw_top``. It plays ``gw_acct``
-(R1 groups with sequence numbers, registers and checkpoints, and the checkpoint
-table), ``gw_rob`` (commits decided one cycle before they are applied, in
-program order per thread) and ``gw_flush`` (``flush_ctl_t`` per thread and the
-two restore ports). A second instance, of ``gw_acct`` alone, is driven by its
-own stimulus for the checkpoint allocation tests against a checkpoint pool
-model. The reference model ``gw_rename_ref_pkg.sv`` and the tests are written
+(R1 groups and the checkpoint table), ``gw_rob`` (commits decided one cycle
+before they are applied, in program order per thread) and ``gw_flush``
+(``flush_ctl_t`` per thread and the two restore ports). A second instance, of
+``gw_acct`` alone, runs the checkpoint allocation tests against a checkpoint
+pool model. The reference model ``gw_rename_ref_pkg.sv`` and the tests are written
 from :doc:`design` and :doc:`interface`.
 
 The model renames every valid R1 slot in program order when the group is
 accepted, which gives the intra-group and R2 bypasses without modelling them. It
 keeps per thread a speculative and a committed map of both files and an
 in-flight set per file, and per checkpoint its owner, age, map snapshot and
-allocation masks, with the free sets completing the partition, which it checks
+allocation masks. With the free sets these form a partition, which it checks
 in each cycle. The end of a cycle applies commits, then full flushes and
 restores, then correct resolutions. Fields without meaning in a cycle are driven
 with random values.
@@ -40,8 +39,8 @@ with a decode exception), ``o_ds_kill[t]`` against the ``needs_sched`` slots of
 t in R2 and DS in flush cycles and zero otherwise, the free vectors against the
 model's free sets, the mapped vectors against the union of the committed maps,
 and that the valid offers are a prefix, distinct, free and never integer 0. The
-RTL assertions of both units run with ``--assert``, and every cover point must
-be hit by the end of the run. After a restore or a full flush the testbench
+RTL assertions of both units run, and every cover point must be hit by the
+end of the run. After a restore or a full flush the testbench
 often probes every architectural register of the thread, so the whole restored
 map is compared.
 
@@ -118,17 +117,16 @@ and 5 and 6 of the small build, and the free-list testbench on seeds 1 to 3 and
 4 and 5, all with ``+verilator+rand+reset+2`` and ``RENAME_SCALE`` 3. A run
 fails on any failed check, missed cover point or RTL assertion.
 
-=====  =======  =======  =========  ========  ====================  ============
-Build  Seeds    Cycles   Checks     Result    Make target           Commit
-=====  =======  =======  =========  ========  ====================  ============
-full   1 to 4   304,997  6,308,629  0 errors  ``make test-rename``  not recorded
-small  5 and 6  151,158  2,553,235  0 errors  ``make test-rename``  not recorded
-=====  =======  =======  =========  ========  ====================  ============
+==========================  ===================================================  ====================  ============
+Run                         Result                                               Make target           Commit
+==========================  ===================================================  ====================  ============
+full build, seeds 1 to 4    304,997 cycles, 6,308,629 checks, 0 errors           ``make test-rename``  not recorded
+small build, seeds 5 and 6  151,158 cycles, 2,553,235 checks, 0 errors           ``make test-rename``  not recorded
+whole target                passed in ``bash .ci/run``, 19 of 19 parts           ``make test-rename``  ce16fa1
+==========================  ===================================================  ====================  ============
 
-The rows are rename testbench runs on the RTL with four checkpoints per cycle.
-The whole target also passed as a part of the CI run of commit ce16fa1
-(``bash .ci/run``, 19 of 19 parts). Copies of the testbench with one fault each
-in the model or the expected kill count (a dropped map write, kills left out, a
-restored mask kept in other masks, commits ignored by a full flush, two FP
-registers swapped at reset, a snapshot taken before the branch's destination)
-each fail on seed 1 of the full build.
+The first two rows are rename testbench runs. Copies of the testbench with one
+fault each in the model or the expected kill count (a dropped map write, kills
+left out, a restored mask kept in other masks, commits ignored by a full flush,
+two FP registers swapped at reset, a snapshot taken before the branch's
+destination) each fail on seed 1 of the full build.
