@@ -5,10 +5,10 @@ The testbench ``dv/sched/gw_sched_tb.sv`` runs ``gw_sched``, ``gw_busy`` and
 ``gw_replay`` connected as in ``gw_top`` and plays each unit around them. It is
 written from :doc:`interface`, :doc:`design` and :doc:`replay_protocol`, and its
 expected values come from the reference model ``dv/sched/gw_sched_ref_pkg.sv``.
-It works once per cycle at the falling edge. It takes the issue ports,
-``o_spec_clear`` and ``o_spec_cancel``, drives the cycle's inputs, and one time
-step later samples the release and kill counts and the miss marks. Cycle 0 is
-the first cycle after reset.
+At each falling edge it takes the issue ports, ``o_spec_clear`` and
+``o_spec_cancel``, drives the cycle's inputs, and one time step later samples
+the release and kill counts and the miss marks. Cycle 0 is the first cycle
+after reset.
 
 The rename model keeps per-thread maps, free lists and sequence numbers, sends
 up to four micro-ops from two threads through R1 and DS, reuses a register two
@@ -105,6 +105,6 @@ small  6     24 of 24      43,427  ``make test-sched``  not recorded
 =====  ====  ============  ======  ===================  ============
 
 These runs include ``bind_balance`` and the poison assertions. The whole of
-``make test-sched`` passed as a part of the CI run of commit ce16fa1
-(``bash .ci/run``, 19 of 19 parts). The poison assertions fire on a copy of the
-RTL in which ``gw_busy`` keeps cleared bits (seed 5, small build).
+``make test-sched`` passed in the CI run of commit ce16fa1 (``bash .ci/run``, 19
+of 19 parts). The poison assertions fire on a copy of the RTL in which
+``gw_busy`` keeps cleared bits (seed 5, small build).
