@@ -143,8 +143,7 @@ so it never depends on ``i_dec_valid`` of the same cycle.
 Decode must present each thread's micro-ops in program order. A transferred
 micro-op can enter rename in the next cycle at the earliest. A flush of thread
 t empties t's rename queue, including the slots that transfer in the flush
-cycle. From the cycle after a flush decode presents only micro-ops of the new
-path of that thread.
+cycle.
 
 Every micro-op with ``ckpt`` set and no decode exception takes a checkpoint of
 its own and must later be resolved exactly once on a branch resolution port.
@@ -153,8 +152,7 @@ must carry it back. A group renames up to four checkpoint-taking micro-ops in
 one cycle, from one thread or two, while that many of the 16 checkpoints are
 free and each thread's checkpoint cap allows. A checkpoint freed by a
 resolution in cycle c can be taken in c+1. A micro-op with ``exc`` set is never
-executed. It is reported as a precise trap when it becomes the oldest micro-op
-of its thread.
+executed.
 
 Each class has the operands that RV64GC gives it, and decode must keep to them:
 
@@ -331,7 +329,7 @@ gives its TRAP flush in c+2 at the earliest. Flush and trap port fields are
 zero while their valid is low.
 
 Thread t is not selected for rename in a cycle when ``i_park[t]`` was high in
-the cycle before, and its decode ready is low in those cycles. A group of t
+the cycle before. A group of t
 selected in the cycle in which ``i_park[t]`` rises is killed by the park flush,
 which comes in the cycle after ``i_park[t]`` is first seen high.
 ``o_parked[t]`` rises once every occupancy of the thread is zero, committed
@@ -362,8 +360,6 @@ Park of a queued thread       A park while micro-ops of the thread sit only in i
                               ``redirect`` set and the ``ftag`` of the oldest queued micro-op. Slots that transfer
                               in the cycle in which ``i_park`` rises are in the queue by then, and no slot transfers
                               in the flush cycle.
-Report for a killed micro-op  A completion, late report or resolution for a micro-op killed in the same cycle is
-                              dropped.
 Trap and mispredict           A trap and a mispredict of one thread. The trap is applied and the mispredict is
                               dropped.
 Several threads               Mispredicts or full flushes on several threads in one cycle are all applied in that
@@ -520,23 +516,19 @@ previous cycle.
 Every epoch counts the micro-ops on the commit port per thread, in the cycles
 from SETTLE to the end of the epoch. Counts saturate at ``2^32 - 1``. A change
 of MODE takes effect at the end of the first epoch whose last cycle sees it in
-CTRL, and while EPOCH is 0 as given under `Cap timing`_. MODE 2 and 3 are the
-same mode. The new mode starts from ``LEVEL_INIT`` (FIXED_LEVEL in fixed mode)
-with a first epoch. The level algorithms are specified in
-:doc:`units/gw_capctl`.
+CTRL, and while EPOCH is 0 as given under `Cap timing`_. The new mode starts
+from ``LEVEL_INIT`` (FIXED_LEVEL in fixed mode) with a first epoch. The level
+algorithms are specified in :doc:`units/gw_capctl`.
 
-A thread whose reorder buffer head has been a load that missed for more than
-MISS_DELAY cycles is held at the caps of MISS_LEVEL while that lasts and for
-MISS_HOLD cycles after, if MISS_HOLD_EN is set. When every unparked thread but
-one is held, that thread runs uncapped.
+A thread whose head has been missed for more than MISS_DELAY cycles is held at
+the caps of MISS_LEVEL, as given under `Cap timing`_. When every unparked
+thread but one is held, that thread runs uncapped.
 
 The fetch-gating hint of a thread is high in cycle c when the thread is parking
 or parked, when it has a recovery event pending, when the cap check of its own
 share failed in cycle c-1 (whether or not the thread was given slots in c-1),
-and, when GATE_MISS_EN is set, when its oldest micro-op not reported on the
-commit port up to and including cycle c is a load whose miss was reported
-before c and whose fill was not reported before c. It is low in every other
-cycle.
+and, when GATE_MISS_EN is set, when its head is missed in cycle c (`Cap
+timing`_). It is low in every other cycle.
 
 Cap timing
 ----------
