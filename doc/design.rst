@@ -80,18 +80,12 @@ Field                                                       Source
                                                             pre-selected checkpoint k of ``gw_acct``
 ==========================================================  ==========================================================
 
-Every resource is allocated at the end of R1 by the unit that owns it. In R2
-``gw_rat`` applies the intra-group bypass, writes the speculative maps and takes
-the snapshots. In DS ``gw_rob`` writes the old register, ``gw_busy`` looks up
-each source, and ``gw_sched`` writes every ``needs_sched`` slot into a free
-entry bound to one port.
-
 Commit and recovery
 -------------------
 
 ``gw_rob`` commits in two stages. The decide stage takes up to four completed
-micro-ops from at most two threads from flops and frees their entries. The apply
-stage register ``commit[0..3]`` drives in the next cycle the committed map
+micro-ops from at most two threads from flops and frees their entries. In the
+next cycle the apply stage register ``commit[0..3]`` drives the committed map
 writes of ``gw_rat``, the register release of ``gw_freelist``, the commit
 pointers of ``gw_acct``, the committed-micro-op counts of ``gw_capctl`` and
 ``gw_csr``, and the commit port. A head that completed with an exception raises
@@ -100,18 +94,16 @@ a trap request instead.
 ``gw_flush`` registers the branch resolutions, trap requests and park inputs,
 and in the next cycle, the flush cycle, applies at most one event per thread.
 Each unit acts on ``flush[t]`` and the ``restore`` ports at the end of the flush
-cycle. A full flush is computed from the state after that cycle's commits, and a
+cycle. A full flush is computed from the state after that cycle's commits. A
 mispredict kills all micro-ops of its thread in R2 and DS, because they are
 younger than any branch that can resolve.
 
-The dependents of a load are woken at the hit latency with the bit of the load's
-shadow slot, as given in :doc:`replay_protocol`. ``gw_acct`` keeps each thread's
-occupancy of the seven capped structures and checks each share against its caps,
-and ``gw_capctl`` produces each thread's level and the registered caps in fixed,
-global or per-thread mode. The signals between units are the ports of the
-instances in ``gw_top``, with the types ``r1_slot_t``, ``ds_slot_t``,
-``commit_t``, ``flush_ctl_t``, ``restore_t``, ``trap_req_t``, ``miss_mark_t``
-and ``csr_cfg_t`` of ``gw_pkg``.
+Load dependents are woken speculatively as given in :doc:`replay_protocol`.
+``gw_acct`` checks each share against the caps that ``gw_capctl`` derives from
+each thread's level. The units are connected only through the instance ports of
+``gw_top``, with the types ``r1_slot_t``, ``ds_slot_t``, ``commit_t``,
+``flush_ctl_t``, ``restore_t``, ``trap_req_t``, ``miss_mark_t`` and
+``csr_cfg_t`` of ``gw_pkg``.
 
 .. toctree::
    :maxdepth: 1
