@@ -372,11 +372,10 @@ Mode changes
 
 The mode changes at the end of a cycle that is the last cycle of an epoch, or
 in which EPOCH is 0, when the MODE field of CTRL in that cycle names another
-mode than the mode in force. MODE 2 and 3 are the same mode. A CTRL write that
-leaves the mode as it is changes nothing in the unit, and so does a change of
-MODE that is written back before the epoch ends. A CTRL write takes effect at
-the end of its access phase, so a write whose access phase is the last cycle of
-an epoch is taken at the end of the next epoch.
+mode than the mode in force (MODE 2 and 3 being one mode). A CTRL write takes
+effect at the end of its access phase, so a write whose access phase is the
+last cycle of an epoch is taken at the end of the next epoch, and a change
+written back before the epoch ends changes nothing.
 
 No per-thread evaluation is made for the epoch in which the mode changes, and
 an evaluation in flight is dropped. The new mode's levels are in force from the
