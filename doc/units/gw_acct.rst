@@ -53,8 +53,8 @@ first eligible thread in ``i_prio_order`` with a non-zero ``share_max`` takes
 ``n1 = share_max``. The next such thread takes the longest prefix
 ``n2 <= min(share_max, 4 - n1)`` whose demand added to the first share's fits
 every pool, and a bank used by both threads needs offered rows 0 and 1. No third
-thread is tried. ``gw_tsel`` clears ``i_eligible`` while a flush is pending, so
-the sizing does not read ``i_flush`` (``a_flush_takes_nothing``).
+thread is tried. The sizing does not read ``i_flush``, because ``gw_tsel``
+clears ``i_eligible`` while a flush is pending (``a_flush_takes_nothing``).
 
 The slot fields are those of :doc:`../design` (Rename). The k-th destination of
 a file and the k-th checkpoint request are counted across both shares. ``offer``
@@ -80,12 +80,11 @@ store queue to it. Occupancy is the registered pointer difference. Scheduler
 occupancy is a counter that adds the accepted ``needs_sched`` slots and
 subtracts ``i_sched_release``, ``i_sched_kill`` and ``i_ds_kill``. The scheduler
 reports a freed entry one cycle late, so the counter and the free credits hold
-each entry one cycle longer than the scheduler does. The error is on the safe
-side, because a thread is never taken above its cap and dispatch never finds the
-scheduler full. Checkpoint occupancy is the number of live checkpoints naming
-the thread (DR-02). The free scheduler credits and load and store queue entries
-are the size less the sum of the occupancies of all threads, registered the same
-way. Pointers reset to zero and pools to their sizes.
+each entry one cycle longer than the scheduler does, which errs on the safe
+side. Checkpoint occupancy is the number of live checkpoints naming the thread
+(DR-02). The free scheduler credits and load and store queue entries are the
+size less the sum of the occupancies of all threads, registered the same way.
+Pointers reset to zero and pools to their sizes.
 
 Checkpoint table
 ----------------

@@ -39,13 +39,11 @@ allocation     a valid ``i_r1`` slot with ``int_dst`` or ``fp_dst``  ``preg`` no
 zero register  integer register 0                                    ready, no poison
 =============  ====================================================  ==============================================
 
-A register therefore never becomes ready on a value cancelled at the same edge,
-and a register that is not ready never holds poison. Allocation comes last, so a
-stray broadcast for a killed micro-op in the cycle its register is handed out
-again cannot leave the new destination ready. Such a broadcast breaks the flush
-contract and is flagged by ``a_wake_not_allocated`` and
-``a_late_not_allocated``. A tag whose register number is not below the size of
-its file is ignored.
+A register therefore never becomes ready on a value cancelled at the same edge.
+Allocation comes last, so a stray broadcast for a killed micro-op in the cycle
+its register is handed out again cannot leave the new destination ready. Such a
+broadcast breaks the flush contract and is flagged by ``a_wake_not_allocated``
+and ``a_late_not_allocated``. A tag beyond the size of its file is ignored.
 
 Each register forms its next state in one level from the hits of the twelve
 writers. The poison of a register woken by a scheduled bus is the OR over the
@@ -87,7 +85,6 @@ Assertions
 Besides the assertions named above, the unit asserts that a register that is not
 ready holds no poison, that the masks are disjoint, that allocations and tags
 name existing registers of one file, and ``a_poison_live``: each poison bit of a
-register that is not free names a slot held by a live load. A free register can
-keep the bits of a load killed by a flush, because the status of a dead slot
-clears nothing. ``a_lookup_poison_live`` checks the same for every dispatch
-lookup.
+register that is not free names a slot held by a live load. A free register is
+left out because it can keep the bits of a load killed by a flush.
+``a_lookup_poison_live`` checks the same for every dispatch lookup.

@@ -34,15 +34,14 @@ decisions of t. Of the pending events of a thread one is applied:
    wins (``seq_younger``). A mispredict that fails the check is dropped.
 
 The owner and sequence number of the checkpoint, and the order of two
-resolutions, are compared in the registration cycle (``match_r``, ``beaten_r``).
-The flush cycle reads only the checkpoint valid bit, which keeps the flush
+resolutions, are compared in the registration cycle (``match_r``, ``beaten_r``),
+and the flush cycle reads only the checkpoint valid bit. This keeps the flush
 decision, fanned out to each entry of the window, a few gates deep. The outcome
-is the same as a check of the whole table in the flush cycle
-(``a_live_as_table``). A checkpoint freed in the registration cycle is invalid
-in the flush cycle and drops the event. Its owner and sequence number cannot
-change in between, because a checkpoint is written again only after a free, and
-a free reaches the pre-selection one cycle later. Correct resolutions are not
-registered, because ``gw_acct`` frees their checkpoints.
+is that of a check of the whole table in the flush cycle (``a_live_as_table``),
+because a checkpoint freed in the registration cycle is invalid in the flush
+cycle, and a freed checkpoint reaches the pre-selection one cycle later, so it
+cannot be written again in between. Correct resolutions are not registered,
+because ``gw_acct`` frees their checkpoints.
 
 ==========  ===========================  ============================================================
 Event       ``o_flush[t]``               ``o_flush_port[t]``

@@ -53,10 +53,10 @@ Every ``takes_ckpt`` slot in R2 writes checkpoint ``ckpt`` with its thread's
 speculative maps plus the writes of each slot of that thread up to and including
 the branch, so the branch's own destination is part of its snapshot. Slot s uses
 write port s, so a group of four branches writes four snapshots in one cycle.
-The snapshot write does not look at ``i_flush``, which keeps the flush off the
-four-way snapshot path. A slot killed in R2 still writes its snapshot, but the
-same flush frees that checkpoint and a new owner writes it two cycles later at
-the earliest, so the value is never read. A killed slot writes no map.
+The snapshot write does not look at ``i_flush``, to keep the flush off the
+four-way snapshot path. A slot killed in R2 still writes its snapshot, which is
+never read, because the same flush frees that checkpoint and a new owner writes
+it two cycles later at the earliest. A killed slot writes no map.
 
 Commit and recovery
 -------------------

@@ -24,12 +24,11 @@ There are ``NUM_SLOTS`` slots, ``SHADOW_DEPTH`` (5) per load port. The phase is
 a free-running count from 0 to 4. A load selected in cycle S on port p is
 written into slot ``5 p + o_phase`` and reports in S+4, so the slot that reports
 on port p in a cycle is ``5 p + ((o_phase + 1) mod 5)``. The slot is freed at
-the end of S+4 whatever the LSU reports, so a flushed load never keeps a slot.
-``o_clear_mask`` and ``o_cancel_mask`` are combinational from ``i_lsu_valid``,
-``i_lsu_status`` and ``i_flush`` and are used in the same cycle by ``gw_sched``
-and ``gw_busy``. They are registered onto ``o_spec_clear`` and
-``o_spec_cancel``. ``o_slot_live`` (held and live) feeds only the poison
-assertions of ``gw_sched`` and ``gw_busy``.
+the end of S+4 whatever the LSU reports. ``o_clear_mask`` and ``o_cancel_mask``
+are combinational from ``i_lsu_valid``, ``i_lsu_status`` and ``i_flush``, are
+used in the same cycle by ``gw_sched`` and ``gw_busy``, and are registered onto
+``o_spec_clear`` and ``o_spec_cancel``. ``o_slot_live`` (held and live) feeds
+only the poison assertions of ``gw_sched`` and ``gw_busy``.
 
 Each slot holds the thread, sequence number, reorder buffer entry, scheduler
 entry and poison of its load. These fields are not reset, and every output taken

@@ -25,10 +25,9 @@ Rename queues
 Each queue holds ``RQ_DEPTH`` (8) entries in order, with entry 0 at the head,
 and a count of valid entries. At the end of a cycle the queue shifts down by
 ``i_take[t]`` and the slots transferred from decode are written behind the
-remaining entries. R1 therefore reads the heads straight from flops, and the
-shift mux sits after ``i_take`` at the end of the cycle. A flush sets the count
-to zero at the end of the flush cycle, which also drops the slots transferred in
-that cycle.
+remaining entries, so R1 reads the heads straight from flops. A flush sets the
+count to zero at the end of the flush cycle, which also drops the slots
+transferred in that cycle.
 
 ``o_dec_ready[t][s]`` is the register ``ready_r[t][s]`` gated with ``i_rst_n``.
 The register is set when more than s entries will be free after this cycle's
@@ -36,10 +35,10 @@ enqueue and dequeue and ``i_park[t]`` is low, so the path from ``i_dec_valid``
 ends at the register. In reset it takes ``~i_park[t]``, and the first cycle
 after reset accepts four slots on each thread whose park input was low.
 
-The head entries are reset, although the count is zero after reset, because R1
-reads them in each cycle. In a netlist started from X their data would otherwise
-pass through the R1 grant of ``gw_acct_share`` into the pool counts of
-``gw_acct``. The other entries are not reset.
+The head entries are reset, although the count is zero after reset, because in
+a netlist started from X their data would otherwise pass through the R1 grant
+of ``gw_acct_share`` into the pool counts of ``gw_acct``. The other entries are
+not reset.
 
 Thread order
 ------------
