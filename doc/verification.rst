@@ -64,16 +64,16 @@ Unit             Rows                                       Test                
 ``gw_tsel``      M01 (control)                              ``test-top-small``  waived by reasoning
 ``gw_flush``     M21 (data)                                 ``test-top-small``  killed
 ``gw_sched``     M09, M13 (control), M25 (data)             ``test-sched``      killed
-``gw_busy``      M32, M37 (control)                         ``test-sched``      killed
+``gw_busy``      M32 (control)                              ``test-sched``      killed
 ``gw_freelist``  M20, M36 (data)                            ``test-rename``     killed
-``gw_capctl``    M12, M38 (control), M39 (data)             ``test-capctl``     killed
+``gw_capctl``    M12, M38, M40 (control), M39 (data)        ``test-capctl``     killed
 ===============  =========================================  ==================  =====================================
 
 ===============================  =======================================================  ==============  ============
 Check                            Result                                                   Make target     Commit
 ===============================  =======================================================  ==============  ============
-the 30 rows                      27 killed, M01, M19 and M31 survived, 2,099 s within     ``mutants-ci``  56ee0ec
-                                 ``bash .ci/run``
+the 30 rows                      27 killed, M01, M19 and M31 survived, within ``bash      ``mutants-ci``  f072aca
+                                 .ci/run``
 M01 on ``gw_tsel``, small        counterexample only from a queue count of 10 with a      ``mutant-eqy``  not recorded
                                  take of 4, which the queue of 8 cannot hold, 982 of 990
                                  partitions proved
