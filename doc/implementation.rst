@@ -106,16 +106,18 @@ Full build, cells, flops, area       1,079,358, 61,708, 123,553 um2  ``make synt
 Full build, worst setup, WC / BC     +100.2 / +1060.4 ps, no         ``make synth``                          b9957cc
                                      failing endpoint
 Full build, worst hold, WC / BC      +73.8 / +36.7 ps                ``make synth``                          b9957cc
-Small build placed, cells, flops,    120,120, 8,497, 14,630.7 um2    ``make small-place``                    df9fdb6
+Small build placed, cells, flops,    126,168, 9,158, 15,407.7 um2    ``make small-place``                    3ac65c9
 area
-Small build placed, worst setup, WC  +123.1 / +937.5 ps, 0 failing   ``make small-place``                    df9fdb6
+Small build placed, worst setup, WC  +61.8 / +861.4 ps, 0 failing    ``make small-place``                    3ac65c9
 / BC                                 endpoints
-Small build placed, worst hold, WC   +73.9 / +36.7 ps                ``make small-place``                    df9fdb6
+Small build placed, worst hold, WC   +73.9 / +36.7 ps                ``make small-place``                    3ac65c9
 / BC
-Unit layouts passing every check     9 of 11 with the logic of the   ``make pnr-units``, ``make pnr-check``  see below
+Unit layouts passing every check     10 of 11 with the logic of the  ``make pnr-units``, ``make pnr-check``  see below
                                      present RTL
-Reset from X on the small netlist    pass, 195 checks, 0 errors      ``make gate-reset``                     c2c65c1
-Top-level runs on the small netlist  12 of 12 pass, 93,779 cycles    ``make gate-top``                       df9fdb6
+Reset from X on the small netlist    pass, 195 checks, 0 errors      ``make gate-reset``                     3ac65c9
+Generated cell models against the    192 cells, 53,899 vectors, 0    ``make gate-models-check``              eda62a3
+platform models                      mismatches
+Top-level runs on the small netlist  12 of 12 pass, 91,722 cycles    ``make gate-top``                       3ac65c9
 ===================================  ==============================  ======================================  =========
 
 ``make synth`` was run in its steps (``synth-unit-UNIT`` for every unit and
@@ -151,9 +153,10 @@ commands and ``gw_rob`` its commit valids without a reset term, because each
 unit that reads them is in reset in the same cycle. Only the engine's own ports
 (flush, trap, parked and commit valids) are gated with ``i_rst_n``, so the reset
 input, which arrives 651 ps into the cycle, does not run on through the head
-selection and the R1 grant. The worst path (38 logic levels) starts at the head
-sequence number of ``gw_rob`` and runs through ``gw_flush``, the cancel mask of
-``gw_replay`` and ``gw_busy`` into the wakeup poison flops of ``gw_sched``.
+selection and the R1 grant. The worst path (36 logic levels) starts at the head
+sequence number of ``gw_rob`` and runs through ``gw_flush`` and the cancel mask
+of ``gw_replay`` into the wakeup poison flops of ``gw_sched``, and every path
+between units meets setup and hold at both corners after placement.
 
 Each unit of the small build is the top of its own layout run, with its ports as
 pins and the budgets of the SDC. A unit is laid out with ``make pnr-unit-UNIT``
@@ -174,6 +177,7 @@ Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC  RTL
 ``gw_replay``    2,479   323.3       119.9 / 490.6  104.1 / 51.5  86c31cd
 ``gw_csr``       4,607   622.7       294.0 / 735.3  107.3 / 53.5  2372566
 ``gw_busy``      15,503  1,778.9     35.4 / 394.7   130.8 / 63.4  de1ccf4
+``gw_rob``       18,572  2,180.1     129.8 / 373.2  103.2 / 50.9  3ac65c9
 ===============  ======  ==========  =============  ============  =======
 
 Each unit of the table has every net routed, no router DRC violation and passes
@@ -181,11 +185,11 @@ Each unit of the table has every net routed, no router DRC violation and passes
 is the same in the present RTL (``gw_pkg`` only gains configuration fields that
 they do not read). The layouts of ``gw_freelist`` and ``gw_acct`` used the budgets of an
 earlier SDC, tighter than the present lines by at most 31 ps and 116 ps. ``gw_tsel`` took 65 minutes
-to lay out with two threads, ``gw_rat`` 66 minutes and ``gw_busy`` 83
-minutes. ``gw_busy`` applies the cancel mask of its dispatch lookup after the
+to lay out with two threads, ``gw_rat`` 66 minutes, ``gw_busy`` 83
+minutes and ``gw_rob`` 53 minutes (6.5 GB peak). ``gw_busy`` applies the cancel mask of its dispatch lookup after the
 table read and the tag compares, so the late mask passes through the last few
-cells only (:doc:`units/gw_busy`). ``gw_rob`` and ``gw_sched`` are not laid out
-on this RTL (see :doc:`known_issues`).
+cells only (:doc:`units/gw_busy`). ``gw_sched`` is not laid out on this RTL (see
+:doc:`known_issues`).
 
 Gate-level checks
 -----------------
@@ -219,6 +223,21 @@ of ``gw_top``. Synthesis ties ``o_int_mapped`` and ``o_fp_mapped`` to zero,
 because only assertions read them, so the register ownership check is turned off
 (``--skip-check ownership``). The RTL assertions are not part of the netlist,
 and Verilator runs it with two states. Every other check runs as on the RTL, and
-the known-failing list is not read. On the netlist of commit df9fdb6 the twelve
-runs of ``make test-top-small`` pass, each ending on the same cycle, with the
-same counts of commits, issues, replays and events, as on the RTL.
+the known-failing list is not read. The twelve runs are those of ``make
+test-top-small``.
+
+``make gate-models-check`` runs ahead of ``make gate-top`` and compares in
+Icarus every cell of the WC libraries that ``syn/gate_models.py`` can model with
+the platform model of the same cell, so it needs no netlist. Combinational cells
+take every input combination. Flops and latches are first loaded through their
+clock or enable with clear and preset released, then take 2,000 steps from a
+fixed seed, each changing one input, with the outputs compared after every step.
+A mismatch, an unknown platform output after the load, a cell with no platform
+model or with other pins, and a sequence that leaves an output at one value or
+never asserts a control all fail the check. The integrated clock gates
+(``ICG*``) are described by a ``statetable`` and are not modelled, so a netlist
+that contains one stops in ``syn/gate_models.py``. A flop with both clear and
+preset wakes on both edges of its clock and controls, so that releasing one
+control hands the state to the other, as in the platform model. The check
+compares logic only, in four-state Icarus against the TT platform models, while
+``make gate-top`` runs the same models in two-state Verilator.

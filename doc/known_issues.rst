@@ -114,9 +114,9 @@ Caps in the small build             ``make test-top-small``   Weakness. At the r
 Commit-log parser                   ``make test-top-iss``     Trap records come out with privilege 0, so the harness takes
                                                               the privilege of the last retired instruction.
 Gate-level run checks               ``make gate-top``         The ownership check is off because synthesis ties the mapped
-                                                              vectors to zero, the RTL assertions are not in the netlist,
-                                                              and the generated cell models were compared with the
-                                                              platform models once, outside make.
+                                                              vectors to zero, and the RTL assertions are not in the
+                                                              netlist. The cell models are compared with the platform
+                                                              models in four-state Icarus, not in Verilator.
 ==================================  ========================  ============================================================
 
 Implementation
@@ -125,22 +125,20 @@ Implementation
 ==================================  ========================  ============================================================
 Item                                Make target               Reason
 ==================================  ========================  ============================================================
-Unit layouts                        ``make pnr-units``        ``gw_rob`` and ``gw_sched`` are not laid out on the present
-                                                              RTL. They need one to two hours of detailed route and up to
-                                                              18 GB each, which did not fit beside the cap measurements.
+Unit layouts                        ``make pnr-units``        ``gw_sched`` is not laid out on the present RTL.
 Output and input budgets            ``make port-budgets``     Weakness. Output budgets are required against the ideal
                                                               clock, so a unit's own insertion delay (185 ps in gw_rob) is
                                                               charged to them, and input budgets leave out the driver's
                                                               insertion delay.
-Gate-level checks on the present    ``make gate-reset``,      Not run. The figures are of the netlists of commits c2c65c1
-RTL                                 ``make gate-top``         and df9fdb6, before the present ``gw_capctl`` and
-                                                              ``gw_busy``.
 Full build not placed               ``make synth``            Its slack of +100.2 ps at WC leaves out wire load.
 Size of the full build              ``make synth``            1,079,358 cells and 61,708 flops, 3.6 times the
                                                               architecture's estimate of 300,000 cells and above its
                                                               55,000 flops, mostly in the read and write ports of the
                                                               shared tables.
-XOR cells of the corner libraries   ``make synth``            OpenSTA reports 28 arcs of XOR2, XNOR2 and HAxp5 in the FF
-                                                              library that do not match the SS library, and how BC delays
-                                                              of those arcs are taken has not been checked.
+XOR cells of the corner libraries   ``make synth``            OpenSTA warns 28 times (14 arcs, each for min and max) that
+                                                              an unconditional arc of XOR2, XNOR2 or HAxp5 in the FF
+                                                              library has no SS counterpart. The BC delays come from the
+                                                              conditional FF arcs, as in an FF-only run, and the
+                                                              unconditional arc is unused, so BC hold through these cells
+                                                              is about 1.3 ps less pessimistic (one XOR, OpenSTA 3.1.0).
 ==================================  ========================  ============================================================
