@@ -3,7 +3,8 @@ CAPS_LOGS := $(CAPS_OUT)/logs
 CAPS_KNOWN := dv/caps/known_failing.txt
 
 # directed cap runs at the top level, each test:seed
-TOP_CAPS := caps-trace:1 caps-hold:1 caps-uncapped:1 caps-floor:1 caps-park:1 caps-thread-bounds:1 caps-thread-low:1
+TOP_CAPS := caps-trace:1 caps-hold:1 caps-uncapped:1 caps-floor:1 caps-park:1 caps-thread-bounds:1 caps-thread-low:1 \
+  caps-far-retry:1 caps-run-joint:1 caps-repeat-skip:1
 CAPS_ISOLATION_CI := --kinds alu l2 fp two --seeds 1
 
 .PHONY: test-top-caps measure-caps measure-caps-fixed measure-caps-long measure-caps-spread measure-isolation

@@ -268,6 +268,7 @@ void Climber::choose(const CapRegs &regs, const bool parked[NUM_THREADS]) {
       trial.moved[t] = true;
       trial.level[t] = target;
     }
+    retry_trials += search_.far_retry;
     begin_trial(TRIAL_FAR, regs, parked);
     return;
   }
@@ -323,6 +324,8 @@ void Climber::choose(const CapRegs &regs, const bool parked[NUM_THREADS]) {
       search_.refusals = std::min(search_.refusals + 1, 2 * NUM_THREADS);
       search_.run = 0;
       skipped++;
+      skipped_repeats++;
+      last_skipped = t;
       continue;
     }
     search_.turn = (t + 1) % NUM_THREADS;
@@ -716,6 +719,7 @@ void CapsMonitor::on_reset() {
   longest_low_end_ = 0;
   low_settle_ends_ = 0;
   step_zero_outside_ends_ = 0;
+  outcomes_.clear();
   epoch_start_ = 0;
   commits_ = 0;
   last_write_ = 0;
@@ -951,6 +955,94 @@ void CapsMonitor::follow_trace(int mode_before, const int in_force[NUM_THREADS])
   for (int &run : low_run_) run = 0;
 }
 
+// An outcome is taken at the end of a reference epoch, so the epoch after it reads the levels of the
+// trial it chose and the epoch before it the accepted levels.
+void CapsMonitor::note_outcomes(int retries, int runs, int skips) {
+  OutcomeSeen seen{};
+  seen.epoch = epoch_index_ + 1;
+  seen.thread = climber_.last_skipped;
+  for (int t = 0; t < NUM_THREADS; t++) {
+    seen.levels[t] = climber_.level(t, regs_);
+    seen.moved[t] = climber_.moves(t);
+    seen.parked[t] = env_.th_[t].park_prev;
+  }
+  if (climber_.retry_trials > retries) {
+    seen.kind = OUTCOME_RETRY;
+    outcomes_.push_back(seen);
+  }
+  if (climber_.run_entries > runs) {
+    seen.kind = OUTCOME_RUN_JOINT;
+    outcomes_.push_back(seen);
+  }
+  if (climber_.skipped_repeats > skips) {
+    seen.kind = OUTCOME_SKIP;
+    outcomes_.push_back(seen);
+  }
+}
+
+// Each outcome must show in the LEVEL reads. A far retry leaves a held thread at its accepted level
+// beside threads at the far target, a joint trial after a run moves two threads or more the same way,
+// and a skipped thread keeps its accepted level in the next epoch.
+void CapsMonitor::check_outcomes() {
+  static const char *name[] = {"far retry", "joint phase after a run of accepted thread trials",
+                               "skipped repeat trial"};
+  int shown[3] = {};
+  for (const OutcomeSeen &seen : outcomes_) {
+    bool read = seen.epoch < seen_levels_.size();
+    for (int t = 0; t < NUM_THREADS && read; t++) {
+      read = seen_levels_[seen.epoch][t] >= 0 && seen_levels_[seen.epoch - 1][t] >= 0;
+    }
+    std::string where = std::string(name[seen.kind]) + " chosen at the end of epoch " + std::to_string(seen.epoch - 1);
+    if (!read) {
+      env_.note(where + " has no LEVEL reads of epochs " + std::to_string(seen.epoch - 1) + " and " +
+                std::to_string(seen.epoch));
+      continue;
+    }
+    const auto &before = seen_levels_[seen.epoch - 1];
+    const auto &after = seen_levels_[seen.epoch];
+
+    bool agrees = true;
+    int target = -1;
+    int at_target = 0;
+    int held_apart = 0;
+    int up = 0;
+    int down = 0;
+    for (int t = 0; t < NUM_THREADS; t++) {
+      agrees = agrees && after[t] == seen.levels[t];
+      if (seen.parked[t]) continue;
+      up += after[t] > before[t];
+      down += after[t] < before[t];
+      if (seen.moved[t]) target = after[t];
+    }
+    for (int t = 0; t < NUM_THREADS; t++) {
+      if (seen.parked[t]) continue;
+      at_target += seen.moved[t] && after[t] == target && before[t] != target;
+      held_apart += !seen.moved[t] && after[t] == before[t] && after[t] != target;
+    }
+    bool pattern = false;
+    if (seen.kind == OUTCOME_RETRY) pattern = at_target > 0 && held_apart > 0;
+    if (seen.kind == OUTCOME_RUN_JOINT) pattern = (up >= 2 && down == 0) || (down >= 2 && up == 0);
+    if (seen.kind == OUTCOME_SKIP) pattern = seen.thread >= 0 && after[seen.thread] == before[seen.thread];
+
+    std::string reads;
+    for (int t = 0; t < NUM_THREADS; t++) reads += " " + std::to_string(before[t]);
+    reads += ", then";
+    for (int t = 0; t < NUM_THREADS; t++) reads += " " + std::to_string(after[t]);
+    std::printf("%s: LEVEL reads%s%s\n", where.c_str(), reads.c_str(), pattern ? "" : ", not shown");
+    if (!agrees) env_.fail("caps: the LEVEL reads of epoch " + std::to_string(seen.epoch) + " differ from the model");
+    shown[seen.kind] += agrees && pattern;
+  }
+
+  std::printf("per-thread outcomes: %d far retries (%d of them run), %d joint phases after a run of accepted thread "
+              "trials, %d skipped repeat trials, %d, %d and %d shown by the LEVEL reads\n",
+              climber_.far_retries, climber_.retry_trials, climber_.run_entries, climber_.skipped_repeats, shown[0],
+              shown[1], shown[2]);
+  const bool expected[3] = {plan_.expect_far_retry, plan_.expect_run_joint, plan_.expect_skipped_repeat};
+  for (int k = 0; k < 3; k++) {
+    if (expected[k] && shown[k] == 0) env_.fail(std::string("caps: no ") + name[k] + " was reached and shown");
+  }
+}
+
 void CapsMonitor::on_cycle() {
   uint64_t now = env_.since_reset_;
   int commits = 0;
@@ -996,8 +1088,12 @@ void CapsMonitor::on_cycle() {
   }
   if (regs_.epoch > 0 && climber_.offset == regs_.settle) check_drains();
   int mode = climber_.mode();
+  int retries = climber_.retry_trials;
+  int runs = climber_.run_entries;
+  int skips = climber_.skipped_repeats;
   climber_.cycle(regs_, per_thread, parked);
   follow_trace(mode, in_force);
+  if (climber_.ended && mode == CAP_THREAD && climber_.mode() == CAP_THREAD) note_outcomes(retries, runs, skips);
   if (regs_.epoch == 0) epoch_start_ = now + 1;
   if (climber_.ended) {
     const EpochCounts &counts = climber_.last_counts;
@@ -1100,6 +1196,7 @@ void CapsMonitor::report() {
       env_.fail("caps: the global trace did not turn at both bounds and drop into grace");
     }
   }
+  if (plan_.expect_far_retry || plan_.expect_run_joint || plan_.expect_skipped_repeat) check_outcomes();
   if (plan_.strict_levels) {
     if (levels_checked_ == 0) env_.fail("caps: no level was read");
     for (uint64_t e = 0; e < epoch_index_; e++) {
@@ -1329,6 +1426,80 @@ bool configure_caps(Config &cfg, int argc, char **argv, std::string &error) {
     plan->expect_low_settle = true;
     plan->expect_step_zero_outside = true;
     cfg.stop_at = tail + 4 * epoch;
+    cfg.max_cycles = cfg.stop_at + 1000;
+  } else if (test == "caps-far-retry") {
+    // In fixed mode beside the 300-cycle chain of t0 and the 40-cycle loads of t1, the integer
+    // thread t2 commits about 3,150 micro-ops per counted window at level 64 and 4,340 at 32, while
+    // t1 falls from about 820 to 630. The far trial down to 32 therefore clears the bar but leaves
+    // t1 below its floor, and it is run again with t1 held at 64.
+    const uint64_t epoch = 2048;
+    const uint32_t ctrl = GW_CTRL_GATE_MISS_EN;
+    plan->mix = "far-retry";
+    knob(*plan, cfg, 0, "chain", "1");
+    knob(*plan, cfg, 0, "latency", "300");
+    knob(*plan, cfg, 1, "weights", "30,5,0,0,55,5,5,0");
+    knob(*plan, cfg, 1, "miss", "1");
+    knob(*plan, cfg, 1, "latency", "40");
+    cfg.active_mask = 0x7;
+    cfg.park_from_start = 0x8;
+
+    // The miss hold stays off, so that the chain keeps its caps while it waits. SLACK keeps the
+    // floor of the chain, which commits about 6 micro-ops an epoch, at 0.
+    plan->writes = {{0, GW_LEVEL_LOW, 32},
+                    {0, GW_LEVEL_HIGH, 64},
+                    {0, GW_LEVEL_STEP, 32},
+                    {0, GW_LEVEL_INIT, 64},
+                    {0, GW_EPOCH, epoch},
+                    {0, GW_SETTLE, 256},
+                    {0, GW_TRIAL, trial_setting(2, 4)},
+                    {0, GW_GUARD, 16u << GW_GUARD_SLACK_SHIFT | 4},
+                    {0, GW_CTRL, ctrl | GW_CTRL_MODE_FIXED}};
+    write_all_fixed(*plan, 0, 64);
+    plan->writes.push_back({epoch + 700, GW_CTRL, ctrl | GW_CTRL_MODE_THREAD});
+    plan->expect_far_retry = true;
+    plan->strict_levels = true;
+    plan->print_levels = true;
+    plan->check_bounds = true;
+    cfg.stop_at = 12 * epoch;
+    cfg.max_cycles = cfg.stop_at + 1000;
+  } else if (test == "caps-run-joint" || test == "caps-repeat-skip") {
+    // Up to level 24 the quiet integer mix commits nearly in proportion to its level, with about 1%
+    // noise from epoch to epoch, so a step up of a busy thread is kept and a step down refused. The
+    // far trial up leaves both threads at HIGH 16, and the refused joint trial down, forced at HIGH,
+    // starts the thread phase at the end of epoch 5.
+    const uint64_t epoch = 1024;
+    const bool skip = test == "caps-repeat-skip";
+    plan->mix = skip ? "repeat-skip" : "run-joint";
+    cfg.active_mask = 0x3;
+    cfg.park_from_start = 0xC;
+    plan->writes = {{0, GW_LEVEL_LOW, 8},
+                    {0, GW_LEVEL_HIGH, 16},
+                    {0, GW_LEVEL_STEP, 8},
+                    {0, GW_LEVEL_INIT, 8},
+                    {0, GW_EPOCH, epoch},
+                    {0, GW_SETTLE, 256},
+                    {0, GW_TRIAL, trial_setting(1, 4)},
+                    {0, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_FIXED}};
+    write_all_fixed(*plan, 0, 8);
+    plan->writes.push_back({epoch + 700, GW_CTRL, CTRL_HOLD | GW_CTRL_MODE_THREAD});
+
+    // The bounds written in epoch 6 make its trial void. With HIGH 32 each thread is kept one step
+    // up in turn, so the joint phase returns upward. With t1 nearly idle its step up is refused,
+    // which leaves it at the new LOW 16 turned downward, and its next turn is skipped.
+    if (skip) {
+      knob(*plan, cfg, 1, "withhold", "0.95");
+      knob(*plan, cfg, 1, "group", "1");
+      plan->writes.push_back({6 * epoch + 100, GW_LEVEL_LOW, 16});
+      plan->writes.push_back({6 * epoch + 100, GW_LEVEL_HIGH, 24});
+      plan->expect_skipped_repeat = true;
+    } else {
+      plan->writes.push_back({6 * epoch + 100, GW_LEVEL_HIGH, 32});
+      plan->expect_run_joint = true;
+    }
+    plan->strict_levels = true;
+    plan->print_levels = true;
+    plan->check_bounds = true;
+    cfg.stop_at = 15 * epoch;
     cfg.max_cycles = cfg.stop_at + 1000;
   } else if (test == "caps-park") {
     // parks in per-thread epochs, so that trials are void

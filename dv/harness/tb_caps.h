@@ -69,6 +69,7 @@ class Climber {
   // the level in force in the current cycle
   int level_in_force(int thread, const CapRegs &regs) const;
   int mode() const { return mode_; }
+  bool moves(int thread) const { return search_.trial_epoch && search_.trial.moved[thread]; }
   std::string describe() const;
 
   // the epoch as cycle() follows it
@@ -95,6 +96,7 @@ class Climber {
   int far_kept = 0;
   int far_refused = 0;
   int far_retries = 0;
+  int retry_trials = 0;
   int guard_refusals = 0;
   int paired_judgements = 0;
   int void_trials = 0;
@@ -102,6 +104,8 @@ class Climber {
   int settings_voids = 0;
   int dropped = 0;
   int skipped = 0;
+  int skipped_repeats = 0;
+  int last_skipped = -1;
   int run_entries = 0;
   int idle_references = 0;
   int phase_changes = 0;
@@ -221,6 +225,10 @@ struct CapsPlan {
   // adaptive mode while a level lies outside the bounds
   bool expect_low_settle = false;
   bool expect_step_zero_outside = false;
+  // per-thread outcomes the model must reach, each shown by the LEVEL reads of the epoch after it
+  bool expect_far_retry = false;
+  bool expect_run_joint = false;
+  bool expect_skipped_repeat = false;
   uint64_t count_from = 0;
   uint64_t count_to = 0;
   uint64_t block_cycles = 0;
@@ -248,6 +256,8 @@ class CapsMonitor {
   bool caps_apply() const;
   void check_drains();
   void follow_trace(int mode_before, const int in_force[NUM_THREADS]);
+  void note_outcomes(int retries, int runs, int skips);
+  void check_outcomes();
   void holdings(int thread, int held[NUM_CAP_RES]) const;
   int held_state(int thread) const;
 
@@ -281,6 +291,18 @@ class CapsMonitor {
   uint64_t longest_low_end_ = 0;
   uint64_t low_settle_ends_ = 0;
   uint64_t step_zero_outside_ends_ = 0;
+
+  // choices that reached a targeted outcome, and the levels the next epoch must read
+  enum OutcomeKind { OUTCOME_RETRY, OUTCOME_RUN_JOINT, OUTCOME_SKIP };
+  struct OutcomeSeen {
+    OutcomeKind kind;
+    uint64_t epoch;
+    int thread;
+    std::array<int, NUM_THREADS> levels;
+    std::array<bool, NUM_THREADS> moved;
+    std::array<bool, NUM_THREADS> parked;
+  };
+  std::vector<OutcomeSeen> outcomes_;
 
   // miss hold estimate per thread
   Uop *head_[NUM_THREADS] = {};
