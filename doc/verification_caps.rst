@@ -173,6 +173,22 @@ Test                    Setting                                             Pass
                         4, GRACE 1, fixed mode in epoch 1, per-thread mode  ends in a row, and epochs ended with SETTLE
                         from epoch 2, STEP 0 and SETTLE 2 from epoch 16,    below 3 and with STEP 0 and a level outside
                         LOW 48 from epoch 17, 20 epochs                     the bounds
+``caps-far-retry``      thread 0 a chain of 300-cycle misses, thread 1 a    every ``LEVEL`` read agrees with the model,
+                        loop of 40-cycle loads, thread 2 the integer mix,   the model ran a far trial again after a
+                        thread 3 parked, miss hold off, LOW 32, HIGH 64,    refusal on floors, and the epoch of that trial
+                        STEP 32, LEVEL_INIT 64, EPOCH 2,048, SETTLE 256,    reads the held thread at its accepted level
+                        PAIRS 2, BAR_SHIFT 4, GUARD SHIFT 4 and SLACK 16,   beside threads at LOW
+                        fixed mode in epoch 1, per-thread mode from epoch
+                        2, 12 epochs
+``caps-run-joint``      threads 0 and 1 the integer mix, threads 2 and 3    every ``LEVEL`` read agrees with the model,
+                        parked, LOW 8, HIGH 16, STEP 8, LEVEL_INIT 8,       the model entered the joint phase after a run
+                        EPOCH 1,024, SETTLE 256, PAIRS 1, BAR_SHIFT 4,      of accepted thread trials, and the epoch of
+                        fixed mode in epoch 1, per-thread mode from epoch   its joint trial reads both threads one STEP up
+                        2, HIGH 32 from epoch 6, 15 epochs
+``caps-repeat-skip``    as ``caps-run-joint``, with decode withholding      every ``LEVEL`` read agrees with the model,
+                        thread 1 in 95% of cycles and giving it groups of   the model skipped a repeat trial of thread 1,
+                        one micro-op, and LOW 16 and HIGH 24 from epoch 6   and the next epoch reads thread 1 at its
+                                                                            accepted level
 ``isolation-*``         the four isolation variants below at reset          every neighbor at least 0.85
                         settings
 ======================  ==================================================  ==============================================
@@ -361,7 +377,7 @@ cap controller, full build, seeds 1 to 3  21 of 21 tests on each seed,          
                                           0 divergences
 cap controller, small build, seed 7       21 of 21 tests, 10,323,293 checks, 0   ``test-capctl``         43611f4
                                           errors, 0 divergences
-top-level cap tests, seed 1               7 of 7 pass, no level error            ``test-top-caps``       e7f4bce
+top-level cap tests, seed 1               10 of 10 pass, no level error          ``test-top-caps``       f67173d
 short fixed sweep, 10 mixes, seeds 1 to   480 of 480 runs pass                   ``measure-caps-fixed``  fd660ce
 3
 long fixed runs, 10 mixes, seeds 1 to 3   79 of 79 runs pass                     ``measure-caps-long``   fd660ce
