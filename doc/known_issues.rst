@@ -82,9 +82,11 @@ Range checks of ``gw_rename_sva``   ``make sva-faults``       Weakness. ``INT_PR
                                                               build, so the integer out-of-range terms of ``a_cmt_range``,
                                                               ``a_spec_range`` and ``a_pre_range`` can fire only in the
                                                               small build.
-Per-thread rules at the top level   ``make test-top-caps``    Weakness. No top-level test reaches a far retry, a joint
-                                                              phase entered after a run of accepted thread trials or a
-                                                              skipped repeat trial, which only the unit testbench covers.
+Per-thread rules at the top level   ``make test-top-caps``    Weakness. The far retry, the joint phase after thread trials
+                                                              and the skipped repeat trial are each reached once, on seed
+                                                              1, the last two only after LOW and HIGH writes in mid-run,
+                                                              and the far retry only with the miss hold off. A skip is
+                                                              seen at the ports only as a level that does not move.
                                                               Top-level runs shorter than one epoch of 4,096 cycles check
                                                               the climber at its reset levels only.
 Unreached code of ``gw_capctl``     ``make coverage``         Weakness. Six lines (58, 59, 61 and 62 of ``gw_capctl.sv``,
