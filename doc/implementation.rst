@@ -117,7 +117,7 @@ Unit layouts passing every check     10 of 11 with the logic of the  ``make pnr-
 Reset from X on the small netlist    pass, 195 checks, 0 errors      ``make gate-reset``                     3ac65c9
 Generated cell models against the    192 cells, 53,899 vectors, 0    ``make gate-models-check``              eda62a3
 platform models                      mismatches
-Top-level runs on the small netlist  12 of 12 pass, 91,722 cycles    ``make gate-top``                       3ac65c9
+Top-level runs on the small netlist  12 of 12 pass, 91,722 cycles    ``make gate-top``                       55c4956
 ===================================  ==============================  ======================================  =========
 
 ``make synth`` was run in its steps (``synth-unit-UNIT`` for every unit and
