@@ -20,11 +20,12 @@ include dv/model/rules.mk
 include dv/caps/rules.mk
 include dv/rename/rules.mk
 include dv/sched/rules.mk
+include dv/rob/rules.mk
 include dv/harness/rules.mk
 include dv/caps/measure.mk
 include syn/rules.mk
 
-TEST_TARGETS := iss-check test-capctl test-csr test-rename test-sched test-top-smoke test-top-random test-top-small \
+TEST_TARGETS := iss-check test-capctl test-csr test-rename test-sched test-rob test-top-smoke test-top-random test-top-small \
   test-top-iss test-top-measure-known test-top-directed test-top-caps
 
 test: $(TEST_TARGETS)
