@@ -3,8 +3,10 @@ ROB_VERILATOR ?= verilator
 ROB_SEEDS ?= 1 2 3
 ROB_SMALL_SEEDS ?= 4 5
 ROB_SCALE ?= 5
+# the slow files run once at start-up, so they are compiled without optimization
+ROB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 ROB_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -CFLAGS -O1 $(if $(COVERAGE),$(COVERAGE_VFLAGS))
+  --x-initial unique --x-assign unique $(addprefix -MAKEFLAGS ,$(ROB_OPT)) $(if $(COVERAGE),$(COVERAGE_VFLAGS))
 # assertion failures are counted from the log, so the run goes on past the first
 ROB_RUN := +verilator+rand+reset+2 +verilator+error+limit+1000000
 
