@@ -5,7 +5,7 @@ The engine is verified from the specification alone at two levels. The top level
 runs ``gw_top`` against models of every neighbor and one transaction-level
 reference model (:doc:`verification_top`). Unit testbenches are kept for
 ``gw_rat`` with ``gw_freelist`` (:doc:`verification_rename`), ``gw_sched`` with
-``gw_busy`` and ``gw_replay`` (:doc:`verification_sched`), and the cap
+``gw_busy`` and ``gw_replay`` (:doc:`verification_sched`), ``gw_rob`` (:doc:`verification_rob`), and the cap
 controller and register block (:doc:`verification_caps`). The load replay
 protocol is model-checked in Murphi (:doc:`replay_protocol`), and the
 bookkeeping invariants are proved with SymbiYosys (:doc:`verification_formal`).
