@@ -716,15 +716,14 @@ module gw_rob_tb;
       if (model.head_missed(t)) events[EV_HEAD_MISSED]++;
 
       want = model.trap_of(t, pend[t]);
-      if (trap_req[t].valid !== want.valid)
-        expect_true(1'b0, $sformatf("thread %0d trap request %b, %b expected (head seq %0d)", t, trap_req[t].valid,
-                                    want.valid, model.head[t]));
-      else if (want.valid)
+      expect_true(trap_req[t].valid === want.valid, $sformatf(
+                  "thread %0d trap request %b, %b expected (head seq %0d)", t, trap_req[t].valid, want.valid,
+                  model.head[t]));
+      if (trap_req[t].valid === 1'b1 && want.valid)
         expect_true(trap_req[t].seq === want.seq && trap_req[t].ftag === want.ftag && trap_req[t].cause === want.cause,
                     $sformatf("thread %0d trap request seq %0d ftag %h cause %0d, %0d %h %0d expected", t,
                               trap_req[t].seq, trap_req[t].ftag, trap_req[t].cause, want.seq, want.ftag,
                               want.cause));
-      else expect_true(1'b1, "");
       if (want.valid) begin
         events[EV_TRAP]++;
         if (dec_exc_entry[model.entry_of(t, model.head[t])]) events[EV_DECODE_EXC_TRAP]++;
