@@ -146,11 +146,11 @@ build at ``+scale=5``. A run also takes ``+test=directed`` or ``+test=random``.
 =====  ====  ============  ======  =======  =========  ===================  =======
 Build  Seed  Cases passed  Cycles  Commits  Checks     Make target          Commit
 =====  ====  ============  ======  =======  =========  ===================  =======
-full   1     17 of 17      78,414  72,147   1,995,515  ``make test-rob``    36b5fa2
-full   2     17 of 17      78,634  72,903   2,001,005  ``make test-rob``    36b5fa2
-full   3     17 of 17      78,431  71,953   1,995,186  ``make test-rob``    36b5fa2
-small  4     17 of 17      78,177  26,549   1,219,855  ``make test-rob``    36b5fa2
-small  5     17 of 17      78,227  26,629   1,220,841  ``make test-rob``    36b5fa2
+full   1     17 of 17      78,414  72,147   1,997,565  ``make test-rob``    ebd4d67
+full   2     17 of 17      78,634  72,903   2,003,110  ``make test-rob``    ebd4d67
+full   3     17 of 17      78,431  71,953   1,997,353  ``make test-rob``    ebd4d67
+small  4     17 of 17      78,177  26,549   1,220,769  ``make test-rob``    ebd4d67
+small  5     17 of 17      78,227  26,629   1,221,684  ``make test-rob``    ebd4d67
 =====  ====  ============  ======  =======  =========  ===================  =======
 
 No check failed and no assertion of ``gw_rob`` fired. On one core, with an
@@ -166,8 +166,8 @@ passes when the checks of the testbench fail, whatever the assertions report.
 ===  =====================================================  ========================  =======
 Row  First failed check                                     Make target               Commit
 ===  =====================================================  ========================  =======
-M02  commit slot 3 invalid where seq 4 is due               ``make test-rob-faults``  36b5fa2
-M04  head valid one cycle after reset with nothing renamed  ``make test-rob-faults``  36b5fa2
-F1   no row offered in any bank                             ``make test-rob-faults``  36b5fa2
-F2   head fetch tag of the wrong entry                      ``make test-rob-faults``  36b5fa2
+M02  commit slot 3 invalid where seq 4 is due               ``make test-rob-faults``  ebd4d67
+M04  head valid one cycle after reset with nothing renamed  ``make test-rob-faults``  ebd4d67
+F1   no row offered in any bank                             ``make test-rob-faults``  ebd4d67
+F2   head fetch tag of the wrong entry                      ``make test-rob-faults``  ebd4d67
 ===  =====================================================  ========================  =======
