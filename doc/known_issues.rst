@@ -76,8 +76,10 @@ Mutant M01                          ``make mutant-eqy``       Waived by reasonin
                                                               context is run, M19 and M31 are proved on the small build
                                                               only, and M31 on the full build stopped after 48 of 715
                                                               partitions.
-``gw_rob`` unit testbench                                     None. Its per-bank commit reads and R1 field writes are
-                                                              tested at the top level only.
+``gw_rob`` unit testbench           ``make test-rob``         Weakness. Fields are not compared while their valid is low,
+                                                              and a miss mark, a completion or a DS write that meets a
+                                                              claim or another report of the same entry in one cycle is
+                                                              never driven, because the documents give no order for them.
 Range checks of ``gw_rename_sva``   ``make sva-faults``       Weakness. ``INT_PREGS`` (256) fills ``preg_t`` in the full
                                                               build, so the integer out-of-range terms of ``a_cmt_range``,
                                                               ``a_spec_range`` and ``a_pre_range`` can fire only in the

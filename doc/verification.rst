@@ -17,7 +17,7 @@ line ``N passed, M failed``. They are ``lint`` (Verilator ``-Wall``, slang and
 the Verible format check on both builds), ``elab`` (Yosys reads both builds and
 fails on a latch, a loop, or an undriven or multiply driven net), ``iss-check``
 (FP results of the ISS against an independent model), the unit testbenches
-(``test-rename``, ``test-sched``, ``test-capctl``, ``test-csr``), the top-level
+(``test-rename``, ``test-sched``, ``test-rob``, ``test-capctl``, ``test-csr``), the top-level
 tests (``test-top-*``), ``test-top-measure-known``, ``formal``, ``mutants-ci``
 and ``coverage``. The tests run on fixed seeds, with random initial state and
 reset under traffic. In CI the models and unit testbenches are the coverage

@@ -23,6 +23,8 @@ COVERAGE_DATS = \
   $(foreach seed,$(FREELIST_SMALL_SEEDS),$(RENAME_OUT)/small/freelist-seed$(seed).dat) \
   $(foreach seed,$(SCHED_SEEDS),$(SCHED_OUT)/full/seed$(seed).dat) \
   $(foreach seed,$(SCHED_SMALL_SEEDS),$(SCHED_OUT)/small/seed$(seed).dat) \
+  $(foreach seed,$(ROB_SEEDS),$(ROB_OUT)/full/seed$(seed).dat) \
+  $(foreach seed,$(ROB_SMALL_SEEDS),$(ROB_OUT)/small/seed$(seed).dat) \
   $(foreach seed,$(CAPS_SEEDS),$(CAPS_OUT)/capctl_full_$(seed).dat $(CAPS_OUT)/csr_full_$(seed).dat) \
   $(CAPS_OUT)/capctl_small_7.dat
 # the isolation runs of test-top-caps are named by measure_caps.py

@@ -118,6 +118,7 @@ check and top-level runs use the synthesized small-build netlist.
 | Directed top-level tests | 17 of 17 pass | `make test-top-directed` | b2770e9 |
 | Cap controller and register block unit tests | test-capctl 21 of 21 on the full build, seeds 1 to 3, and on the small build, seed 7, 0 divergences from the reference package; test-csr 9 of 9 on seeds 1 to 3, register header 132 checks | `make test-capctl`, `make test-csr` | f622a71 |
 | Cap controller at the top | 10 of 10 pass with no level error (caps-trace, caps-hold, caps-uncapped, caps-floor, caps-park, caps-thread-bounds, caps-thread-low, caps-far-retry, caps-run-joint, caps-repeat-skip) | `make test-top-caps` | f67173d |
+| Reorder buffer unit test | 17 of 17 cases on full-build seeds 1 to 3 and small-build seeds 4 and 5, 0 failed checks; the fault rows M02, M04, F1 and F2 each fail its checks | `make test-rob`, `make test-rob-faults` | ebd4d67 |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` | b2770e9 |
 | Mutants | 30 rows: 26 killed, M19 and M31 equivalent by eqy, M01 waived by reasoning; M37 left the table (its line is gone) and M40, drawn in its place, is killed | `make mutants-ci`, `dv/mutants/run.sh` (M40) | b2770e9, f072aca |
 | Assertions on planted faults | baseline passes, 5 of 5 faults fire their assertion (reorder buffer chains, map and pre-selection ranges) | `make sva-faults` | 07b3beb |
