@@ -56,6 +56,73 @@ module gw_capctl_tb;
   int tests_failed;
   string summary[$];
 
+  // An arm that ends in a return gets no coverage count from Verilator 5.052, so the cycles in
+  // which such an arm of gw_capctl decides a step or a cap are counted here. The values it gives
+  // are checked against the model like every other output.
+  int clamp_up_high;
+  int clamp_up_low;
+  int clamp_down_high;
+  int clamp_down_low;
+  int cap_floor;
+
+  always @(negedge clk) begin
+    if (rst_n && u_dut.eval_first_r && u_dut.snap_step_r != '0) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        int unsigned level_now;
+        int unsigned sum;
+        int unsigned difference;
+        level_now = u_dut.level_r[t];
+        sum = level_now + u_dut.snap_step_r;
+        difference = (level_now > u_dut.snap_step_r) ? level_now - u_dut.snap_step_r : 0;
+        if (level_now < u_dut.snap_high_r) begin
+          if (sum > u_dut.snap_high_r) clamp_up_high++;
+          else if (sum < u_dut.snap_low_r) clamp_up_low++;
+        end
+        if (level_now > u_dut.snap_low_r) begin
+          if (difference > u_dut.snap_high_r) clamp_down_high++;
+          else if (difference < u_dut.snap_low_r) clamp_down_low++;
+        end
+      end
+    end
+    if (rst_n) begin
+      for (int t = 0; t < NUM_THREADS; t++)
+      for (int r = 0; r < NUM_RES; r++)
+      if (int'(u_dut.u_caps.i_level[t]) * int'(cfg.ratio[r]) < 8) cap_floor++;
+    end
+  end
+
+  // A thread trial is chosen only while the accepted run is shorter than the unparked count, so the
+  // run count stays below NUM_THREADS until the trial is judged. The coverage exclusion of the
+  // saturation arm of the run count rests on this.
+  always @(negedge clk) begin
+    if (rst_n && u_dut.trial_running_r && u_dut.trial_kind_r == CAP_TRIAL_THREAD)
+      assert (int'(u_dut.run_count_r) < NUM_THREADS)
+      else $error("run count %0d during a thread trial", u_dut.run_count_r);
+  end
+
+  function automatic void clear_probes();
+    clamp_up_high = 0;
+    clamp_up_low = 0;
+    clamp_down_high = 0;
+    clamp_down_low = 0;
+    cap_floor = 0;
+  endfunction
+
+  function automatic void probes_now(output int counts[5]);
+    counts = '{clamp_up_high, clamp_up_low, clamp_down_high, clamp_down_low, cap_floor};
+  endfunction
+
+  function automatic string probe_text(int counts[5]);
+    return $sformatf(
+        "step clamped up to HIGH %0d, up to LOW %0d, down to HIGH %0d, down to LOW %0d, caps raised to 1 %0d",
+        counts[0],
+        counts[1],
+        counts[2],
+        counts[3],
+        counts[4]
+    );
+  endfunction
+
   // bookkeeping
 
   task automatic begin_test(string name);
@@ -2041,6 +2108,106 @@ module gw_capctl_tb;
     endcase
   endtask
 
+  // Steps that overshoot a bound are clamped onto it. Each case reaches its joint trial after
+  // both far trials are refused, and the unclamped level would be 64, 8, 12 and 92.
+  task automatic test_clamped_steps();
+    csr_cfg_t c;
+    int at_start[5];
+    int counts[5];
+    begin_test("clamped steps");
+    probes_now(at_start);
+
+    // upward past HIGH
+    c = thread_cfg();
+    c.high = 60;
+    c.init_level = 56;
+    fresh(c, MODE_THREAD);
+    run_even(100);
+    expect_same(8, "far trial down");
+    run_even(100);
+    expect_same(56, "far trial refused");
+    run_even(100);
+    expect_same(60, "far trial up");
+    run_even(100);
+    expect_same(56, "far trial refused");
+    run_even(100);
+    expect_same(60, "joint step upward from 56 clamped to HIGH");
+    check(model.state.joint_phase && model.state.joint_up && model.joint_trials == 1,
+          "first joint trial upward");
+
+    // downward past LOW
+    c = thread_cfg();
+    c.low = 12;
+    c.init_level = 16;
+    fresh(c, MODE_THREAD);
+    run_even(100);
+    expect_same(12, "far trial down");
+    run_even(100);
+    expect_same(16, "far trial refused");
+    run_even(100);
+    expect_same(64, "far trial up");
+    run_even(100);
+    expect_same(16, "far trial refused");
+    run_even(100);
+    expect_same(24, "joint trial upward");
+    run_even(100);
+    expect_same(16, "joint trial refused");
+    run_even(100);
+    expect_same(12, "joint step downward from 16 clamped to LOW");
+    check(model.state.joint_reversed && !model.state.joint_up, "joint turned downward");
+
+    // upward from below LOW, with caps that scale to 0
+    c = thread_cfg();
+    c.low = 16;
+    c.init_level = 4;
+    fresh(c, MODE_THREAD);
+    expect_same(4, "LEVEL_INIT below LOW");
+    for (int t = 0; t < NUM_THREADS; t++)
+    check(int'(cap[t][RES_CKPT]) == 1, $sformatf(
+          "level 4 checkpoint cap of thread %0d: expected 1 seen %0d", t, cap[t][RES_CKPT]));
+    run_even(100);
+    expect_same(16, "far trial down to LOW");
+    run_even(100);
+    expect_same(4, "far trial refused");
+    run_even(100);
+    expect_same(64, "far trial up");
+    run_even(100);
+    expect_same(4, "far trial refused");
+    run_even(100);
+    expect_same(16, "joint step upward from 4 clamped to LOW");
+    check(model.state.joint_phase && model.state.joint_up && model.joint_trials == 1,
+          "first joint trial upward");
+
+    // downward from above HIGH, forced because every thread is blocked upward
+    c = thread_cfg();
+    c.high = 40;
+    c.init_level = 100;
+    fresh(c, MODE_THREAD);
+    run_even(100);
+    expect_same(8, "far trial down");
+    run_even(100);
+    expect_same(100, "far trial refused");
+    run_even(100);
+    expect_same(40, "far trial up to HIGH");
+    run_even(100);
+    expect_same(100, "far trial refused");
+    run_even(100);
+    expect_same(40, "forced joint step downward from 100 clamped to HIGH");
+    check(model.state.joint_reversed && !model.state.joint_up && model.forced_trials == 1,
+          "joint trial forced downward");
+
+    probes_now(counts);
+    foreach (counts[i]) counts[i] -= at_start[i];
+    check(counts[0] > 0, "a step clamped upward to HIGH");
+    check(counts[1] > 0, "a step clamped upward to LOW");
+    check(counts[2] > 0, "a step clamped downward to HIGH");
+    check(counts[3] > 0, "a step clamped downward to LOW");
+    check(counts[4] > 0, "a cap raised to 1");
+    $display("[capctl] clamped steps: %s", probe_text(counts));
+    do_reset(1);
+    end_test();
+  endtask
+
   // runs the full suite
   initial begin
     longint unsigned seed;
@@ -2051,6 +2218,7 @@ module gw_capctl_tb;
     if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = 50000;
     rng   = new(seed);
     model = new();
+    clear_probes();
     cfg   = default_cfg();
     park  = '0;
     rst_n = 1'b0;
@@ -2079,7 +2247,15 @@ module gw_capctl_tb;
     test_random("random inside bounds", 1'b1, random_runs, random_cycles);
     test_random("random", 1'b0, random_runs, random_cycles);
 
+    // after the random runs, so their draws do not depend on it
+    test_clamped_steps();
+
     $display("[capctl] summary, seed %0d", seed);
+    begin
+      int counts[5];
+      probes_now(counts);
+      $display("[capctl] whole run: %s", probe_text(counts));
+    end
     foreach (summary[i]) $display("[capctl] result %s", summary[i]);
     $display("[capctl] %0d tests passed, %0d failed, %0d checks, %0d errors", tests_passed,
              tests_failed, total_checks, total_errors);
