@@ -24,7 +24,7 @@ define caps_run
 	test $$status -eq 0 -a $$asserts -eq 0
 endef
 
-.PHONY: test-capctl test-csr test-csr-wrap test-caps test-capctl-build test-csr-build
+.PHONY: test-capctl test-csr test-csr-wrap test-capctl-saturate test-caps test-capctl-build test-csr-build
 
 test-capctl-build: $(CAPS_OUT)/capctl_full/Vgw_capctl_tb $(CAPS_OUT)/capctl_small/Vgw_capctl_tb
 
@@ -71,3 +71,14 @@ $(CAPS_OUT)/csr_wrap/Vgw_csr: dv/caps/gw_csr_wrap.cc rtl/gw_pkg.sv rtl/gw_csr.sv
 
 test-csr-wrap: $(CAPS_OUT)/csr_wrap/Vgw_csr
 	$(CAPS_OUT)/csr_wrap/Vgw_csr
+
+# a saturated epoch total needs 2^30 cycles of four commits, so it stays out of test-capctl
+$(CAPS_OUT)/capctl_saturate/Vgw_capctl_saturate: dv/caps/gw_capctl_saturate.cc dv/caps/gw_capctl_saturate.sv \
+  rtl/gw_pkg.sv $(CAPS_CAPCTL_RTL) rtl/cfg/full/gw_cfg.svh
+	@mkdir -p $(@D)
+	$(CAPS_VERILATOR) --cc --exe --build --assert -j 2 -O3 -CFLAGS -O2 +incdir+rtl/cfg/full \
+	  --top-module gw_capctl_saturate --Mdir $(@D) rtl/gw_pkg.sv $(CAPS_CAPCTL_RTL) dv/caps/gw_capctl_saturate.sv \
+	  $(CURDIR)/dv/caps/gw_capctl_saturate.cc >$(@D)/build.out 2>&1 || (cat $(@D)/build.out; exit 1)
+
+test-capctl-saturate: $(CAPS_OUT)/capctl_saturate/Vgw_capctl_saturate
+	$(CAPS_OUT)/capctl_saturate/Vgw_capctl_saturate
