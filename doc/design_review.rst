@@ -200,10 +200,12 @@ R4-11  A trial forced at a bound while the    low           Such a trial is not 
        candidate's reversed flag is set                     as refused in both directions, and    (per-thread rules, forced
        repeats the move just refused.                       the next candidate is chosen in the   trials)
                                                             same choice.
-R4-12  A count wraps in a very long window,   low           Counts and totals saturate at ``2^32  No test. Saturation needs
-       so a large count compares as a small                 - 1``.                                over ``10^9`` cycles of
-       one.                                                                                       simulation and is not
-                                                                                                  reached by any run.
+R4-12  A count wraps in a very long window,   low           Counts and totals saturate at ``2^32  ``make
+       so a large count compares as a small                 - 1``.                                test-capctl-saturate``,
+       one.                                                                                       outside CI (one epoch of
+                                                                                                  2^30 + 16 cycles at four
+                                                                                                  commits a cycle in global
+                                                                                                  mode)
 R4-13  THRESHOLD is given without the window  low           THRESHOLD is stated per counted       None, wording only
        it applies to.                                       window of EPOCH - SETTLE cycles.
 R5-1   A trial made void by a park in the     high          The void record is set from the       ``make test-capctl``

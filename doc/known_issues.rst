@@ -91,14 +91,20 @@ Per-thread rules at the top level   ``make test-top-caps``    Weakness. The far 
                                                               seen at the ports only as a level that does not move.
                                                               Top-level runs shorter than one epoch of 4,096 cycles check
                                                               the climber at its reset levels only.
-Unreached code of ``gw_capctl``     ``make coverage``         Weakness. Six lines (58, 59, 61 and 62 of ``gw_capctl.sv``,
-                                                              29 and 30 of ``gw_capctl_caps.sv``) and five branches are
-                                                              reached by no test, and why has not been analysed.
+Return arms of ``gw_capctl``        ``make coverage``         Weakness. Verilator 5.052 never counts an ``if`` arm that
+                                                              ends in a return, so such arms are excluded and their reach
+                                                              is shown by probes of the unit testbench only. The else arm
+                                                              of line 451 of ``gw_capctl.sv`` is dead and excluded, and
+                                                              should go in a later RTL change with its bound kept as an
+                                                              assertion. The saturation of an epoch sum (line 88 of
+                                                              ``gw_capctl_epoch.sv``) is reached only by ``make
+                                                              test-capctl-saturate``, which is outside CI.
 Random cap tests                    ``make test-capctl``      Weakness. Each random test requires every outcome at least
                                                               once, except guard refusals, far retries and evaluations
                                                               dropped by EPOCH 0, which some seeds of the two-thread build
-                                                              never reach. The directed cases require them. No test
-                                                              saturates a reference sum, which needs over 2^30 cycles.
+                                                              never reach. The directed cases require them. Only the
+                                                              global epoch total is saturated (``make
+                                                              test-capctl-saturate``), not a per-thread reference sum.
 Lost slots during a mispredict      ``make                    Weakness. With four threads the group is almost always full,
                                     test-top-measure``        so only the 12 to 14 open cycles per seed of the two-thread
                                                               runs can show a lost slot.

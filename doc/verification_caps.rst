@@ -80,8 +80,17 @@ in both stages, skipped far stages, void far trials, and trials of several pairs
 kept and refused. Guard refusals, far retries and evaluations dropped by EPOCH 0
 are too rare on some seeds of the two-thread build, so the directed cases
 require them. Most directed per-thread tests are worked out for four threads,
-and in the small build they compare the unit with the model only. A reference
-sum that saturates is not tested, because it needs over 2^30 cycles.
+and in the small build they compare the unit with the model only. The clamped
+steps case drives per-thread steps past HIGH and LOW, up from below LOW and
+down from above HIGH, and requires each return arm of the level and cap
+functions, which Verilator does not count, to be reached as seen by probes of
+the unit's signals. The testbench also asserts that the run count of accepted
+thread trials stays below ``NUM_THREADS`` during every thread trial.
+
+``make test-capctl-saturate`` runs outside CI. In global mode it stores a total
+of 4,000, then runs one epoch of 2^30 + 16 cycles at four commits a cycle, and
+expects the level to step again to 56, where a wrapped total would hold it at
+48. A per-thread reference sum that saturates is not tested.
 
 Register block testbench
 ------------------------
