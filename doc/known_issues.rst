@@ -54,9 +54,6 @@ Tests and checks
 ==================================  ========================  ============================================================
 Item                                Make target               Reason
 ==================================  ========================  ============================================================
-Soak on the present RTL             ``make soak``             Not run. The soak of 100 seeds is of commits 8a5dd54 and
-                                                              665b9e4, before the present per-thread rules of
-                                                              ``gw_capctl`` and the dispatch lookup of ``gw_busy``.
 Register ownership bound            ``make                    Fails. Bounded to 6 steps at the proof sizes, short of the 9
                                     formal-owner-deep``       steps of a whole register lifetime, because step 6 is
                                                               undecided at the 20-minute limit of ``abc bmc3`` and no

@@ -365,9 +365,9 @@ values
 register block, seeds 1 to 3            9 of 9 tests on each seed, 188,025 to 188,758     ``test-csr``            43611f4
                                         checks per seed, 0 errors
 ``COMMITTED`` wrap, 2^30 cycles         3 checks, 0 errors                                ``test-csr-wrap``       665b9e4
-cap controller, full build, seeds 1     21 of 21 tests on each seed, 17,999,150 checks    ``test-capctl``         f65b7b1
+cap controller, full build, seeds 1     22 of 22 tests on each seed, 18,187,049 checks    ``test-capctl``         a107e7e
 to 3                                    per seed, 0 errors, 0 divergences
-cap controller, small build, seed 7     21 of 21 tests, 10,323,293 checks, 0 errors, 0    ``test-capctl``         43611f4
+cap controller, small build, seed 7     22 of 22 tests, 10,434,106 checks, 0 errors, 0    ``test-capctl``         a107e7e
                                         divergences
 top-level cap tests, seed 1             10 of 10 pass, no level error                     ``test-top-caps``       f67173d
 short fixed sweep, 10 mixes, seeds 1    480 of 480 runs pass                              ``measure-caps-fixed``  fd660ce

@@ -366,14 +366,12 @@ Run                      Result                                                M
 Random runs              22 of 22 pass, 1,055,584 cycles over 22 seeds         ``test-top-random``    8a5dd54
 Directed tests           17 of 17 pass                                         ``test-top-directed``  ce16fa1
 Small-build runs         12 of 12 pass                                         ``test-top-small``     not recorded
-Soak                     100 runs, 100,029,399 cycles, 0 failures (seeds 1020  ``soak``               8a5dd54, 665b9e4
-                         to 1035 and 1051 to 1086 on 665b9e4, the same RTL)
-Soak on the present RTL  seeds 1001 to 1008 pass (8,002,419 cycles), the       ``soak``               1624bea
-                         others not run
+Soak                     100 runs, 100,030,789 cycles, 0 failures, 5,986 s on  ``soak``               3ac65c9
+                         five jobs
 =======================  ====================================================  =====================  ================
 
-The soak of commits 8a5dd54 and 665b9e4 ran without the cap model in every run,
-the isolation check and the bound assertions of ``dv/sva``. On seed 1
+The soak ran with every check of the harness, the cap model and the bound
+assertions of ``dv/sva``. On seed 1
 ``corner-meet`` met the three events in 3 cycles over 40 rounds,
 ``corner-ckpt-full`` resumed after 4 resolutions, 1 restore and 1 full flush,
 ``corner-cap-lower`` had of 24 landings 8 (9 on thread 2) in an R1 cycle, 21

@@ -116,14 +116,13 @@ check and top-level runs use the synthesized small-build netlist.
 | Unbounded ownership at the proof sizes | not closed: no query is sat, 95 of 105 ids unsat, ids 5, 6, 7, 14, 15 and 96 undecided at 20 minutes and 17, 18, 21 and 88 at 5 minutes, `abc pdr` undecided at 20 minutes on all 105 assertions (14 proved) and on ownership alone | `make formal-owner-steps`, `make formal-owner-pdr` | 866dcec, 2f122ed, 8db2dc4, 174b3b1 |
 | Top-level random runs | 22 runs over 22 seeds, all pass | `make test-top-random` | b2770e9 |
 | Directed top-level tests | 17 of 17 pass | `make test-top-directed` | b2770e9 |
-| Cap controller and register block unit tests | test-capctl 21 of 21 on the full build, seeds 1 to 3, and on the small build, seed 7, 0 divergences from the reference package; test-csr 9 of 9 on seeds 1 to 3, register header 132 checks | `make test-capctl`, `make test-csr` | f622a71 |
+| Cap controller and register block unit tests | test-capctl 22 of 22 on the full build, seeds 1 to 3, and on the small build, seed 7, 0 divergences from the reference package; test-csr 9 of 9 on seeds 1 to 3, register header 132 checks | `make test-capctl`, `make test-csr` | a107e7e, f622a71 |
 | Cap controller at the top | 10 of 10 pass with no level error (caps-trace, caps-hold, caps-uncapped, caps-floor, caps-park, caps-thread-bounds, caps-thread-low, caps-far-retry, caps-run-joint, caps-repeat-skip) | `make test-top-caps` | f67173d |
-| Reorder buffer unit test | 17 of 17 cases on full-build seeds 1 to 3 and small-build seeds 4 and 5, 0 failed checks; the fault rows M02, M04, F1 and F2 each fail its checks | `make test-rob`, `make test-rob-faults` | ebd4d67 |
+| Reorder buffer unit test | 17 of 17 cases on full-build seeds 1 to 3 and small-build seeds 4 and 5, 0 failed checks; the fault rows M02, M04, F1 and F2 each fail its checks | `make test-rob`, `make test-rob-faults` | a107e7e, ebd4d67 |
 | Top-level runs on the small build | 12 of 12 pass | `make test-top-small` | b2770e9 |
 | Mutants | 30 rows: 26 killed, M19 and M31 equivalent by eqy, M01 waived by reasoning; M37 left the table (its line is gone) and M40, drawn in its place, is killed | `make mutants-ci`, `dv/mutants/run.sh` (M40) | b2770e9, f072aca |
 | Assertions on planted faults | baseline passes, 5 of 5 faults fire their assertion (reorder buffer chains, map and pre-selection ranges) | `make sva-faults` | 07b3beb |
-| Soak, 100 seeds of a million cycles | 100 runs, 100,029,399 cycles, 0 failures | `make soak` | 8a5dd54, 665b9e4 |
-| Soak on the present RTL | not run | `make soak` | none |
+| Soak, 100 seeds of a million cycles, on the final RTL | 100 runs, 100,030,789 cycles, 0 failures | `make soak` | 3ac65c9 |
 | Full-build synthesis and timing before placement | 1,079,358 cells, 61,708 flops, setup +100.2 ps at WC and +1060.4 ps at BC, hold +73.8 and +36.7 ps | `make synth` (its steps) | b9957cc |
 | Small engine placed, placement parasitics, reset gated at the engine ports only | 126,168 cells, 9,158 flops, 15,407.7 um2, setup +61.8 ps at WC and +861.4 ps at BC, hold +73.9 and +36.7 ps | `make small-place` | 3ac65c9 |
 | Unit layouts to detailed route | 9 of 11 pass every check with the logic of the present RTL (gw_tsel, gw_rat, gw_freelist, gw_acct, gw_capctl, gw_flush, gw_replay, gw_csr, gw_busy, the last at +35.4 ps setup at WC), gw_rob and gw_sched not laid out | `make pnr-units`, `make pnr-check` | 65d21ae to de1ccf4, see `doc/implementation.rst` |
