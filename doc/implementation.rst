@@ -112,7 +112,7 @@ Small build placed, worst setup, WC  +61.8 / +861.4 ps, 0 failing    ``make smal
 / BC                                 endpoints
 Small build placed, worst hold, WC   +73.9 / +36.7 ps                ``make small-place``                    3ac65c9
 / BC
-Unit layouts passing every check     10 of 11 with the logic of the  ``make pnr-units``, ``make pnr-check``  see below
+Unit layouts passing every check     11 of 11 with the logic of the  ``make pnr-units``, ``make pnr-check``  see below
                                      present RTL
 Reset from X on the small netlist    pass, 195 checks, 0 errors      ``make gate-reset``                     3ac65c9
 Generated cell models against the    192 cells, 53,899 vectors, 0    ``make gate-models-check``              eda62a3
@@ -178,6 +178,7 @@ Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC  RTL
 ``gw_csr``       4,607   622.7       294.0 / 735.3  107.3 / 53.5  2372566
 ``gw_busy``      15,503  1,778.9     35.4 / 394.7   130.8 / 63.4  de1ccf4
 ``gw_rob``       18,572  2,180.1     129.8 / 373.2  103.2 / 50.9  3ac65c9
+``gw_sched``     18,983  2,532.4     212.6 / 367.1  86.3 / 38.1   3ac65c9
 ===============  ======  ==========  =============  ============  =======
 
 Each unit of the table has every net routed, no router DRC violation and passes
@@ -186,10 +187,10 @@ is the same in the present RTL (``gw_pkg`` only gains configuration fields that
 they do not read). The layouts of ``gw_freelist`` and ``gw_acct`` used the budgets of an
 earlier SDC, tighter than the present lines by at most 31 ps and 116 ps. ``gw_tsel`` took 65 minutes
 to lay out with two threads, ``gw_rat`` 66 minutes, ``gw_busy`` 83
-minutes and ``gw_rob`` 53 minutes (6.5 GB peak). ``gw_busy`` applies the cancel mask of its dispatch lookup after the
+minutes, ``gw_rob`` 53 minutes (6.5 GB peak) and ``gw_sched`` 66 minutes
+(7.1 GB peak). ``gw_busy`` applies the cancel mask of its dispatch lookup after the
 table read and the tag compares, so the late mask passes through the last few
-cells only (:doc:`units/gw_busy`). ``gw_sched`` is not laid out on this RTL (see
-:doc:`known_issues`).
+cells only (:doc:`units/gw_busy`).
 
 Gate-level checks
 -----------------

@@ -125,7 +125,7 @@ check and top-level runs use the synthesized small-build netlist.
 | Soak, 100 seeds of a million cycles, on the final RTL | 100 runs, 100,030,789 cycles, 0 failures | `make soak` | 3ac65c9 |
 | Full-build synthesis and timing before placement | 1,079,358 cells, 61,708 flops, setup +100.2 ps at WC and +1060.4 ps at BC, hold +73.8 and +36.7 ps | `make synth` (its steps) | b9957cc |
 | Small engine placed, placement parasitics, reset gated at the engine ports only | 126,168 cells, 9,158 flops, 15,407.7 um2, setup +61.8 ps at WC and +861.4 ps at BC, hold +73.9 and +36.7 ps | `make small-place` | 3ac65c9 |
-| Unit layouts to detailed route | 9 of 11 pass every check with the logic of the present RTL (gw_tsel, gw_rat, gw_freelist, gw_acct, gw_capctl, gw_flush, gw_replay, gw_csr, gw_busy, the last at +35.4 ps setup at WC), gw_rob and gw_sched not laid out | `make pnr-units`, `make pnr-check` | 65d21ae to de1ccf4, see `doc/implementation.rst` |
+| Unit layouts to detailed route | 11 of 11 pass every check with the logic of the present RTL, every net routed, no router DRC violation, worst setup +32.0 ps at WC (gw_acct), worst hold +32.7 ps at BC (gw_rat) | `make pnr-units`, `make pnr-check` | 65d21ae to 3ac65c9, see `doc/implementation.rst` |
 | Top-level runs on the synthesized small netlist | 12 of 12 pass, 91,722 cycles | `make gate-top` | 55c4956 |
 | Generated cell models against the platform models | 192 cells, 53,899 vectors, 0 mismatches | `make gate-models-check` | eda62a3 |
 | Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | 3ac65c9 |
