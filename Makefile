@@ -102,12 +102,22 @@ formal-owner-deep: formal-gw_owner-deep formal-gw_owner-life
 # abc pdr on every assertion with the invariants, and on the ownership assertions alone
 formal-owner-pdr: formal-gw_owner-pdr formal-gw_owner-pdrown
 
-# Each group of assertion ids is one query. Ids 0 to 22 are the window rules and invariants, 23 to 50
-# the old registers, 51 to 82 the snapshots and 83 to 104 the RTL assertions. Every id must be in a group.
-# The first and last are asked one at a time, because groups of them time out.
+# Each entry names a group of assertions (an awk pattern on the whole name) and the number asked in
+# one query. Entries with @ are proved in the step after from the per-register and per-entry parts
+# named after the @, which are proved without such help. Patterns avoid backslashes, which awk -v
+# would eat.
 STEP_TIMEOUT ?= 1200
-OWNER_STEP_GROUPS := $(shell seq 0 22) 23-36 37-50 51-54 55-58 59-62 63-66 67-70 71-74 75-78 79-82 \
-  $(shell seq 83 104)
+OWNER_PARTS := g_(int|fp)_reg.*|g_thread.*a_(member|repeat)|a_(cmt_range|cmt_fp_range|item)
+OWNER_STEP_GROUPS := g_window.* \
+  a_(r2_shares|pre_range|int_pre|fp_pre|count|item|spec|claim|cmt_range|cmt_fp_range|spec_range|mask_inflight):1 \
+  g_old.0.*:7 g_old.1.*:7 g_snap.*:8 \
+  g_thread.*a_member:12 g_thread.*a_repeat:13 g_thread.*a_map_owned:7 g_mask.*:12 g_(int|fp)_reg.*:12 \
+  u_freelist.u_(int|fp).a_release_once:1 \
+  u_freelist.u_(int|fp).a_(inflight_disjoint|owner_unique|pre_prefix|pre_supply|r1_not_flushed|start_free_ckpt|take_free|zero_fixed):6 \
+  u_rat.*:6 \
+  g_thread.*a_map_inject:7@$(OWNER_PARTS) \
+  a_spec_owned@a_spec|g_thread.*a_map_owned \
+  a_(int_owner|fp_owner|cmt_unique):1@$(OWNER_PARTS)
 OWNER_SOURCES := cfg/gw_cfg.svh ../rtl/gw_pkg.sv ../rtl/gw_freelist_file.sv ../rtl/gw_freelist.sv \
   ../rtl/gw_rat_ckpt.sv ../rtl/gw_rat.sv gw_formal_reset.sv gw_owner.sv
 

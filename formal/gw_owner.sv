@@ -354,18 +354,21 @@ module gw_owner
   end
 
   // the window never overflows and dispatch follows rename
+  logic [NUM_THREADS-1:0][SLOT_CNT_W-1:0] dispatched;
+
   always_comb begin
-    if (rst_n) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        logic [SLOT_CNT_W-1:0] dispatched;
-        dispatched = '0;
-        for (int s = 0; s < RENAME_WIDTH; s++) begin
-          if (ds[s].valid && ds[s].thread == thread_t'(t)) begin
-            dispatched = dispatched + 1'b1;
-          end
-        end
-        assert (occupancy[t] <= OCC_SUM_W'(LIMIT));
-        assert (flush[t].valid || dispatched == in_ds_r[t]);
+    dispatched = '0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (ds[s].valid) dispatched[ds[s].thread] = dispatched[ds[s].thread] + 1'b1;
+    end
+  end
+
+  // Assertions sit in named generate blocks so that the induction script can group them by name.
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_window
+    always_comb begin
+      if (rst_n) begin
+        a_limit : assert (occupancy[t] <= OCC_SUM_W'(LIMIT));
+        a_dispatch : assert (flush[t].valid || dispatched[t] == in_ds_r[t]);
       end
     end
   end
@@ -470,20 +473,14 @@ module gw_owner
   logic [NUM_THREADS-1:0] item_bad;
   logic [NUM_THREADS-1:0][ENTRIES-1:0] old_bad;
   logic [NUM_THREADS-1:0] spec_bad;
-  logic [NUM_THREADS-1:0] int_inflight_bad;
-  logic [NUM_THREADS-1:0] fp_inflight_bad;
   logic [NUM_CHECKPOINTS-1:0] claim_bad;
   logic [NUM_CHECKPOINTS-1:0][1:0][ARCH_REGS-1:0] snap_bad;
-  logic [NUM_CHECKPOINTS-1:0] int_mask_bad;
-  logic [NUM_CHECKPOINTS-1:0] fp_mask_bad;
+  logic [NUM_CHECKPOINTS-1:0][INT_PREGS-1:0] ckpt_int_younger;
+  logic [NUM_CHECKPOINTS-1:0][FP_PREGS-1:0] ckpt_fp_younger;
   logic cmt_range_bad;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic [INT_PREGS-1:0] int_vec;
-      logic [FP_PREGS-1:0] fp_vec;
-      int int_count;
-      int fp_count;
       int r2_items;
       int ds_items;
 
@@ -500,10 +497,6 @@ module gw_owner
       // destinations in range, owned once, old registers from the maps before
       item_bad[t] = 1'b0;
       old_bad[t] = '0;
-      int_vec = '0;
-      fp_vec = '0;
-      int_count = 0;
-      fp_count = 0;
       for (int i = 0; i < ENTRIES; i++) begin
         if (item[t][i].valid) begin
           maps_t prior;
@@ -514,13 +507,9 @@ module gw_owner
               (item[t][i].fp_dst && int'(item[t][i].preg) >= FP_PREGS);
           if (item[t][i].int_dst) begin
             old_bad[t][i] = item[t][i].old_preg != prior.int_map[item[t][i].areg];
-            int_vec[item[t][i].preg] = 1'b1;
-            int_count++;
           end
           if (item[t][i].fp_dst) begin
             old_bad[t][i] = item[t][i].old_preg != prior.fp_map[item[t][i].areg];
-            fp_vec[item[t][i].preg] = 1'b1;
-            fp_count++;
           end
           if (item[t][i].branch) begin
             item_bad[t] = item_bad[t] || !ckpt_valid_r[item[t][i].ckpt] ||
@@ -528,10 +517,6 @@ module gw_owner
           end
         end
       end
-      int_inflight_bad[t] = u_freelist.u_int.inflight_r[t] != int_vec ||
-          $countones(int_vec) != int_count;
-      fp_inflight_bad[t] = u_freelist.u_fp.inflight_r[t] != fp_vec ||
-          $countones(fp_vec) != fp_count;
       spec_bad[t] = spec_maps[t] != maps_spec[t];
     end
 
@@ -565,8 +550,8 @@ module gw_owner
         end
       end
       claim_bad[k] = claims != (ckpt_valid_r[k] ? 1 : 0);
-      int_mask_bad[k] = ckpt_valid_r[k] && u_freelist.u_int.mask_r[k] != int_younger;
-      fp_mask_bad[k] = ckpt_valid_r[k] && u_freelist.u_fp.mask_r[k] != fp_younger;
+      ckpt_int_younger[k] = int_younger;
+      ckpt_fp_younger[k] = fp_younger;
     end
 
     cmt_range_bad = 1'b0;
@@ -632,41 +617,200 @@ module gw_owner
 
   always_comb begin
     if (rst_n) begin
-      assert (u_rat.r2_shares_ok);
-      assert (!u_rat.cmt_dup);
-      assert (!u_freelist.u_int.owner_bad);
-      assert (!u_freelist.u_fp.owner_bad);
-      assert (pre_range_bad == '0);
-      assert (!u_freelist.u_int.pre_bad && !u_freelist.u_int.supply_short);
-      assert (!u_freelist.u_fp.pre_bad && !u_freelist.u_fp.supply_short);
-      assert (count_bad == '0);
-      assert (item_bad == '0);
-      assert (spec_bad == '0);
-      assert (int_inflight_bad == '0);
-      assert (fp_inflight_bad == '0);
-      assert (claim_bad == '0);
-      assert (int_mask_bad == '0);
-      assert (fp_mask_bad == '0);
-      assert (!cmt_range_bad);
-      assert (!spec_range_bad);
-      assert (!spec_owned_bad);
-      assert (!mask_inflight_bad);
+      a_r2_shares : assert (u_rat.r2_shares_ok);
+      a_cmt_unique : assert (!u_rat.cmt_dup);
+      a_int_owner : assert (!u_freelist.u_int.owner_bad);
+      a_fp_owner : assert (!u_freelist.u_fp.owner_bad);
+      a_pre_range : assert (pre_range_bad == '0);
+      a_int_pre : assert (!u_freelist.u_int.pre_bad && !u_freelist.u_int.supply_short);
+      a_fp_pre : assert (!u_freelist.u_fp.pre_bad && !u_freelist.u_fp.supply_short);
+      a_count : assert (count_bad == '0);
+      a_item : assert (item_bad == '0);
+      a_spec : assert (spec_bad == '0);
+      a_claim : assert (claim_bad == '0);
+      a_cmt_range : assert (!cmt_range_bad);
+      a_spec_range : assert (!spec_range_bad);
+      a_spec_owned : assert (!spec_owned_bad);
+      a_mask_inflight : assert (!mask_inflight_bad);
     end
   end
 
-  // old registers per entry and snapshots per mapping, so that each induction step is small
-  always_comb begin
-    if (rst_n) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        for (int i = 0; i < ENTRIES; i++) begin
-          assert (!old_bad[t][i]);
+  // old registers per entry and snapshots per mapping
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_old
+    for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+      always_comb if (rst_n) a_old : assert (!old_bad[t][i]);
+    end
+  end
+
+  for (genvar k = 0; k < NUM_CHECKPOINTS; k++) begin : g_snap
+    for (genvar a = 0; a < ARCH_REGS; a++) begin : g_areg
+      always_comb begin
+        if (rst_n) begin
+          a_int : assert (!snap_bad[k][0][a]);
+          a_fp : assert (!snap_bad[k][1][a]);
         end
       end
-      for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
-        for (int a = 0; a < ARCH_REGS; a++) begin
-          assert (!snap_bad[k][0][a]);
-          assert (!snap_bad[k][1][a]);
+    end
+  end
+
+  // split invariants
+  // The in-flight and allocation mask invariants are stated per register and per list entry, and
+  // ownership, committed maps and the maps after each entry get their own per-register and
+  // per-entry forms. Solvers do not decide the vector forms in one query, and the popcount form of
+  // distinct destinations gives them nothing to reason from.
+  logic [NUM_THREADS-1:0][INT_PREGS-1:0] int_member_bad;
+  logic [NUM_THREADS-1:0][FP_PREGS-1:0] fp_member_bad;
+  logic [NUM_THREADS-1:0][ENTRIES-1:0] repeat_bad;
+  logic [NUM_CHECKPOINTS-1:0][INT_PREGS-1:0] int_mask_bad;
+  logic [NUM_CHECKPOINTS-1:0][FP_PREGS-1:0] fp_mask_bad;
+  logic [INT_PREGS-1:0] int_owner_bad;
+  logic [FP_PREGS-1:0] fp_owner_bad;
+  logic [INT_PREGS-1:0] int_cmt_bad;
+  logic [FP_PREGS-1:0] fp_cmt_bad;
+  logic [NUM_THREADS-1:0][ENTRIES-1:0] map_owned_bad;
+  logic [NUM_THREADS-1:0][ENTRIES-1:0] map_inject_bad;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < INT_PREGS; r++) begin
+        logic member;
+        member = 1'b0;
+        for (int i = 0; i < ENTRIES; i++) begin
+          member = member || (item[t][i].valid && item[t][i].int_dst && int'(item[t][i].preg) == r);
         end
+        int_member_bad[t][r] = u_freelist.u_int.inflight_r[t][r] != member;
+      end
+      for (int r = 0; r < FP_PREGS; r++) begin
+        logic member;
+        member = 1'b0;
+        for (int i = 0; i < ENTRIES; i++) begin
+          member = member || (item[t][i].valid && item[t][i].fp_dst && int'(item[t][i].preg) == r);
+        end
+        fp_member_bad[t][r] = u_freelist.u_fp.inflight_r[t][r] != member;
+      end
+
+      for (int j = 0; j < ENTRIES; j++) begin
+        repeat_bad[t][j] = 1'b0;
+        for (int i = 0; i < j; i++) begin
+          repeat_bad[t][j] = repeat_bad[t][j] || (item[t][i].valid && item[t][j].valid &&
+              ((item[t][i].int_dst && item[t][j].int_dst) ||
+               (item[t][i].fp_dst && item[t][j].fp_dst)) && item[t][i].preg == item[t][j].preg);
+        end
+      end
+
+      for (int i = 0; i < ENTRIES; i++) begin
+        map_owned_bad[t][i] = 1'b0;
+        map_inject_bad[t][i] = 1'b0;
+        for (int a = 0; a < ARCH_REGS; a++) begin
+          map_owned_bad[t][i] = map_owned_bad[t][i] ||
+              (maps_after[t][i].int_map[a] != cmt_maps[t].int_map[a] &&
+               !u_freelist.u_int.inflight_r[t][maps_after[t][i].int_map[a]]) ||
+              (maps_after[t][i].fp_map[a] != cmt_maps[t].fp_map[a] &&
+               !u_freelist.u_fp.inflight_r[t][maps_after[t][i].fp_map[a]]);
+          for (int b = 0; b < a; b++) begin
+            map_inject_bad[t][i] = map_inject_bad[t][i] ||
+                maps_after[t][i].int_map[a] == maps_after[t][i].int_map[b] ||
+                maps_after[t][i].fp_map[a] == maps_after[t][i].fp_map[b];
+          end
+        end
+      end
+    end
+
+    for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
+      int_mask_bad[k] = ckpt_valid_r[k] ? u_freelist.u_int.mask_r[k] ^ ckpt_int_younger[k] : '0;
+      fp_mask_bad[k] = ckpt_valid_r[k] ? u_freelist.u_fp.mask_r[k] ^ ckpt_fp_younger[k] : '0;
+    end
+
+    for (int r = 0; r < INT_PREGS; r++) begin
+      int holders;
+      int names;
+      holders = int'(int_free[r]) + int'(int_mapped[r]);
+      names = 0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        holders += int'(u_freelist.u_int.inflight_r[t][r]);
+        for (int a = 1; a < ARCH_REGS; a++) begin
+          names += int'(int'(cmt_maps[t].int_map[a]) == r);
+        end
+      end
+      int_owner_bad[r] = holders != 1;
+      int_cmt_bad[r] = names > ((r == ZERO_PREG) ? 0 : 1);
+    end
+    for (int r = 0; r < FP_PREGS; r++) begin
+      int holders;
+      int names;
+      holders = int'(fp_free[r]) + int'(fp_mapped[r]);
+      names = 0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        holders += int'(u_freelist.u_fp.inflight_r[t][r]);
+        for (int a = 0; a < ARCH_REGS; a++) begin
+          names += int'(int'(cmt_maps[t].fp_map[a]) == r);
+        end
+      end
+      fp_owner_bad[r] = holders != 1;
+      fp_cmt_bad[r] = names > 1;
+    end
+  end
+
+  logic cmt_fp_range_bad;
+
+  always_comb begin
+    cmt_fp_range_bad = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int a = 0; a < ARCH_REGS; a++) begin
+        cmt_fp_range_bad = cmt_fp_range_bad || int'(cmt_maps[t].fp_map[a]) >= FP_PREGS;
+      end
+    end
+  end
+
+  always_comb if (rst_n) a_cmt_fp_range : assert (!cmt_fp_range_bad);
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    for (genvar r = 0; r < INT_PREGS; r++) begin : g_int
+      always_comb if (rst_n) a_member : assert (!int_member_bad[t][r]);
+    end
+    for (genvar r = 0; r < FP_PREGS; r++) begin : g_fp
+      always_comb if (rst_n) a_member : assert (!fp_member_bad[t][r]);
+    end
+    for (genvar i = 1; i < ENTRIES; i++) begin : g_entry
+      always_comb begin
+        if (rst_n) begin
+          a_repeat : assert (!repeat_bad[t][i]);
+          a_map_owned : assert (!map_owned_bad[t][i]);
+          a_map_inject : assert (!map_inject_bad[t][i]);
+        end
+      end
+    end
+    always_comb begin
+      if (rst_n) begin
+        a_map_owned : assert (!map_owned_bad[t][0]);
+        a_map_inject : assert (!map_inject_bad[t][0]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_CHECKPOINTS; k++) begin : g_mask
+    for (genvar r = 0; r < INT_PREGS; r++) begin : g_int
+      always_comb if (rst_n) a_younger : assert (!int_mask_bad[k][r]);
+    end
+    for (genvar r = 0; r < FP_PREGS; r++) begin : g_fp
+      always_comb if (rst_n) a_younger : assert (!fp_mask_bad[k][r]);
+    end
+  end
+
+  for (genvar r = 0; r < INT_PREGS; r++) begin : g_int_reg
+    always_comb begin
+      if (rst_n) begin
+        a_owner : assert (!int_owner_bad[r]);
+        a_cmt : assert (!int_cmt_bad[r]);
+      end
+    end
+  end
+
+  for (genvar r = 0; r < FP_PREGS; r++) begin : g_fp_reg
+    always_comb begin
+      if (rst_n) begin
+        a_owner : assert (!fp_owner_bad[r]);
+        a_cmt : assert (!fp_cmt_bad[r]);
       end
     end
   end
