@@ -65,7 +65,9 @@ step() {
     if [ "$assumed" != - ]; then
       echo "(assert (and true$(for i in ${assumed//,/ }; do echo -n " (|${top}_a $i| s1)"; done)))"
     fi
-    echo "(assert (not (and true$(for i in ${id//,/ }; do echo -n " (|${top}_a $i| s1)"; done))))"
+    if [ "$id" != premise ]; then
+      echo "(assert (not (and true$(for i in ${id//,/ }; do echo -n " (|${top}_a $i| s1)"; done))))"
+    fi
     echo "(check-sat)"
   } > "$query"
   start=$(date +%s)
@@ -120,6 +122,11 @@ if [ -n "${STEP_GROUPS:-}" ]; then
 else
   grep -E -- "${STEP_FILTER:-.}" asserts.txt > queries.txt || true
 fi
+
+# Without a goal the query must be sat. Otherwise the assertions contradict each other or the
+# assumptions, and every step query would be unsat whatever the design does.
+step premise premise | tee premise.txt
+grep -q ' sat ' premise.txt || { echo 'the assertions and assumptions admit no step' >&2; exit 1; }
 
 cat queries.txt |
   if [ -n "${STEP_GROUP:-}" ]; then
