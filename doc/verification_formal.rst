@@ -116,39 +116,70 @@ the named assertion of ``dv/sva/gw_owner_sva.sv``, which is bound into
 For induction the harness adds the invariants below (``GW_OWNER_INVARIANTS``),
 each an immediate assertion proved with the rest. They list every micro-op of a
 thread in age order, the window first, then DS, then R2, and carry the maps as
-they stand after each one, starting from the committed maps. The old register
-invariant is one assertion per thread and list entry, and the snapshot
-invariant one per checkpoint, file and architectural register.
+they stand after each one, starting from the committed maps. Most invariants are
+written as many small assertions, one per register, list entry or mapping, as the
+table gives, because the solvers decide no induction step of the whole vectors
+within 20 minutes. Each assertion sits in a named generate block (for example
+``g_mask[1].g_fp[7].a_younger``), and the induction queries are grouped by those
+names.
 
-=======================  ==========================================================================
-Invariant                Statement
-=======================  ==========================================================================
-Stage counts             the window holds at most ``LIMIT`` micro-ops, and the harness's R2 and DS
-                         counts match the valid slots of ``gw_rat``
-Destinations             in range, one file only, an integer destination never x0 or register 0,
-                         and a listed branch holds a valid checkpoint of its own thread
-Old registers            the old register of every window and DS entry is the mapping of its
-                         architectural register after all older micro-ops, and an R2 slot's the
-                         mapping after the window and DS
-Speculative maps         ``spec_r`` of each thread equals the maps after its window and DS
-In-flight masks          ``inflight_r`` of each thread and file is exactly the destinations of its
-                         listed micro-ops, and they are distinct
-Checkpoint claims        every valid checkpoint is claimed by exactly one listed branch of its
-                         owner, and no free one is claimed
-Snapshots                the snapshot of a checkpoint whose branch has left R2 equals the maps
-                         after that branch
-Allocation masks         the mask of every valid checkpoint, in each file, is exactly the
-                         destinations of its owner's micro-ops younger than the branch
-Committed maps           in range, distinct, and x0 mapped to register 0
-Speculative maps owned   in range, x0 mapped to register 0, and every mapping that differs from the
-                         committed one in the thread's in-flight mask
-Masks in flight          the mask of every valid checkpoint, in each file, inside its owner's
-                         in-flight mask
-Pre-selection            valid offers form a prefix of distinct free registers in range, as many
-                         as are free up to four
-Ownership and shares     the ownership property and the share order of R2, read in the same
-                         cycle, because the clocked RTL assertions see the state a cycle late
-=======================  ==========================================================================
+=======================  ==========================================================  ====================================
+Invariant                Statement                                                   Assertions
+=======================  ==========================================================  ====================================
+Stage counts             the window holds at most ``LIMIT`` micro-ops, and the       ``a_count``
+                         harness's R2 and DS counts match the valid slots of
+                         ``gw_rat``
+Destinations             in range, one file only, an integer destination never x0    ``a_item``
+                         or register 0, and a listed branch holds a valid
+                         checkpoint of its own thread
+Old registers            the old register of every window and DS entry is the        ``g_old[t].g_entry[i].a_old``, one
+                         mapping of its architectural register after all older       per thread and list entry
+                         micro-ops, and an R2 slot's the mapping after the window
+                         and DS
+Speculative maps         ``spec_r`` of each thread equals the maps after its window  ``a_spec``
+                         and DS
+In-flight members        a register is in the in-flight mask of a thread exactly     ``g_thread[t].g_int[r].a_member``
+                         when a listed micro-op of that thread has it as             and ``g_fp``, one per thread, file
+                         destination                                                 and register
+Distinct destinations    no listed destination repeats an older one of the same      ``g_thread[t].g_entry[i].a_repeat``,
+                         thread and file                                             one per thread and list entry
+Checkpoint claims        every valid checkpoint is claimed by exactly one listed     ``a_claim``
+                         branch of its owner, and no free one is claimed
+Snapshots                the snapshot of a checkpoint whose branch has left R2       ``g_snap[k].g_areg[a].a_int`` and
+                         equals the maps after that branch                           ``a_fp``, one per mapping
+Allocation masks         a register is in the mask of a valid checkpoint exactly     ``g_mask[k].g_int[r].a_younger``
+                         when a micro-op of its owner younger than the branch has    and ``g_fp``, one per checkpoint,
+                         it as destination                                           file and register
+Maps owned               every mapping after a list entry equals the committed one   ``g_thread[t].g_entry[i].a_map_owned``
+                         or is in the thread's in-flight mask                        one per thread and list entry
+Maps distinct            the maps after a list entry map no two architectural        ``g_thread[t].g_entry[i].a_map_inject``
+                         registers of a file to one register                         one per thread and list entry
+Committed maps           in range, x0 mapped to register 0, and no register named    ``a_cmt_range``, ``a_cmt_fp_range``,
+                         by two committed mappings or, for integer register 0, by    ``a_cmt_unique`` and
+                         any mapping but x0                                          ``g_int_reg[r].a_cmt``, ``g_fp_reg``
+Ownership per register   each register is exactly one of free, mapped in a           ``g_int_reg[r].a_owner`` and
+                         committed map or in one in-flight mask                      ``g_fp_reg``, one per register
+Speculative maps owned   in range, x0 mapped to register 0, and every mapping that   ``a_spec_range``, ``a_spec_owned``
+                         differs from the committed one in the thread's in-flight
+                         mask
+Masks in flight          the mask of every valid checkpoint, in each file, inside    ``a_mask_inflight``
+                         its owner's in-flight mask
+Pre-selection            valid offers form a prefix of distinct free registers in    ``a_pre_range``, ``a_int_pre``,
+                         range, as many as are free up to four                       ``a_fp_pre``
+Ownership and shares     the ownership property and the share order of R2, read in   ``a_int_owner``, ``a_fp_owner``,
+                         the same cycle, because the clocked RTL assertions see      ``a_r2_shares``
+                         the state a cycle late
+=======================  ==========================================================  ====================================
+
+In the assertion names ``t`` is the thread, ``i`` the list entry (0 to 5 the
+window, 6 to 9 DS, 10 to 13 R2), ``k`` the checkpoint, ``r`` the register and
+``a`` the architectural register. The in-flight and allocation mask invariants
+state exactly what a comparison of whole vectors with a count of destinations
+would, in one assertion per bit and one per entry. The per-register ownership
+and committed map invariants state the ownership property and ``cmt_dup`` of
+``gw_rat`` for one register each. The maps distinct invariant follows from the
+others in the same cycle, and it is written out because the solvers need it as
+an assumption.
 
 The committed maps and the last four invariants are stated on engine signals
 only, and every top-level simulation checks them too. The harness reads the
@@ -164,15 +195,26 @@ cycles from reset. ``make formal-owner-steps`` then runs the induction step at
 k = 1 (``formal/gw_step_check.sh``). It writes the SymbiYosys model with the
 passes of ``smtbmc`` and asks bitwuzla, for each group of assertions, whether
 any of them can fail in a cycle that follows a cycle in which every assertion
-holds. The groups are ids of the model's assertions (``OWNER_STEP_GROUPS``). The
-script fails unless every assertion is in exactly one group and every query is
-unsat, so a pass of both parts proves every assertion in every reachable state.
-Each query is stopped after ``STEP_TIMEOUT`` (1,200 s), and a stopped query is
-undecided and fails the target. The model has 105 assertions. Ids 0 to 22 are the window rules of the harness
-and the invariants other than old registers and snapshots. Ids 23 to 50 are the
-old registers, fourteen list entries per thread (six window, four DS, four R2).
-Ids 51 to 82 are the snapshots, sixteen mappings per checkpoint. Ids 83 to 104
-are the clocked assertions of ``gw_freelist_file`` and ``gw_rat``.
+holds. ``OWNER_STEP_GROUPS`` names the groups by patterns on the assertion names,
+each with the number of assertions asked in one query. The model has 472
+assertions in 65 queries.
+
+Eight of the queries also assume parts of the invariants in the second cycle.
+The four queries of the maps distinct invariants and those of ``a_int_owner``,
+``a_fp_owner`` and ``a_cmt_unique`` assume the parts listed in ``OWNER_PARTS``
+(in-flight members, distinct destinations, destinations, committed maps and
+ownership per register). The query of ``a_spec_owned`` assumes the speculative
+maps and maps owned invariants. Every assumed part is proved by a query that assumes
+nothing in the second cycle, and the script fails a group that assumes a part
+with assumptions of its own. If every assertion holds in one cycle, the parts
+therefore hold in the next by their own queries, and the rest by theirs.
+
+The script first asks the query without a goal, which must be sat, so that
+assertions which contradict each other or the assumptions cannot make every
+step unsat. It fails unless every assertion is in exactly one group and every
+query is unsat, so a pass of both parts proves every assertion in every
+reachable state. Each query is stopped after ``STEP_TIMEOUT`` (1,200 s), and a stopped
+query is undecided and fails the target.
 
 ``make formal-owner-pdr`` runs ``abc pdr`` on two models at the proof sizes.
 The ``pdr`` task holds every assertion with the invariants, and the ``pdrown``
@@ -231,28 +273,65 @@ Results
 ``make formal`` runs the tasks below, two at a time (``FORMAL_JOBS``), each
 under the time limit of its ``.sby`` file. A failed, undecided or timed-out task
 fails the target. ``make formal-cover`` reaches the cover points of the unit
-harnesses outside CI. Times are wall times on the shared eight-core machine at a
-load of about 25, where each solver gets about a third of a core.
+harnesses outside CI. Times are wall times on the shared eight-core machine.
 
-.. table:: ``make formal``, commit 79dfcf4
+.. table:: ``make formal FORMAL_JOBS=1``, commit acbc6de
 
    ============================  ======================  =======  ==========================  =========
    Task                          Engine                  Depth    Result                      Wall time
    ============================  ======================  =======  ==========================  =========
-   ``gw_owner`` bmc              ``abc bmc3``            6 steps  pass                        119 s
-   ``gw_owner`` cover            ``smtbmc yices``        8 steps  all 6 cover points reached  39 s
-   ``gw_pick_progress`` prove    ``smtbmc yices``        k = 1    proved, unbounded           30 s
-   ``gw_ckpt_hold`` prove        ``smtbmc bitwuzla``     k = 1    proved, unbounded           102 s
-   ``gw_rob_chain`` bmc          ``abc bmc3``            5 steps  pass                        56 s
-   ``gw_poison_live`` bmc        ``abc bmc3``            6 steps  pass                        7 s
+   ``gw_owner`` bmc              ``abc bmc3``            6 steps  pass                        32 s
+   ``gw_owner`` cover            ``smtbmc yices``        8 steps  all 6 cover points reached  13 s
+   ``gw_pick_progress`` prove    ``smtbmc yices``        k = 1    proved, unbounded           6 s
+   ``gw_ckpt_hold`` prove        ``smtbmc bitwuzla``     k = 1    proved, unbounded           28 s
+   ``gw_rob_chain`` bmc          ``abc bmc3``            5 steps  pass                        18 s
+   ``gw_poison_live`` bmc        ``abc bmc3``            6 steps  pass                        2 s
    ============================  ======================  =======  ==========================  =========
 
-The whole target took 184 s with two jobs.
+The whole target took 104 s with one job.
 
-The ownership proofs at the proof sizes run outside CI, because none of them
-finishes within the time of CI. A whole register lifetime fits in 9 steps, and
-ownership is bounded to 6 steps (steps 0 to 5) at the proof sizes, so no bound
-covers a lifetime.
+Register ownership is proved unbounded at the proof sizes by ``make
+formal-owner-prove``, which runs outside CI because it takes about 48 minutes on
+two cores. On commit 7b33496 the base case passed all 472 assertions in 2 steps
+with ``abc bmc3`` in 47 s, and the induction step below was unsat for every
+query. The proof holds
+at 2 threads, 24 registers per file, 2 checkpoints and a window of six micro-ops
+per thread, and it covers every state reachable from reset under the rules of
+the harness.
+
+.. table:: Induction step of ``make formal-owner-steps`` at the proof sizes, bitwuzla, commit 7b33496
+
+   ====================================  ==========  =======  =======  ===============
+   Group                                 Assertions  Queries  Result   Time per query
+   ====================================  ==========  =======  =======  ===============
+   window rules                          4           1        unsat    38 s
+   single invariants, each alone         12          12       unsat    37 s to 183 s
+   old registers                         28          4        unsat    103 s to 132 s
+   snapshots                             32          4        unsat    114 s to 174 s
+   in-flight members                     96          8        unsat    44 s to 59 s
+   distinct destinations                 26          2        unsat    46 s
+   maps owned                            28          4        unsat    123 s to 145 s
+   allocation masks                      96          8        unsat    53 s to 59 s
+   ownership and committed maps per      96          8        unsat    89 s to 129 s
+   register
+   ``a_release_once``, both files        2           2        unsat    70 s and 72 s
+   other ``gw_freelist_file`` and        22          4        unsat    40 s to 44 s
+   ``gw_rat`` assertions
+   maps distinct, with parts assumed     28          4        unsat    109 s to 371 s
+   ``a_spec_owned``, with parts assumed  1           1        unsat    49 s
+   ``a_int_owner``, ``a_fp_owner`` and   3           3        unsat    37 s to 42 s
+   ``a_cmt_unique``, with parts assumed
+   ====================================  ==========  =======  =======  ===============
+
+The query without a goal was sat in 36 s. The 65 queries took 5,523 s of solver
+time, and ``make formal-owner-prove FORMAL_JOBS=2`` took 2,864 s in all, the
+base case included. The single invariants are ``a_r2_shares``, ``a_pre_range``,
+``a_int_pre``, ``a_fp_pre``, ``a_count``, ``a_item``, ``a_spec``, ``a_claim``,
+``a_cmt_range``, ``a_cmt_fp_range``, ``a_spec_range`` and ``a_mask_inflight``.
+
+The bounded targets below are kept for their own sake. A whole register lifetime
+fits in 9 steps, and the ``deep`` bound stops at 6 steps (steps 0 to 5), so the
+bounded proof alone covers no lifetime at the proof sizes.
 
 .. table:: Ownership bound and lifetime at the proof sizes
 
@@ -263,71 +342,8 @@ covers a lifetime.
                                                                step 8, 14 s
    ``formal-gw_owner-deep``, 10 steps     ``abc bmc3``         steps 0 to 5 pass in 5 s, step 6 undecided at   6f1b656
                                                                the 1,200 s limit, so the target fails
-   ``formal-gw_owner-base``, 2 steps      ``abc bmc3``         pass in 125 s                                   79dfcf4
+   ``formal-gw_owner-base``, 2 steps      ``abc bmc3``         pass in 47 s                                    7b33496
    =====================================  ===================  ==============================================  =======
-
-Other engines were run by hand on the ``deep`` task of commit 866dcec, some with
-the invariants compiled in as further assertions, and were stopped. None passes
-step 6. ``abc bmc3`` and ``smtbmc yices`` were slower with the invariants than
-without them.
-
-.. table:: Engines on the ``deep`` task
-
-   ==========================================  ==============================================================
-   Engine                                      Result
-   ==========================================  ==============================================================
-   ``abc bmc3 -c`` (CaDiCaL)                   steps 0 to 5 in 4 s, step 6 undecided after 6 minutes
-   ``abc bmc3`` after ``dc2`` and ``scorr``    steps 0 to 5 in 6 s, step 6 undecided after 14 minutes
-   ``btor btormc``                             steps 0 to 5 pass, in step 6 the first 8 of 26 assertions pass
-                                               (``a_owner_unique`` of the FP file in 97 s), and
-                                               ``a_release_once`` of the FP file is undecided after 7 minutes
-   ``smtbmc yices``                            steps 0 to 5 pass, step 6 undecided after 7 minutes (commit
-                                               79dfcf4)
-   ``smtbmc bitwuzla``, with the invariants    steps 0 to 3 in 22 s, step 4 in 256 s, step 5 undecided after
-                                               2 minutes
-   ``smtbmc yices``, with the invariants       steps 0 to 2 in 3 s, step 3 undecided after 5 minutes
-   ``abc bmc3``, with the invariants           steps 0 to 2 in 1 s, step 3 in 14 s, step 4 undecided after 1
-                                               minute
-   ==========================================  ==============================================================
-
-Each id of ``make formal-owner-steps`` below was asked as a query of its own,
-with ``STEP_FILTER`` of the script and the limit given, so the target has not
-been run in one piece. The models of commits 174b3b1 and 8db2dc4 equal that of
-commit 866dcec apart from source line numbers, except the one marked [#]_, and
-``formal/gw_owner.sv`` and the RTL it reads are unchanged since commit 866dcec.
-Ownership is proved unbounded at the proof sizes only when every id is unsat,
-and it is not proved. No query is sat, so no counterexample to induction has
-been found, and every id still open is undecided at its limit.
-
-.. table:: Induction step of ``make formal-owner-steps`` at the proof sizes, bitwuzla
-
-   ==========  ==================================================  ====================================  =======
-   Ids         Assertions                                          Result                                Commit
-   ==========  ==================================================  ====================================  =======
-   0 to 4      window rules, shares of R2                          each unsat, 38 s to 53 s              8db2dc4
-   5           committed maps distinct (``cmt_dup``)               undecided at the 1,200 s limit        866dcec
-   6           integer ownership (``owner_bad``)                   undecided at the 1,200 s limit        866dcec
-   7           FP ownership (``owner_bad``)                        undecided at the 1,200 s limit        866dcec
-   8 to 10     pre-selection in range, prefix and supply           each unsat, 13 s to 27 s              866dcec
-   11, 12      stage counts, destinations                          unsat, 58 s and 71 s                  8db2dc4
-   13          speculative maps                                    unsat in 121 s                        866dcec
-   14          integer in-flight masks                             undecided at the 1,200 s limit        866dcec
-   15          FP in-flight masks                                  undecided at the 1,200 s limit        866dcec
-   16          checkpoint claims                                   unsat in 16 s                         866dcec
-   17, 18      allocation masks, integer and FP                    each undecided at the 300 s limit     866dcec
-   19, 20      committed and speculative maps in range             unsat, 15 s and 17 s                  866dcec
-   21          speculative maps owned                              undecided at the 300 s limit          866dcec
-   22          masks in flight                                     unsat in 16 s                         866dcec
-   23 to 36    old registers of thread 0                           unsat in 748 s                        174b3b1
-   37 to 50    old registers of thread 1                           unsat in 1,109 s                      174b3b1
-   51 to 82    snapshots, in groups of four                        all unsat, 127 s to 235 s each        8db2dc4
-   83 to 104   clocked RTL assertions, except 88 and 96            each unsat, 13 s to 21 s              866dcec
-   88          ``a_release_once`` of the FP file                   undecided at the 300 s limit          866dcec
-   96          ``a_release_once`` of the integer file              undecided at the 1,200 s limit        866dcec
-   ==========  ==================================================  ====================================  =======
-
-.. [#] Ids 23 to 36 ran with the lifetime observer compiled in, which drives
-   nothing that the assertions read.
 
 .. table:: ``make formal-owner-pdr``, ``abc pdr`` under a limit of 1,200 s
 
@@ -339,3 +355,8 @@ been found, and every id still open is undecided at its limit.
    ``pdrown``  undecided at the limit in frame 7, neither      2f122ed
                output proved
    ==========  ==============================================  =======
+
+The ``pdr`` result is that of the earlier form of the invariants, with whole
+vectors in 105 assertions, and that task has not been run on the split form.
+The ``pdrown`` model holds no invariants and is unchanged apart from the
+assertion names.
