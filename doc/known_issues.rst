@@ -54,14 +54,15 @@ Tests and checks
 ==================================  ========================  ============================================================
 Item                                Make target               Reason
 ==================================  ========================  ============================================================
-Register ownership bound            ``make                    Fails. Bounded to 6 steps at the proof sizes, short of the 9
-                                    formal-owner-deep``       steps of a whole register lifetime, because step 6 is
-                                                              undecided at the 20-minute limit of ``abc bmc3`` and no
-                                                              other engine tried passed it (:doc:`verification_formal`).
-Unbounded register ownership        ``make                    Not closed. Ids 5, 6, 7, 14, 15, 17, 18, 21, 88 and 96 of
-                                    formal-owner-steps``,     the induction step are undecided at their limits, and ``abc
-                                    ``make                    pdr`` does not converge. No query is sat, so no
-                                    formal-owner-pdr``        counterexample to induction is known.
+Register ownership scope            ``make                    Weakness. Ownership is proved unbounded only at the proof
+                                    formal-owner-prove``      sizes (2 threads, 24 registers per file, 2 checkpoints, six
+                                                              micro-ops per thread) and under the harness rules, which
+                                                              simulation checks. Larger states are covered by the 6-step
+                                                              bound on the small build and by simulation.
+Register ownership bound            ``make                    Fails. Step 6 is undecided at the 20-minute limit of ``abc
+                                    formal-owner-deep``,      bmc3``. The unbounded proof covers the same states. ``make
+                                    ``make                    formal-owner-pdr`` does not converge, and was not run on
+                                    formal-owner-pdr``        the present split invariants.
 Reorder buffer chains, live poison  ``make formal``           Bounded to 5 and 6 steps. Live poison is proved on
                                                               ``gw_replay`` and ``gw_sched_delay`` only, the rest in
                                                               simulation.
