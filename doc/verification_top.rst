@@ -4,8 +4,8 @@ Top-level verification
 The top-level testbench runs ``gw_top`` in Verilator against C++ models of every
 neighbor and one transaction-level reference model, all in ``dv/harness`` and
 written from :doc:`interface` alone. The wrapper ``dv/tb/gw_tb_top.sv`` flattens
-the packed ports and brings out the signals below for the every-cycle checks. No
-other internal signal is read.
+the packed ports and brings out the signals below. No other internal signal is
+read.
 
 ===================================  ==========================================  ====================================
 Wrapper output                       Signal                                      Use
@@ -20,12 +20,12 @@ Wrapper output                       Signal                                     
 
 A test is a random or program-driven run with a fixed seed. It passes once each
 thread has committed its whole program, all stores are released and the final
-register reads agree with the reference, and fails on a failed check, an RTL
-assertion, a hang or the cycle limit. Each cycle the outputs, which come from
-flops, are read first. Commits are checked, then flushes (so a full flush sees
-the same cycle's commits), then issues, then the clear and cancel masks. The
-models then drive the inputs, the model is evaluated with the clock low so that
-an APB read can be sampled, and the edge is applied.
+register reads agree with the reference. It fails on a failed check, an RTL
+assertion, a hang or the cycle limit. In each cycle the outputs, which come from
+flops, are read first and checked in this order: commits, flushes (so a full
+flush sees the commits of its cycle), issues, then the clear and cancel masks.
+The models then drive the inputs, the model is evaluated with the clock low so
+that an APB read can be sampled, and the edge is applied.
 
 Stimulus
 --------
@@ -36,18 +36,18 @@ The reference numbers every transferred micro-op in its thread's sequence,
 rewinds the numbers on recovery and expects ``seq`` to be the number modulo 512
 from a base learned at the first sequence number after reset.
 
-In a random program the reference computes every value in program order.
-Results are a 64-bit hash of the thread, the index, the class and the source
+In a random program the reference computes every value in program order. A
+result is a 64-bit hash of the thread, the index, the class and the source
 values. A load reads 1 to 8 bytes at ``(src0 + imm) mod 256`` of the thread's
 own memory, and a store writes the low bytes of ``src1``. Each register starts
 at a value of its own and every free register at a marker, so a read of a wrong
 or unwritten register is seen. A branch requests a checkpoint with probability
 0.9, and a test can turn aligned quads into groups of four (or three)
 checkpointed branches. A few micro-ops carry a decode or execution exception,
-which traps without writing the destination, the next index being the handler.
-In ISS mode each thread runs the commit log of one test program
-(``build/iss/*.log``, from ``dv/iss``), with values from the log and the LSU
-model's memory. A trap record becomes a decode exception when ``rv_decode``
+which traps without writing the destination, and the next index is the
+handler. In ISS mode each thread runs the commit log of one test program
+(``build/iss/*.log``, from ``dv/iss``), with values from the log and the memory
+of the LSU model. A trap record becomes a decode exception when ``rv_decode``
 raises one with the same cause, and an execution exception otherwise.
 
 Decode presents a prefix of up to four micro-ops per thread and holds it until
@@ -61,25 +61,15 @@ and held until the thread reports parked and for a random time after.
 Neighbor models
 ---------------
 
-An issued micro-op reads its sources through ``src_tag`` in its issue cycle I,
-and its completion is reported in I+L-1, the earliest cycle that keeps each
-completion bus to one report per cycle.
+An issued micro-op reads its sources through ``src_tag`` in its issue cycle I.
+A fixed-latency micro-op completes on its port in I+L-1, the earliest cycle
+that keeps each completion bus to one report per cycle, and its result is
+readable from I+L as :doc:`interface` (Issue and execution) requires. DIV and
+FDIV report on late bus 1 after 6 to 24 cycles and hold their busy input from
+issue to the cycle before the report, raising it at random besides
+(``p_unit_busy``, 0.05). A checkpointed branch resolves on the resolution port
+of its issue port in its completion cycle.
 
-===========  ========  =================================  ===============
-Class        Port      Completion                         Result readable
-===========  ========  =================================  ===============
-ALU, BRANCH  P0 to P2  I on the port                      I+1
-MUL          P2        I+2 on the port                    I+3
-FPU          P5        I+3 on the port                    I+4
-DIV, FDIV    P2, P5    late bus 1 after 6 to 24 cycles    report + 2
-LOAD hit     P3, P4    I+3 on the port                    I+4
-LOAD miss    P3, P4    late bus 0 after the miss latency  report + 2
-STORE        P4        I+3 on the port                    none
-===========  ========  =================================  ===============
-
-A checkpointed branch resolves on the resolution port of its issue port in its
-completion cycle. DIV and FDIV hold their busy input from issue to the cycle
-before their report, and raise it at random besides (``p_unit_busy``, 0.05).
 The units obey the clear and cancel masks. A report that falls due in the flush
 cycle for a killed micro-op is still sent with probability 0.5, because the
 engine must drop it. The LSU reports one status per load issue in I+3 (miss,
@@ -92,7 +82,7 @@ cycles.
 Checks
 ------
 
-The reference keeps per thread the live micro-ops in program order, the
+The reference keeps, per thread, the live micro-ops in program order, the
 speculative and committed maps from architectural register to producing micro-op
 and the store queue, and the owner of every physical register and reorder buffer
 entry. These checks run at the ports.
@@ -114,17 +104,13 @@ Poison              each bit names a slot whose load issued one to four cycles e
                     own bit
 Load ordering       a load issues only after every older store of its thread issued in an earlier cycle and lost its
                     poison
-DIV and FDIV        no issue two cycles after busy was high, none within two cycles of the unit's previous issue
-Result bus          no two issues on one port with the same I+L, at most one completion per port per cycle
+DIV, FDIV, buses    the busy and spacing rules and the result-bus rule of :doc:`interface` (Issue and execution)
 Slot announcement   in I+4 the slot bit is set in ``o_spec_clear`` for a hit, in ``o_spec_cancel`` for a miss or
                     conflict, in neither for a cancelled or killed load
 Commit              correct path, program order, at most two threads per cycle, no exception, fields and ``dst_preg``
                     as issued, and the value in ``dst_preg`` equal to the reference
-MISPREDICT flush    in the cycle after the resolution, for the oldest mispredict of that cycle, with the resolved
-                    target
-TRAP flush          the oldest uncommitted micro-op, with an exception and its cause, and ``o_trap`` in the same cycle
-PARK flush          in the cycle after ``i_park`` is first seen high (one later after a trap), naming the oldest
-                    uncommitted micro-op, or with ``redirect`` clear when the thread holds nothing
+Flushes             cycle, kind and fields as :doc:`interface` (Recovery) gives, for the oldest mispredict of a
+                    cycle, a TRAP flush with ``o_trap`` and its cause, and a PARK flush one cycle later after a trap
 Decode ready        a prefix, low in the cycle after ``i_park`` was high, all high in the first cycle after reset
 Parked              rises only after the park flush with the thread empty, falls in the cycle after ``i_park`` falls,
                     and has the fetch gate high
@@ -142,7 +128,7 @@ Counters            every 97 cycles the ``OCC_*`` and ``COMMITTED`` of one threa
 The reference also follows each micro-op from its R1 cycle on ``o_r1_slot``
 until it commits or is killed. A resource is allocated at the end of its R1
 cycle and returned at the end of the cycle of its commit, flush or store
-release. These checks run in each cycle.
+release. These checks run in every cycle.
 
 ==================  ==================================================================================================
 Check               Rule
@@ -279,12 +265,12 @@ Test                     Case and checks
 Measurements
 ------------
 
-Each measurement prints ``MEASURE name=NAME value=V target=T unit=U result=R``
-with R ``met``, ``missed``, or ``incomplete`` when the run failed before its
-window closed. A miss makes an otherwise clean run exit with status 3.
-``test-top-measure-known`` fails on any error, on an incomplete measurement and
-on a miss not listed in ``dv/harness/known_missed.txt``. Windows are cycles
-2,000 to 102,000 unless given.
+Each measurement prints ``MEASURE name=NAME value=V target=T unit=U result=R``,
+where R is ``met``, ``missed`` or, when the run failed before its window closed,
+``incomplete``. A miss makes an otherwise clean run exit with status 3.
+``test-top-measure-known`` fails on any error, an incomplete measurement or a
+miss not listed in ``dv/harness/known_missed.txt``. Windows are cycles 2,000 to
+102,000 unless given.
 
 ============================  =========================================================================  =============
 Name                          Setting                                                                    Target
@@ -316,19 +302,17 @@ two thirds of its issue rate (P0 to P2 69%, P0 and P1 branches 33%, P3 and P4
 64%, P5 67%), and no pool comes near its size.
 
 A thread u other than the recovering one loses a slot in a window cycle when it
-has queued micro-ops and takes fewer than ``min(4, queued)`` while the group has
-fewer than four slots, it has no recovery event and has had ``i_park`` low for
-two cycles, it took a slot or fewer than two threads are in the group, and its
-next micro-op fits with room to spare. Room means that u is not at the miss
-caps, its holdings plus its share fit every cap, each bank of each register file
-it writes has two free registers, the group takes at most three registers of
-that file and one other checkpoint, its bank is used at most once by the group,
-and the shared structures keep eight reorder buffer entries, two scheduler
-entries and one load or store queue entry beyond the group. The margins stand in
-for the pre-selected registers, rows and checkpoints, which are not seen at the
+has queued micro-ops and takes fewer than ``min(4, queued)`` from a group of
+fewer than four slots, has no recovery event, has had ``i_park`` low for two
+cycles, took a slot or shares the group with at most one thread, and has room
+for its next micro-op. Room means that u is below the miss caps and fits every
+cap with its share, each bank of each file it writes has two free registers, the
+group takes at most three registers of that file, one other checkpoint and the
+bank of u once, and eight reorder buffer entries, two scheduler entries and one
+load or store queue entry stay free beyond the group. The margins stand in for
+the pre-selected registers, rows and checkpoints, which are not seen at the
 ports. The ``MEASURE`` line gives the window cycles with a free slot as
-``open_cycles``, and the rate tests print the ``STALL_*`` counters of the
-window.
+``open_cycles``, and the rate tests print the ``STALL_*`` counters of the window.
 
 Results
 -------
@@ -371,8 +355,7 @@ Soak                     100 runs, 100,030,789 cycles, 0 failures, 5,986 s on  `
 =======================  ====================================================  =====================  ================
 
 The soak ran with every check of the harness, the cap model and the bound
-assertions of ``dv/sva``. On seed 1
-``corner-meet`` met the three events in 3 cycles over 40 rounds,
+assertions of ``dv/sva``. On seed 1 ``corner-meet`` met the three events in 3 cycles over 40 rounds,
 ``corner-ckpt-full`` resumed after 4 resolutions, 1 restore and 1 full flush,
 ``corner-cap-lower`` had of 24 landings 8 (9 on thread 2) in an R1 cycle, 21
 below the holdings and 6 (7) both (commit 9ed91b0), ``corner-replay-flush``
@@ -381,7 +364,7 @@ killed 15 waiting dependents in 6 flushes with 19 replays in flight,
 each, and ``caps-thread-bounds`` put each thread on each bound twice in 4,227
 cycles.
 
-Each check below was also shown to fail on a copy of the harness, outside the
+Each check below was shown to fail on a copy of the harness, outside the
 repository, with its expectation broken.
 
 ===========================  =======================================================================================
