@@ -41,9 +41,8 @@ source that is speculatively ready at dispatch inherits the mask of the
 busy-table register or of the same-cycle bypass.
 
 The ``poison`` of an issue bundle is the union of the masks of its sources when
-it was selected. It never holds the load's own slot bit, because a miss puts
-that bit on ``o_spec_cancel`` in S+5, which would drop the missing load from the
-LSU before its fill.
+it was selected, never with the load's own slot bit, because a cancel of that
+bit in S+5 would drop the missing load from the LSU before its fill.
 
 Status handling
 ---------------
@@ -55,23 +54,23 @@ reissue). Each slot holds the load's entry and a live flag, cleared when the
 issue is cancelled or killed. A status for a slot that is not live drives
 nothing.
 
-========  ====================================================  =====================================================
-Status    Engine in S+4                                         Execution units in S+5
-========  ====================================================  =====================================================
-hit       The slot bit is set in ``clear_mask`` and removed     ``o_spec_clear`` removes the bit from each micro-op
-          from each source, busy-table register and delay-line  in flight, the bundle on the issue port and missed
-          stage. The load completes and its entry is released.  loads in the LSU included.
-miss      The slot bit is set in ``cancel_mask``. Each source   ``o_spec_cancel`` drops each micro-op in flight whose
-          holding it returns to not ready, and every issued     poison holds the bit, the bundle on the issue port
-          entry holding it returns to waiting, its destination  included. The LSU keeps the missed load and later
-          not ready and, for a load, its slot dead. Every       fills it on late bus 0.
-          busy-table register holding the bit and the load's
-          destination return to not ready. The load's entry is
-          released and its reorder buffer entry marked missed.
-conflict  As for a miss, except that the load's entry returns   As for a miss. The LSU forgets the load.
-          to waiting with its sources still ready and can be
+========  ==========================================================================================================
+Status    Engine in S+4
+========  ==========================================================================================================
+hit       The slot bit is set in ``clear_mask`` and removed from each source, busy-table register and delay-line
+          stage. The load completes and its entry is released.
+miss      The slot bit is set in ``cancel_mask``. Each source holding it returns to not ready, and every issued entry
+          holding it returns to waiting, its destination not ready and, for a load, its slot dead. Every busy-table
+          register holding the bit and the load's destination return to not ready. The load's entry is released
+          and its reorder buffer entry marked missed.
+conflict  As for a miss, except that the load's entry returns to waiting with its sources still ready and can be
           selected again from S+5.
-========  ====================================================  =====================================================
+========  ==========================================================================================================
+
+In S+5 the execution units act on ``o_spec_clear`` and ``o_spec_cancel`` as
+:doc:`interface` (Speculative issue and cancel) requires, the bundle on the
+issue port and the loads held by the LSU included. The LSU keeps a missed load
+for its fill on late bus 0 and forgets a conflicting one.
 
 A load's sources carry no poison when its own status arrives, because each load
 they depend on reported at least four cycles before it was selected. The load
@@ -100,10 +99,9 @@ entry holds no poison, so no cancel can reach a micro-op whose entry is gone.
 
 A slot is held from S to S+4 and freed by the engine's delay line at the end of
 S+4, whatever the LSU reports and whether or not the issue was cancelled or
-killed (DR-09). The LSU reports a status for each load issue, and the engine
-ignores those of cancelled or killed issues. A bit that outlives the hit that
-retired it could be cancelled by the next load in the slot, which is why the
-units must obey ``o_spec_clear`` (R2-3).
+killed (DR-09). The engine ignores the statuses of cancelled or killed issues.
+The units must obey ``o_spec_clear`` (R2-3), because a bit that outlives its
+hit could be cancelled by the next load in the slot.
 
 A flush of thread t in cycle F kills t's waiting, issued and cancelled entries
 at the end of F, clears the live flag of the slot of every killed load and drops
@@ -112,8 +110,7 @@ is not issued, so it takes no slot and owes no status. The models issue it
 anyway, which is the more general case.
 
 A load is selected only after every older store of its thread has left the
-scheduler, and the LSU forwards store data to it. Stores wake nothing, so
-neither model contains them. A load held back by a store is close to a load
+scheduler. Stores wake nothing, so neither model contains them. A load held back by a store is close to a load
 dispatched later, which both models cover, but a ready load held while younger
 micro-ops of its thread already wait is left out.
 
