@@ -2,22 +2,21 @@ Rename unit verification
 ========================
 
 The rename testbench ``dv/rename/gw_rename_tb.sv`` runs ``gw_rat`` and
-``gw_freelist`` in Verilator, connected as in ``gw_top``. It plays ``gw_acct``
-(R1 groups and the checkpoint table), ``gw_rob`` (commits decided one cycle
-before they are applied, in program order per thread) and ``gw_flush``
+``gw_freelist`` in Verilator, connected as in ``gw_top``, and plays ``gw_acct``
+(R1 groups and the checkpoint table), ``gw_rob`` (commits in program order per
+thread, decided one cycle before they are applied) and ``gw_flush``
 (``flush_ctl_t`` per thread and the two restore ports). A second instance, of
-``gw_acct`` alone, runs the checkpoint allocation tests against a checkpoint
-pool model. The reference model ``gw_rename_ref_pkg.sv`` and the tests are written
-from :doc:`design` and :doc:`interface`.
+``gw_acct`` alone, runs the checkpoint allocation tests against a pool model.
+The reference model ``gw_rename_ref_pkg.sv`` and the tests are written from
+:doc:`design` and :doc:`interface`.
 
 The model renames every valid R1 slot in program order when the group is
 accepted, which gives the intra-group and R2 bypasses without modelling them. It
 keeps per thread a speculative and a committed map of both files and an
 in-flight set per file, and per checkpoint its owner, age, map snapshot and
-allocation masks. With the free sets these form a partition, which it checks
-in each cycle. The end of a cycle applies commits, then full flushes and
-restores, then correct resolutions. Fields without meaning in a cycle are driven
-with random values.
+allocation masks. It checks in every cycle that these and the free sets form a
+partition. The end of a cycle applies commits, then full flushes and restores,
+then correct resolutions. Fields without meaning in a cycle are random.
 
 ==================  ================================================================================================
 Event               Rule of the testbench
@@ -37,12 +36,11 @@ In each cycle the testbench checks ``o_ds`` field by field against the model
 (except DS slots of a thread flushed in that cycle, and source tags of a slot
 with a decode exception), ``o_ds_kill[t]`` against the ``needs_sched`` slots of
 t in R2 and DS in flush cycles and zero otherwise, the free vectors against the
-model's free sets, the mapped vectors against the union of the committed maps,
-and that the valid offers are a prefix, distinct, free and never integer 0. The
-RTL assertions of both units run, and every cover point must be hit by the
-end of the run. After a restore or a full flush the testbench
-often probes every architectural register of the thread, so the whole restored
-map is compared.
+free sets, the mapped vectors against the union of the committed maps, and that
+the valid offers are a prefix, distinct, free and never integer 0. The RTL
+assertions of both units run, and every cover point must be hit by the end of
+the run. After a restore or a full flush the testbench often probes every
+architectural register of the thread, so the whole restored map is compared.
 
 Tests
 -----
@@ -114,8 +112,8 @@ Results
 with ``--assert``, ``--x-initial unique`` and ``--x-assign unique``.
 ``make test-rename`` runs the rename testbench on seeds 1 to 4 of the full build
 and 5 and 6 of the small build, and the free-list testbench on seeds 1 to 3 and
-4 and 5, all with ``+verilator+rand+reset+2`` and ``RENAME_SCALE`` 3. A run
-fails on any failed check, missed cover point or RTL assertion.
+4 and 5, all with ``+verilator+rand+reset+2`` and ``RENAME_SCALE`` 3. A failed
+check, missed cover point or RTL assertion fails the run.
 
 ==========================  ===================================================  ====================  ============
 Run                         Result                                               Make target           Commit
@@ -126,7 +124,7 @@ whole target                passed in ``bash .ci/run``, 19 of 19 parts          
 ==========================  ===================================================  ====================  ============
 
 The first two rows are rename testbench runs. Copies of the testbench with one
-fault each in the model or the expected kill count (a dropped map write, kills
-left out, a restored mask kept in other masks, commits ignored by a full flush,
-two FP registers swapped at reset, a snapshot taken before the branch's
-destination) each fail on seed 1 of the full build.
+fault each in the model or the expected kill count fail on seed 1 of the full
+build: a dropped map write, kills left out, a restored mask kept in other masks,
+commits ignored by a full flush, two FP registers swapped at reset and a
+snapshot taken before the destination of the branch.
