@@ -8,11 +8,10 @@ documents and the port list of ``gw_rob``, without reading the body of the
 unit. The reference model ``dv/rob/gw_rob_ref_pkg.sv`` keeps the live micro-ops
 of each thread by sequence number and has no chains, so a chain that links or
 restores the wrong entry shows up as a wrong commit, head or trap. The build
-uses ``verilator --binary --timing --assert`` with random initial state.
-
-At each falling edge the testbench reads the offer, chooses the inputs from the
-model state and checks every output one time step later. The model takes the
-same inputs at the clock edge. Cycle 0 is the first cycle after reset.
+uses ``verilator --binary --timing --assert`` with random initial state. At
+each falling edge the testbench reads the offer, chooses the inputs from the
+model state and checks every output one time step later, and the model takes
+the same inputs at the clock edge. Cycle 0 is the first cycle after reset.
 
 Stimulus
 --------
@@ -48,14 +47,9 @@ Output                            Check in every cycle after reset
 ``o_commit``                      Equal to the model's apply register: thread, sequence number, entry, fetch tag
                                   and load and store flags while ``valid``, destination fields and ``old_preg``
                                   while ``dst_valid``.
-``o_trap_req``                    Valid exactly when the oldest micro-op of the thread is complete with an
-                                  exception and ``i_flush_pend`` of the same cycle is clear, with its sequence
-                                  number, fetch tag and cause.
-``o_head_valid``, ``o_head_seq``  Valid when the head differs from ``i_seq_next`` of the same cycle, and the
-                                  sequence number compared in every cycle.
-``o_head_ftag``                   Compared while the head is valid.
-``o_head_missed``                 Set exactly when the oldest micro-op is a load with a miss mark and no
-                                  completion.
+``o_trap_req``, ``o_head_*``      Equal to the model as :doc:`units/gw_rob` (Commit, Recovery) defines them,
+                                  with ``i_flush_pend`` and ``i_seq_next`` of the same cycle. ``o_head_seq`` is
+                                  compared in every cycle and ``o_head_ftag`` while the head is valid.
 ================================  ===============================================================================
 
 Every commit slot must be invalid in reset cycles after the first and in the
