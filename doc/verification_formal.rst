@@ -152,10 +152,10 @@ In the names ``t`` is the thread, ``i`` the list entry (0 to 5 the window, 6 to
 9 DS, 10 to 13 R2), ``k`` the checkpoint, ``r`` the register and ``a`` the
 architectural register, and an indexed name stands for one assertion per
 index. The split in-flight and allocation mask invariants state exactly what a
-comparison of whole vectors with a count of destinations would. The per-register ownership and committed map invariants state the
-ownership property and ``cmt_dup`` of ``gw_rat`` for one register each. The
-maps distinct invariant follows from the others in the same cycle, and it is
-written out because the solvers need it as an assumption.
+comparison of whole vectors with a count of destinations would, and the
+per-register committed map invariants state ``cmt_dup`` of ``gw_rat``. The maps
+distinct invariant follows from the others in the same cycle and is written out
+because the solvers need it as an assumption.
 
 The committed maps and the last four invariants use engine signals only, so
 every top-level simulation checks them too. They reuse the checks that
@@ -233,10 +233,9 @@ closed over their own poison.
 Entries are written only when free and request only while valid, and a granted
 entry does not request again until it is written anew.
 
-``dv/sva/gw_sva.f`` lists the bind modules, which both top-level builds compile
-and every top-level test runs. ``gw_owner_sva`` keeps the ownership window from
-the DS slots, the commit port and the flush. ``gw_top_sva`` checks head progress
-within ``HEAD_BOUND`` (260 cycles in the small build, 2,052 in the full build).
+The bind modules are listed in ``dv/sva/gw_sva.f``. ``gw_owner_sva`` keeps the
+ownership window from the DS slots, the commit port and the flush, and
+``HEAD_BOUND`` is 260 cycles in the small build and 2,052 in the full build.
 ``make test-top-small`` passed all 12 runs with these checks on commit 05d364f.
 
 Results
