@@ -14,16 +14,16 @@ The rename model keeps per-thread maps, free lists and sequence numbers, sends
 up to four micro-ops from two threads through R1 and DS, reuses a register two
 cycles after it is freed, and takes scheduler credits back from ``o_release``,
 ``o_kill`` and the kills in R2 and DS. The execution model makes results
-readable at issue plus the latency of :doc:`interface`, runs DIV and FDIV for 3
-to 50 cycles on late bus 1 and obeys ``o_spec_cancel`` and ``o_spec_clear``. The
-LSU model reports one status per load three cycles after issue, from a set mix
-of hit, miss and conflict, and fills after 2 to 200 cycles. Recovery comes as
-mispredicts at a branch completed in the previous cycle, full flushes and
-flushes aimed at threads with micro-ops in replay, with rename blocked before
-and in the flush cycle. Commit is in program order, up to four per cycle.
-``i_div_busy`` and ``i_fdiv_busy`` are driven in random bursts. Each micro-op
-carries its identifier in ``payload``, and the value model records for each
-register its last writer and the cycle from which its value is readable.
+readable at I+L (:doc:`interface`), runs DIV and FDIV for 3 to 50 cycles on late
+bus 1 and obeys ``o_spec_cancel`` and ``o_spec_clear``. The LSU model reports
+one status per load in I+3, from a set mix of hit, miss and conflict, and fills
+after 2 to 200 cycles. Recovery comes as mispredicts at a branch completed in
+the previous cycle, full flushes and flushes aimed at threads with micro-ops in
+replay, with rename blocked before and in the flush cycle. Commit is in program
+order, up to four per cycle. ``i_div_busy`` and ``i_fdiv_busy`` are driven in
+random bursts. Each micro-op carries its identifier in ``payload``, and the
+value model records the last writer of every register and the cycle from which
+its value is readable.
 
 In each cycle the testbench checks that each source of a micro-op that is not
 cancelled holds its producer's value at issue, that the issue bundle matches the
