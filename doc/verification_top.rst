@@ -176,12 +176,12 @@ parked every 300 cycles on average) and ``iss`` (four log programs with
 mispredicts, misses and conflicts). The ``caps-*`` and ``isolation-*`` runs are
 described in :doc:`verification_caps`.
 
-The run lists are in ``dv/harness/runs.mk`` as test, seed and cycles, and
+The run lists in ``dv/harness/runs.mk`` give test, seed and cycles, and
 ``top_runs.py`` starts them ``TOP_JOBS`` (8) at a time on
 ``build/top/obj/Vgw_tb_top`` with logs in ``build/top/logs``. A test name with
-``@rand`` runs with ``+verilator+rand+reset+2``. A run given ``--run-cycles``
-ends each program where decode stands at that cycle, then drains and makes its
-end checks, and ``--skip-check=NAME`` turns one every-cycle check off. A run
+``@rand`` runs with ``+verilator+rand+reset+2``. With ``--run-cycles`` each
+program ends where decode stands at that cycle, then the run drains and makes
+its end checks, and ``--skip-check=NAME`` turns one every-cycle check off. A run
 without its ``summary`` line counts as failed. A target fails if any run failed
 or missed, except a run listed in ``dv/harness/known_failing.txt``, which must
 have its line in :doc:`known_issues`.
@@ -208,10 +208,10 @@ Make target                 Runs
 ==========================  ==========================================================================================
 
 The small build runs every check, with random programs on architectural
-registers 0 to 7. ``iss`` and the measurements need 32 registers and four
+registers 0 to 7, while ``iss`` and the measurements need 32 registers and four
 threads. ``build/top/soak/summary.txt`` gives the commit (a ``-dirty`` commit
-does not count), the runs, cycles, failures and any shortfall. The soak is run
-on the final RTL of every change that lands RTL.
+does not count), runs, cycles, failures and any shortfall. The soak is run on the
+final RTL of every change that lands RTL.
 
 Directed tests
 --------------
