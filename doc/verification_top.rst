@@ -104,13 +104,15 @@ Poison              each bit names a slot whose load issued one to four cycles e
                     own bit
 Load ordering       a load issues only after every older store of its thread issued in an earlier cycle and lost its
                     poison
-DIV, FDIV, buses    the busy and spacing rules and the result-bus rule of :doc:`interface` (Issue and execution)
+DIV, FDIV, buses    the busy and spacing rules of DIV and FDIV and the result-bus rule of :doc:`interface` (Issue and
+                    execution), and at most one completion per port per cycle
 Slot announcement   in I+4 the slot bit is set in ``o_spec_clear`` for a hit, in ``o_spec_cancel`` for a miss or
                     conflict, in neither for a cancelled or killed load
 Commit              correct path, program order, at most two threads per cycle, no exception, fields and ``dst_preg``
                     as issued, and the value in ``dst_preg`` equal to the reference
-Flushes             cycle, kind and fields as :doc:`interface` (Recovery) gives, for the oldest mispredict of a
-                    cycle, a TRAP flush with ``o_trap`` and its cause, and a PARK flush one cycle later after a trap
+Flushes             cycle, kind and fields as :doc:`interface` (Recovery) gives, with the oldest mispredict of a cycle
+                    winning, ``o_trap`` and its cause beside a TRAP flush, and a PARK flush that lost to a trap one
+                    cycle later
 Decode ready        a prefix, low in the cycle after ``i_park`` was high, all high in the first cycle after reset
 Parked              rises only after the park flush with the thread empty, falls in the cycle after ``i_park`` falls,
                     and has the fetch gate high
