@@ -160,27 +160,25 @@ because the solvers need it as an assumption.
 The committed maps and the last four invariants use engine signals only, so
 every top-level simulation checks them too. They reuse the checks that
 ``gw_rat`` and ``gw_freelist_file`` compute for their own assertions
-(``r2_shares_ok``, ``cmt_dup``, ``owner_bad``, ``pre_bad`` and
-``supply_short``) and add the range checks that those units leave out. The
-range checks and the speculative maps owned and masks in flight invariants are
-the assertions of ``gw_rename_sva``.
+(``r2_shares_ok``, ``cmt_dup``, ``owner_bad``, ``pre_bad``, ``supply_short``)
+and add the range checks those units leave out. The range checks and the
+speculative maps owned and masks in flight invariants form ``gw_rename_sva``.
 
 ``make formal-owner-prove`` runs the ``base`` task, which checks every
 assertion, invariants included, in the first two cycles from reset, and then
-``make formal-owner-steps``, the induction step at k = 1
-(``formal/gw_step_check.sh``). The script writes the SymbiYosys model with the
-passes of ``smtbmc`` and asks bitwuzla, per group of assertions, whether any of
-them can fail in a cycle that follows one in which every assertion holds.
-``OWNER_STEP_GROUPS`` names the groups by patterns on the assertion names, each
-with the number of assertions asked in one query. The model has 472 assertions
-in 65 queries.
+``make formal-owner-steps``, the induction step at k = 1. For each group of
+assertions ``formal/gw_step_check.sh`` asks bitwuzla, on the SymbiYosys model
+written with the passes of ``smtbmc``, whether any of them can fail in a cycle
+that follows one in which every assertion holds. ``OWNER_STEP_GROUPS`` gives the
+groups as patterns on the assertion names, each with the number of assertions
+per query. The model has 472 assertions in 65 queries.
 
 Eight queries also assume parts of the invariants in the second cycle. The four
 queries of maps distinct and those of ``a_int_owner``, ``a_fp_owner`` and
 ``a_cmt_unique`` assume the parts in ``OWNER_PARTS`` (in-flight members,
 distinct destinations, destinations, committed maps and ownership per
-register), and the query of ``a_spec_owned`` assumes the speculative maps and
-maps owned. Every assumed part is proved by a query that assumes nothing in the
+register), and the query of ``a_spec_owned`` assumes speculative maps and maps
+owned. Every assumed part is proved by a query that assumes nothing in the
 second cycle, and the script fails a group whose assumed part has assumptions
 of its own. If every assertion holds in one cycle, the parts therefore hold in
 the next by their own queries, and the rest by theirs.
@@ -188,28 +186,25 @@ the next by their own queries, and the rest by theirs.
 The script first asks the query without a goal, which must be sat, so that
 assertions that contradict each other or the assumptions cannot make every step
 unsat. It fails unless every assertion is in exactly one group and every query
-is unsat, so a pass of both parts proves every assertion in every reachable
-state. A query stopped after ``STEP_TIMEOUT`` (1,200 s) is undecided and fails
-the target.
+is unsat, so a pass proves every assertion in every reachable state. A query
+stopped after ``STEP_TIMEOUT`` (1,200 s) is undecided and fails the target.
 
-``make formal-owner-pdr`` runs ``abc pdr`` on two models at the proof sizes.
-The ``pdr`` task holds every assertion with the invariants. The ``pdrown`` task
-holds only the ``a_owner_unique`` assertions of both files, without
-invariants, so the engine must find its own strengthening. Every assertion that
-a model leaves out is removed rather than assumed, so a proof of either holds
-on its own.
+``make formal-owner-pdr`` runs ``abc pdr`` at the proof sizes on the ``pdr``
+task, which holds every assertion with the invariants, and on the ``pdrown``
+task, which holds only the ``a_owner_unique`` assertions of both files, so the
+engine must find its own strengthening. The assertions a model leaves out are
+removed, not assumed, so a proof of either holds on its own.
 
 With ``GW_OWNER_LIFE`` the harness follows the first integer register that slot
 0 takes after reset through allocation in R1, dispatch, the committed map, the
-free list and a second allocation. It also notes a checkpoint taken by the same
-thread after the allocation and a mispredict of that thread before the second
+free list and a second allocation, and notes a checkpoint taken by the thread
+after the allocation and a mispredict of the thread before the second
 allocation. The ``life`` task covers both lifetimes, with and without the
-restore, and each is reached in step 8, so a lifetime spans steps 0 to 8.
-Because the clocked assertions of ``gw_freelist_file`` see the state of the
-cycle before, a bound of 10 steps (0 to 9) checks ownership in every state of
-such a lifetime. The ``deep`` task is that bound, run with ``abc bmc3`` under a
-limit of 20 minutes. It does not finish within the limit, so it runs only in
-``make formal-owner-deep`` with the ``life`` task.
+restore, each reached in step 8. The clocked assertions of ``gw_freelist_file``
+see the state of the cycle before, so a bound of 10 steps (0 to 9) checks
+ownership in every state of such a lifetime. The ``deep`` task is that bound,
+run with ``abc bmc3`` under a limit of 20 minutes. It does not finish within the
+limit, so it runs only in ``make formal-owner-deep`` with the ``life`` task.
 
 Other harnesses
 ---------------
