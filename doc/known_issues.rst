@@ -41,10 +41,11 @@ Drain longer than SETTLE                                      Weakness. The drai
                                                               its new caps for longer than SETTLE falls into the counted
                                                               window, so such a trial is judged partly on the drain
                                                               (R5-5).
-Global mode against the long runs   ``make measure-caps``     Not run. The global runs of ``make measure-caps`` were not
-                                                              made against the long fixed runs, to leave the machine to
-                                                              the per-thread runs. Global mode has no target of its own,
-                                                              and ``make measure-isolation`` ran it.
+Global mode against the long runs   ``make measure-caps``,    Weakness. Global mode has no target of its own and is within
+                                    commit a107e7e            3% of the best long fixed level on no mix, 0.149 to 0.923.
+                                                              On the mixes whose rate falls off a cliff above the best
+                                                              level its step after each grace period carries the shared
+                                                              level past the cliff (0.149 on ``l2_chains``).
 Cap mixes                                                     Weakness. No mix has its best level reliably at HIGH.
 ==================================  ========================  ============================================================
 

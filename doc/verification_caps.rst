@@ -389,28 +389,29 @@ of 901565a, run with the reset register values, and every isolation window held
 ``div_queue`` at level 8 and ``l2_chains`` at level 32 (seed 1) give the same
 commits of every thread on 44e938f as on fd660ce. The RTL of b9957cc differs
 from 8ca2ac0 in ``gw_busy`` only, and the per-thread run of ``div_queue`` (seed
-1) gives the same commits of every thread on it. Global mode was not run in
-``make measure-caps`` against the long fixed runs (:doc:`known_issues`).
+1) gives the same commits of every thread on it.
 
-Per-thread runs against the best long fixed level of each seed (``make
-measure-caps``), as the ratio of window commits on seeds 1, 2 and 3:
+Adaptive runs against the best long fixed level of each seed (``make
+measure-caps``), as the ratio of window commits on seeds 1, 2 and 3. The
+per-thread runs are of 44e938f, and the global runs of a107e7e, with the same
+long fixed runs and the same RTL apart from ``gw_busy``:
 
-================  ============  ===================  ======================
-Mix               Best long     Per-thread mode      Levels after epoch 199
-                  fixed level                        of seed 1 (threads 0 to
-                                                     3)
-================  ============  ===================  ======================
-``l2_chains``     32/32/32      1.175/1.158/1.175    16, 16, 32, 64
-``chain_serial``  32/32/32      0.987/0.978/0.990    32, 24, 40, 40
-``div_hogs``      32/32/32      1.215/1.076/0.989    8, 8, 8, 96
-``div_queue``     8/8/8         1.532/1.257/1.518    16, 8, 8, 72
-``div_pair``      8/8/8         1.401/1.501/1.371    8, 16, 72, 16
-``l2_alone``      120/120/128   0.988/0.987/0.990    120, 120, 112, 120
-``l2_pair``       120/80/88     0.992/0.992/0.991    128, 112, 112, 128
-``fp_alu_split``  48/48/48      0.993/0.993/0.993    48, 40, 40, 40
-``chain_mixed``   48/48/48      1.101/1.094/1.098    32, 32, 32, 72
-``fdiv_queue``    8/8/8         1.518/1.680/1.430    8, 8, 16, 56
-================  ============  ===================  ======================
+================  ============  ===================  ======================  ===================
+Mix               Best long     Per-thread mode      Levels after epoch 199  Global mode
+                  fixed level                        of seed 1 (threads 0
+                                                     to 3)
+================  ============  ===================  ======================  ===================
+``l2_chains``     32/32/32      1.175/1.158/1.175    16, 16, 32, 64          0.150/0.149/0.150
+``chain_serial``  32/32/32      0.987/0.978/0.990    32, 24, 40, 40          0.262/0.262/0.262
+``div_hogs``      32/32/32      1.215/1.076/0.989    8, 8, 8, 96             0.380/0.375/0.379
+``div_queue``     8/8/8         1.532/1.257/1.518    16, 8, 8, 72            0.875/0.869/0.872
+``div_pair``      8/8/8         1.401/1.501/1.371    8, 16, 72, 16           0.851/0.848/0.850
+``l2_alone``      120/120/128   0.988/0.987/0.990    120, 120, 112, 120      0.906/0.906/0.899
+``l2_pair``       120/80/88     0.992/0.992/0.991    128, 112, 112, 128      0.908/0.912/0.912
+``fp_alu_split``  48/48/48      0.993/0.993/0.993    48, 40, 40, 40          0.923/0.923/0.921
+``chain_mixed``   48/48/48      1.101/1.094/1.098    32, 32, 32, 72          0.499/0.500/0.526
+``fdiv_queue``    8/8/8         1.518/1.680/1.430    8, 8, 16, 56            0.899/0.897/0.894
+================  ============  ===================  ======================  ===================
 
 Per-thread mode beats every common fixed level where the threads differ. In
 the divide mixes the far trial down is kept on every seed, so every thread runs
@@ -418,4 +419,9 @@ at LOW from epoch 4, and later thread trials raise the integer thread alone (to
 72 in ``div_queue``), which gives 26% to 68% more commits than the best common
 level. The flat mixes (``l2_alone``, ``l2_pair``, ``fp_alu_split``) end within
 one or two STEPs of their best level and lose about 1% to the trial epochs, and
-``chain_serial`` loses 1% to 2.2% for the same reason.
+``chain_serial`` loses 1% to 2.2% for the same reason. Global mode is within
+3% of the best on no mix. It reaches 0.85 to 0.92 where the rate changes
+slowly with the level, and 0.15 to 0.53 on the mixes whose rate falls off a
+cliff above the best level (``l2_chains``, ``chain_serial``, ``div_hogs``,
+``chain_mixed``), because its step in the last direction after each grace period
+carries the shared level past the cliff (:doc:`units/gw_capctl`).

@@ -286,7 +286,10 @@ every state reachable from reset under the harness rules.
    ``a_cmt_unique``, with parts assumed
    ====================================  ==========  =======  =======  ===============
 
-The query without a goal was sat in 36 s. The 65 queries took 5,523 s of solver
+The query without a goal was sat in 36 s. On commit abcf844, which has the same
+harness, ``make formal-owner-prove FORMAL_JOBS=5`` passed again in 1,228 s, with
+the base case passing, the query without a goal sat in 38 s and 65 of 65
+queries unsat. On 7b33496 the 65 queries took 5,523 s of solver
 time, and ``make formal-owner-prove FORMAL_JOBS=2`` took 2,864 s in all, the
 base case included. The single invariants are ``a_r2_shares``, ``a_pre_range``,
 ``a_int_pre``, ``a_fp_pre``, ``a_count``, ``a_item``, ``a_spec``, ``a_claim``,

@@ -111,9 +111,9 @@ check and top-level runs use the synthesized small-build netlist.
 | --- | --- | --- | --- |
 | Murphi, message model | 554,885 states, no error | `make model` | not recorded |
 | Murphi, cycle model | 322,980 states, no error | `make model` | not recorded |
-| Formal proofs, small build | pass in 184 s: ownership bounded to 6 steps, picker progress and checkpoint holding unbounded (k-induction, k = 1), reorder buffer chains to 5 steps, live poison to 6 | `make formal` | 79dfcf4 |
-| Ownership bound at the proof sizes (2 threads, 24 registers per file, 2 checkpoints, a window of 6) | fails: steps 0 to 5 pass in 5 s with `abc bmc3`, step 6 undecided at the 20-minute limit, short of a whole register lifetime, which the cover traces reach in step 8 (14 s) | `make formal-owner-deep` | 6f1b656 |
-| Unbounded ownership at the proof sizes | not closed: no query is sat, 95 of 105 ids unsat, ids 5, 6, 7, 14, 15 and 96 undecided at 20 minutes and 17, 18, 21 and 88 at 5 minutes, `abc pdr` undecided at 20 minutes on all 105 assertions (14 proved) and on ownership alone | `make formal-owner-steps`, `make formal-owner-pdr` | 866dcec, 2f122ed, 8db2dc4, 174b3b1 |
+| Formal proofs, small build | pass in 104 s with one job: ownership bounded to 6 steps, picker progress and checkpoint holding unbounded (k-induction, k = 1), reorder buffer chains to 5 steps, live poison to 6 | `make formal` | acbc6de |
+| Register ownership, unbounded, at the proof sizes (2 threads, 24 registers per file, 2 checkpoints, a window of 6) | proved: base case of 2 steps passes all 472 assertions, the induction premise is sat, and 65 of 65 induction queries are unsat, 1,228 s with five jobs | `make formal-owner-prove` | abcf844, 7b33496 |
+| Ownership bound at the proof sizes | fails: steps 0 to 5 pass in 5 s with `abc bmc3`, step 6 undecided at the 20-minute limit (the unbounded proof covers these states) | `make formal-owner-deep` | 6f1b656 |
 | Top-level random runs | 22 runs over 22 seeds, all pass | `make test-top-random` | b2770e9 |
 | Directed top-level tests | 17 of 17 pass | `make test-top-directed` | b2770e9 |
 | Cap controller and register block unit tests | test-capctl 22 of 22 on the full build, seeds 1 to 3, and on the small build, seed 7, 0 divergences from the reference package; test-csr 9 of 9 on seeds 1 to 3, register header 132 checks | `make test-capctl`, `make test-csr` | a107e7e, f622a71 |
