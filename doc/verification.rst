@@ -150,29 +150,32 @@ statement is a ``return`` (which Verilator 5.052 never counts),
 ``gw_freelist.sv`` (instances only) and three guards that no test can reach: the
 saturation of the miss run counter of ``gw_acct`` after 65,535 cycles, a
 completion index beyond ``ROB_ENTRIES`` in ``gw_rob``, and an FP source tag
-beyond ``FP_PREGS`` in ``gw_busy``.
+beyond ``FP_PREGS`` in ``gw_busy``, with the dead saturation of the run count
+of ``gw_capctl``. The reach of the return arms of ``gw_capctl`` is shown by
+probes of its unit testbench (:doc:`verification_caps`).
 
 ===============  ======================  ==================
 Unit             Lines                   Branches
 ===============  ======================  ==================
 ``gw_acct``      556 of 556              69 of 69
-``gw_busy``      85 of 85                17 of 17
-``gw_capctl``    386 of 392              120 of 125
-``gw_csr``       156 of 156              70 of 70
-``gw_flush``     107 of 107              21 of 21
+``gw_busy``      89 of 89                15 of 15
+``gw_capctl``    514 of 514              163 of 164
+``gw_csr``       164 of 164              72 of 72
+``gw_flush``     107 of 107              25 of 25
 ``gw_freelist``  153 of 153              27 of 27
-``gw_pkg``       8 of 8                  none
+``gw_pkg``       10 of 10                none
 ``gw_rat``       173 of 173              57 of 57
 ``gw_replay``    87 of 87                20 of 20
 ``gw_rob``       320 of 320              85 of 85
 ``gw_sched``     368 of 368              56 of 56
 ``gw_top``       17 of 17                none
 ``gw_tsel``      122 of 122              35 of 35
-all of ``rtl/``  2,538 of 2,544 (99.8%)  577 of 582 (99.1%)
+all of ``rtl/``  2,680 of 2,680 (100%)   624 of 625 (99.8%)
 ===============  ======================  ==================
 
-The figures are from ``make coverage`` in ``bash .ci/run`` on commit 1810f83,
-where all 150 cover points were hit. The lines and branches not reached are
+The figures are from ``make coverage`` in ``bash .ci/run`` on commit 8fe8ef7,
+with 34 exclusions, where all 150 cover points were hit. The branch not reached
+is the saturation of an epoch sum in ``gw_capctl_epoch``. The lines and branches not reached are
 listed in ``build/coverage/uncovered.txt``.
 
 The cover points of the test plan are cover properties in the bind modules

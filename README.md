@@ -101,9 +101,9 @@ check and top-level runs use the synthesized small-build netlist.
 | Neighbors' commits with thread 0 in a 300-cycle miss chain, 4,000-cycle window after reset | at least 85% | 80.5%, seed 1 (missed, the window falls on the first far trial) | `make test-top-measure` (measure-isolation) | b2770e9 |
 | The same with the controller acting, per-thread and global mode, 21 epoch ends in each window | at least 85% | 99.9% per-thread (`two`) and 98.6% global (`l2`), lowest of seeds 1 to 3 and of the four variants | `make measure-isolation` | 44e938f |
 | Per-thread mode within 3% of the best fixed cap, the best from long fixed runs near the short sweep's best | 8 of 10 mixes on the worst seed | 10 of 10 on each of seeds 1 to 3, lowest ratio 0.978 | `make measure-caps`, `make measure-caps-long` | 44e938f, fd660ce |
-| Line coverage of `rtl/` | 90% | 99.8% | `make coverage` | b2770e9 |
-| Branch coverage of `rtl/` | 90% | 99.2% | `make coverage` | b2770e9 |
-| Test-plan cover points | every point | 150 of 150 | `make coverage` | b2770e9 |
+| Line coverage of `rtl/` | 90% | 100% after 34 listed exclusions | `make coverage` | 8fe8ef7 |
+| Branch coverage of `rtl/` | 90% | 99.8% | `make coverage` | 8fe8ef7 |
+| Test-plan cover points | every point | 150 of 150 | `make coverage` | 8fe8ef7 |
 
 ## Checks
 
@@ -129,7 +129,7 @@ check and top-level runs use the synthesized small-build netlist.
 | Top-level runs on the synthesized small netlist | 12 of 12 pass, 91,722 cycles | `make gate-top` | 55c4956 |
 | Generated cell models against the platform models | 192 cells, 53,899 vectors, 0 mismatches | `make gate-models-check` | eda62a3 |
 | Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | 3ac65c9 |
-| CI wall time | 806 s (13 minutes), 19 of 19 parts passed, on a clean clone with an empty HOME, eight cores, four parts at once, with a layout and synthesis beside it | `bash .ci/run` | f072aca |
+| CI wall time | 630 s (11 minutes), 20 of 20 parts passed, on a clean clone with an empty HOME, eight cores, four parts at once, nothing else running | `bash .ci/run` | 8fe8ef7 |
 
 Missed targets, unfinished checks and their reasons are listed in
 `doc/known_issues.rst`. Details of every figure are in `doc/`.
