@@ -225,7 +225,9 @@ because only assertions read them, so the register ownership check is turned off
 (``--skip-check ownership``). The RTL assertions are not part of the netlist,
 and Verilator runs it with two states. Every other check runs as on the RTL, and
 the known-failing list is not read. The twelve runs are those of ``make
-test-top-small``.
+test-top-small``, and each ends with the same summary line (cycles, commits,
+transfers, issues, replays, cancels and events) on the netlist of 3ac65c9 as
+on the RTL in ``bash .ci/run`` of 8fe8ef7.
 
 ``make gate-models-check`` runs ahead of ``make gate-top`` and compares in
 Icarus every cell of the WC libraries that ``syn/gate_models.py`` can model with
