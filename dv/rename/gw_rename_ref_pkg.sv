@@ -14,31 +14,7 @@ package gw_rename_ref_pkg;
     return preg_t'(ARCH_REGS * thread + areg);
   endfunction
 
-  class rename_random;
-    longint unsigned state;
-
-    function new(longint unsigned seed);
-      state = (seed + 64'd1) * 64'h9e3779b97f4a7c15;
-      void'(next());
-      void'(next());
-    endfunction
-
-    function longint unsigned next();
-      state = state ^ (state << 13);
-      state = state ^ (state >> 7);
-      state = state ^ (state << 17);
-      return state;
-    endfunction
-
-    function int below(int n);
-      if (n <= 1) return 0;
-      return int'(next() % longint'(n));
-    endfunction
-
-    function bit chance(int percent);
-      return below(100) < percent;
-    endfunction
-  endclass
+  typedef gw_tb_random_pkg::tb_random rename_random;
 
   // speculative and committed state of both register files
   class rename_model;

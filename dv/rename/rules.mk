@@ -11,7 +11,7 @@ rename_cover = +verilator+coverage+file+$(1:.out=.dat)
 
 # the units under test and their own submodules, taken from the shipped file lists
 rename_rtl = $(shell sed -n 's|^$${GW_ROOT}/||p' rtl/gw_$(1).f | grep -E '/gw_(pkg|freelist|rat|acct)[a-z_]*\.sv$$')
-RENAME_TB_SRC := dv/rename/gw_rename_ref_pkg.sv dv/rename/gw_rename_tb.sv
+RENAME_TB_SRC := dv/common/gw_tb_random_pkg.sv dv/rename/gw_rename_ref_pkg.sv dv/rename/gw_rename_tb.sv
 FREELIST_SEEDS ?= 1 2 3
 FREELIST_SMALL_SEEDS ?= 4 5
 freelist_rtl = $(shell sed -n 's|^$${GW_ROOT}/||p' rtl/gw_$(1).f | grep -E '/gw_(pkg|freelist)[a-z_]*\.sv$$')

@@ -12,7 +12,7 @@ ROB_RUN := +verilator+rand+reset+2 +verilator+error+limit+1000000
 
 # the unit and its submodule, taken from the shipped file lists
 rob_rtl = $(shell sed -n 's|^$${GW_ROOT}/||p' rtl/gw_$(1).f | grep -E '/gw_(pkg|rob)[a-z_]*\.sv$$')
-ROB_TB_SRC := dv/rob/gw_rob_ref_pkg.sv dv/rob/gw_rob_tb.sv
+ROB_TB_SRC := dv/common/gw_tb_random_pkg.sv dv/rob/gw_rob_ref_pkg.sv dv/rob/gw_rob_tb.sv
 
 .PHONY: test-rob test-rob-build
 

@@ -15,7 +15,7 @@ SCHED_RUN := +verilator+rand+reset+2
 
 # the three units and their submodules, in the order of the shipped file lists
 sched_rtl = $(shell sed -n 's|^$${GW_ROOT}/||p' rtl/gw_$(1).f | grep -E '/gw_(pkg|busy|sched|replay)[a-z_]*\.sv$$')
-SCHED_TB_SRC := dv/sched/gw_sched_ref_pkg.sv dv/sched/gw_sched_tb.sv
+SCHED_TB_SRC := dv/common/gw_tb_random_pkg.sv dv/sched/gw_sched_ref_pkg.sv dv/sched/gw_sched_tb.sv
 
 .PHONY: test-sched test-sched-build sched-eqy
 
