@@ -129,7 +129,7 @@ check and top-level runs use the synthesized small-build netlist.
 | Top-level runs on the synthesized small netlist | 12 of 12 pass, 91,722 cycles | `make gate-top` | 55c4956 |
 | Generated cell models against the platform models | 192 cells, 53,899 vectors, 0 mismatches | `make gate-models-check` | eda62a3 |
 | Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | 3ac65c9 |
-| CI wall time | 630 s (11 minutes), 20 of 20 parts passed, on a clean clone with an empty HOME, eight cores, four parts at once, nothing else running | `bash .ci/run` | 8fe8ef7 |
+| CI wall time | 668 s (11 minutes), 20 of 20 parts passed, on a clean clone with an empty HOME, eight cores, four parts at once, nothing else running | `bash .ci/run` | aa6171c |
 
 Missed targets, unfinished checks and their reasons are listed in
 `doc/known_issues.rst`. Details of every figure are in `doc/`.
