@@ -126,19 +126,21 @@ def verilog(text):
     return Expression(text).parse()
 
 
-def edge_of(text):
-    # an asynchronous control is sensitive to the edge that asserts it
+def single_pin(text):
+    # a single pin and the level that asserts it, 1 for high and 0 for low
     text = text.strip()
     inverted = re.fullmatch(r"!\s*([A-Za-z_]\w*)|([A-Za-z_]\w*)\s*'", text)
     if inverted:
-        return 'negedge ' + (inverted.group(1) or inverted.group(2))
+        return inverted.group(1) or inverted.group(2), 0
     if re.fullmatch(r'[A-Za-z_]\w*', text):
-        return 'posedge ' + text
-    raise ValueError(f'asynchronous control {text} is not a single pin')
+        return text, 1
+    raise ValueError(f'{text} is not a single pin')
 
 
-def edge_pin(text):
-    return edge_of(text).split()[1]
+def edge_of(text):
+    # an asynchronous control is sensitive to the edge that asserts it
+    pin, level = single_pin(text)
+    return ('posedge ' if level else 'negedge ') + pin
 
 
 def both_value(attrs, variable):
@@ -168,7 +170,7 @@ def state_block(group):
         # so every edge of the clock and the controls wakes the block, and the
         # last clock level tells the active clock edge from a release.
         if clear and preset:
-            sensitivity = [f'{edge} {edge_pin(text)}' for text in (attrs['clocked_on'], clear, preset)
+            sensitivity = [f'{edge} {single_pin(text)[0]}' for text in (attrs['clocked_on'], clear, preset)
                            for edge in ('posedge', 'negedge')]
             lines.append(f'  logic {state}_clock_last;')
         lines.append(f'  always @({" or ".join(sensitivity)}) begin')

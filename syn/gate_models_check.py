@@ -35,16 +35,6 @@ def platform_modules(paths):
     return modules
 
 
-def single_pin(text):
-    text = text.strip()
-    inverted = re.fullmatch(r"!\s*(\w+)|(\w+)\s*'", text)
-    if inverted:
-        return inverted.group(1) or inverted.group(2), 0
-    if re.fullmatch(r'\w+', text):
-        return text, 1
-    raise ValueError(f'{text} is not a single pin')
-
-
 class Cell:
 
     def __init__(self, node):
@@ -63,11 +53,11 @@ class Cell:
                 raise ValueError(f'{group["kind"]} attributes {sorted(extra)} are not checked')
             if group['kind'] == 'latch':
                 self.latch = True
-            clock, level = single_pin(group['attrs'].get('clocked_on') or group['attrs']['enable'])
+            clock, level = gate_models.single_pin(group['attrs'].get('clocked_on') or group['attrs']['enable'])
             self.clocks[clock] = level
             for kind in ('clear', 'preset'):
                 if kind in group['attrs']:
-                    pin, level = single_pin(group['attrs'][kind])
+                    pin, level = gate_models.single_pin(group['attrs'][kind])
                     self.controls[pin] = level
         self.data = [p for p in self.inputs if p not in self.clocks and p not in self.controls]
         unknown = (set(self.clocks) | set(self.controls)) - set(self.inputs)
