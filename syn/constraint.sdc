@@ -9,19 +9,21 @@ set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
 set_input_delay -max [expr {$clk_period * 0.25}] -clock core_clock $data_inputs
 set_output_delay -max [expr {$clk_period * 0.25}] -clock core_clock [all_outputs]
 
-# The neighbors hang on the same clock tree, so their earliest launch is their
-# own insertion delay plus a clock-to-output, taken as a tenth of the cycle.
-# Against the ideal clock alone, every input needs hold buffers that only
-# make up for the insertion delay of this block. The unit budgets below keep
-# these minimum delays, because the whole engine is timed with ideal clocks and
-# its earliest arrivals leave out that insertion delay.
-set_input_delay -min [expr {$clk_period * 0.10}] -clock core_clock $data_inputs
-set_output_delay -min [expr {$clk_period * 0.02}] -clock core_clock [all_outputs]
+# Minimum delays are set for the fast corner, where hold is tightest, and
+# hold in every unit layout. An input is credited only with the fastest
+# clock-to-output of the library's flops at BC (about 30 ps for DFFHQNx1)
+# and none of its driver's insertion delay, so the receiving block pays for
+# its own clock tree. An output must stay stable for a receiver on the same
+# tree, which needs its hold time (at most about 14 ps at WC) and the skew
+# between the two leaves, taken as 30 ps.
+set min_input_delay 25
+set min_output_delay -45
+set_input_delay -min $min_input_delay -clock core_clock [all_inputs -no_clocks]
+set_output_delay -min $min_output_delay -clock core_clock [all_outputs]
 
 # The synchronous reset is timed like any input once the flow has buffered
 # it. Timing of the netlist before placement leaves it out (syn/sta.tcl).
 set_input_delay -max [expr {$clk_period * 0.25}] -clock core_clock [get_ports i_rst_n]
-set_input_delay -min [expr {$clk_period * 0.10}] -clock core_clock [get_ports i_rst_n]
 
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs -no_clocks]
