@@ -36,7 +36,16 @@ Constraints
 
 ``syn/constraint.sdc`` is used unchanged by synthesis, by the timing of the
 netlists and by every layout run, and gives each port other than the clock its
-own minimum and maximum delay with its reason. Before placement the reset is a
+own minimum and maximum delay with its reason.
+
+Minimum delays are set for the fast corner, where hold binds. Every input,
+reset included, has a minimum delay of 25 ps, the fastest BC clock-to-output of
+the library's flops (about 30 ps for ``DFFHQNx1``) with nothing for the
+driver's insertion delay, so the receiving block pays for its own clock tree
+and every path into a unit is checked for hold inside that unit. It lies below
+every maximum input delay. Every output has a minimum delay of -45 ps, so it
+must hold for a receiver on the same clock tree for its hold time (at most
+about 14 ps, at WC) and 30 ps of skew between the two leaves. Before placement the reset is a
 single unbuffered net that loads each flop, so ``syn/sta.tcl`` disables timing
 through ``i_rst_n`` and only data paths are timed. The layout flow buffers the
 reset during placement, and from then on it is timed like any other input.
@@ -56,8 +65,7 @@ with 100 ps less slack than it has in the engine, and a path through a unit with
 200 ps less. Where synthesis dissolves ``gw_freelist`` or ``gw_sched``, the
 ports of its parts are followed instead. The script writes the SDC lines of each
 unit, selected by ``current_design``, so the engine and the full build keep the
-quarter-cycle defaults. Minimum delays are not derived, because the engine is
-timed with ideal clocks, and a port with no timed neighbor keeps the default.
+quarter-cycle defaults. A port with no timed neighbor keeps the default.
 The present budgets are derived from the small build of commit c2c65c1.
 
 Make targets

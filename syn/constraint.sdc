@@ -9,12 +9,11 @@ set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
 set_input_delay -max [expr {$clk_period * 0.25}] -clock core_clock $data_inputs
 set_output_delay -max [expr {$clk_period * 0.25}] -clock core_clock [all_outputs]
 
-# Minimum delays are set for the fast corner, where hold is tightest, and
-# hold in every unit layout. An input is credited only with the fastest
-# clock-to-output of the library's flops at BC (about 30 ps for DFFHQNx1)
-# and none of its driver's insertion delay, so the receiving block pays for
-# its own clock tree. An output must stay stable for a receiver on the same
-# tree, which needs its hold time (at most about 14 ps at WC) and the skew
+# Minimum delays are set for the fast corner, where hold binds. An input is
+# credited with the fastest BC clock-to-output of the library's flops (about
+# 30 ps for DFFHQNx1) and none of its driver's insertion delay, so each unit
+# pays for its own clock tree. An output must hold for a receiver on the same
+# tree, which needs its hold time (at most about 14 ps, at WC) and the skew
 # between the two leaves, taken as 30 ps.
 set min_input_delay 25
 set min_output_delay -45
