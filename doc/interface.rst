@@ -17,8 +17,10 @@ Reset
 While ``i_rst_n`` is low every valid and ready output (``o_dec_ready``,
 ``o_iss_valid``, ``o_cmt_valid``, ``o_flush_valid``, ``o_trap_valid``,
 ``o_pready``) is low, ``o_parked``, ``o_fetch_gate``, ``o_spec_cancel`` and
-``o_spec_clear`` are zero, and every input is ignored. Reset takes one cycle.
-The first cycle after reset accepts decode transfers and APB accesses.
+``o_spec_clear`` are zero, and every input but ``i_park`` is ignored.
+``i_park`` of the last reset cycle sets ``o_dec_ready`` of the first cycle
+after reset as in any other cycle, so it must be driven then. Reset takes one
+cycle. The first cycle after reset accepts decode transfers and APB accesses.
 
 After reset thread t maps integer registers x1 to x31 to physical registers
 ``1+31t`` to ``31+31t`` and FP registers f0 to f31 to physical registers
@@ -186,14 +188,15 @@ same cycle I+L, counting a micro-op without a destination like one with and a
 store like a load, so each execution unit can complete every fixed-latency
 micro-op in a fixed cycle after its issue without a conflict on the port's
 completion bus. DIV and FDIV are not counted, because they complete on late
-bus 1.
+bus 1. A micro-op cancelled or killed in its issue cycle is not counted.
 
 The execution units must make a micro-op's result readable through its
 destination tag by any micro-op that appears on an issue port in cycle I+L or
 later, and by any micro-op that appears on an issue port two or more cycles
 after a late-bus report that carries its tag. A micro-op reads its sources
-through ``src_tag`` when it appears on the port. Source tags with ``src_valid``
-low are not used. Integer tag 0 reads zero.
+through ``src_tag`` when it appears on the port. ``src_valid`` is the source's
+valid bit from decode, and an integer source x0 is issued with tag 0. Source
+tags with ``src_valid`` low are not used. Integer tag 0 reads zero.
 
 A field that the micro-op does not use has no defined value. These are
 ``src_tag`` with ``src_valid`` low, ``dst_tag`` with ``dst_valid`` low, and
@@ -203,8 +206,8 @@ zero on P2 to P5, and ``src_valid[2]`` and ``src_tag[2]`` as zero on P0 to P4.
 ``i_div_busy`` and ``i_fdiv_busy`` are registered inside the engine, away from
 the one-cycle wakeup loop. When ``i_div_busy`` is high in cycle c, no DIV
 appears on P2 in c+2, and no DIV appears on P2 in the two cycles after a DIV
-issue there. The unit must therefore raise busy one cycle before the first cycle
-in which it cannot take a micro-op. FDIV on P5 follows the same rules with
+issue there. The unit must therefore raise busy two cycles before the first
+cycle in which no DIV may appear on P2. FDIV on P5 follows the same rules with
 ``i_fdiv_busy``.
 
 Speculative issue and cancel
@@ -248,9 +251,10 @@ returns (``tag_valid`` set if it has a destination), and never on a completion
 port. A load that hits completes on the completion port of its issue port, no
 earlier than its status cycle.
 
-Loads are issued only after every older store of the same thread has been
-issued and is out of reach of every cancel, whatever their addresses, so the LSU
-can forward store data to every load from its store queue.
+Loads are issued only after every older store of the same thread without a
+decode exception has been issued and is out of reach of every cancel, whatever
+their addresses, so the LSU can forward store data to every load from its store
+queue.
 
 Completion and resolution
 -------------------------
@@ -371,8 +375,8 @@ APB write at an epoch end     The evaluation uses the register values from befor
                               from the next cycle.
 APB write to a counter        A write in a cycle in which the counter counts wins, and the counter reads zero
                               afterwards.
-Status of a flushed load      A load status for a load whose thread is flushed in the same cycle is ignored. No
-                              cancel or clear is announced for its slot.
+Status of a flushed load      A load status for a load killed by a flush in the same cycle is ignored. No cancel or
+                              clear is announced for its slot.
 ============================  ======================================================================================
 
 Neighbor contracts
@@ -405,7 +409,9 @@ The register block is an APB4 slave with zero wait states. ``o_pready`` is high
 in every access phase outside reset. A write takes effect at the end of its
 access phase. ``i_pstrb`` selects the bytes written and ``i_pprot`` is ignored.
 An access to an unmapped address completes with ``o_pslverr`` high, reads zero
-and writes nothing. A write to a read-only register is ignored without an
+and writes nothing. An address with bits 1:0 not zero is unmapped. In a build
+with fewer threads, FIXED_LEVEL[t] and the status block of a thread that the
+build lacks are unmapped. A write to a read-only register is ignored without an
 error. Bits not listed read as zero and ignore writes.
 
 .. table:: Configuration registers
@@ -447,7 +453,8 @@ error. Bits not listed read as zero and ignore writes.
                  OCC_ROB, OCC_SCHED,                      thread's live checkpoints, one per unresolved
                  OCC_LQ, OCC_SQ,                          checkpoint-taking micro-op). A scheduler
                  OCC_CKPT                                 entry leaves OCC_SCHED one cycle after it is
-                                                          released or killed.
+                                                          released, and two cycles after the flush cycle
+                                                          that kills it.
    0x20          COMMITTED            RW, a write clears  committed micro-ops
    0x24          STALL_CAP            RW, a write clears  cycles in which the thread's share stopped at
                                                           a cap
@@ -458,11 +465,12 @@ error. Bits not listed read as zero and ignore writes.
                                                           slots than it got
    ============  ===================  ==================  =============================================
 
-Counters are 32 bits and wrap. A stall cycle is a cycle in which the thread has
-a micro-op at the head of its rename queue, is not blocked by recovery or park,
-and takes fewer than its valid head entries (at most four). The cause is judged
-at the micro-op where the thread's share ended, and at most one cause is counted
-per cycle, in the order checkpoint, cap, free pool, slot.
+Counters are 32 bits and wrap. Any write clears the whole counter, whatever
+``i_pstrb``. A stall cycle is a cycle in which the thread has a micro-op at the
+head of its rename queue, is not blocked by recovery or park, and takes fewer
+than its valid head entries (at most four). The cause is judged at the micro-op
+where the thread's share ended, and at most one cause is counted per cycle, in
+the order checkpoint, cap, free pool, slot.
 
 Cap levels
 ----------
@@ -536,12 +544,13 @@ Cap timing
 The share of a thread in cycle c is checked against the caps in force in cycle
 c. The scheduler cap compares the share's scheduler entries (its micro-ops
 without a decode exception) plus OCC_SCHED of the thread as it reads in cycle
-c, which counts the entries accepted in R1 up to cycle c-1 less those released
-or killed up to cycle c-1. A value "as it reads in cycle c" is the value
-returned by a read whose access phase is in cycle c. An entry that appeared on
-an issue port in cycle I is released in the cycle in which the last bit of its
-``poison`` is set in ``o_spec_clear`` (in cycle I if it has none), and the
-entry of a load not before cycle I+4, in which its own status is announced.
+c, which counts the entries accepted in R1 up to cycle c-1, less those released
+up to cycle c-1 and those killed up to cycle c-2 (up to c-1 for micro-ops killed
+in R2 or DS). A value "as it reads in cycle c" is the value returned by a read
+whose access phase is in cycle c. An entry that appeared on an issue port in
+cycle I is released in the cycle in which the last bit of its ``poison`` is set
+in ``o_spec_clear`` (in cycle I if it has none), and the entry of a load not
+before cycle I+4, in which its own status is announced.
 
 The head of a thread is missed in cycle c when its oldest micro-op not reported
 on the commit port up to and including cycle c is a load whose miss was

@@ -346,8 +346,9 @@ Most cases follow from the rules above. These do not, or not plainly.
   as for refused trials. A reference sum that saturates also refuses the trial,
   because the bar does not wrap.
 * While EPOCH is 0 the accepted levels are in force from the second cycle in
-  which EPOCH is 0 on. The first such cycle keeps the levels in force of the
-  cycle before it, because the epoch kind becomes reference at its end. A trial
+  which EPOCH is 0 on, because the epoch kind becomes reference at the end of
+  the first. The first such cycle keeps the levels in force of the cycle before
+  it, unless it is E+3 of an evaluation, whose result is in force. A trial
   running when EPOCH is written to 0 ends without a judgement and changes no
   other state, and a far trial keeps its stage. The epoch that starts when
   EPOCH becomes non-zero is a reference epoch with no trial running.
@@ -379,11 +380,12 @@ written back before the epoch ends changes nothing.
 
 No per-thread evaluation is made for the epoch in which the mode changes, and
 an evaluation in flight is dropped. The new mode's levels are in force from the
-cycle after the change (FIXED_LEVEL in fixed mode, LEVEL_INIT in both adaptive
-modes), and ``o_level`` and the caps follow one cycle later. The adaptive state
-takes the values of the state table, and global mode starts with a first
-epoch. In fixed mode a write of FIXED_LEVEL[t] is in force from the cycle after
-its access phase.
+cycle after the change (FIXED_LEVEL in fixed mode, and in both adaptive modes
+LEVEL_INIT as it reads in the change cycle, before a write whose access phase
+is that cycle), and ``o_level`` and the caps follow one cycle later. The
+adaptive state takes the values of the state table, and global mode starts with
+a first epoch. In fixed mode a write of FIXED_LEVEL[t] is in force from the
+cycle after its access phase.
 
 The reset values of EPOCH, SETTLE, THRESHOLD, TRIAL and GUARD were chosen from
 the spread of the fixed-level runs of ``make measure-caps-fixed``, as given in
