@@ -110,6 +110,10 @@ Lost slots during a mispredict      ``make                    Weakness. With fou
 Neighbor rule of ``corner-meet``    ``make                    Weakness. The engine fills all four slots in every checked
                                     test-top-directed``       cycle, so the part of the rule for shorter groups is not
                                                               exercised.
+Result-bus rule                                               Weakness. The testbench lets two issues on one port share a
+                                                              result cycle when the earlier one is killed or cancelled by
+                                                              the cycle of the later issue, which is looser than the rule
+                                                              of :doc:`interface` (only in its own issue cycle).
 Stall split                                                   Weakness. ``STALL_POOL`` is not checked against the pools,
                                                               which are not seen at the ports.
 Isolation check                                               Weakness. After another thread's flush ``OCC_SCHED`` and

@@ -397,8 +397,6 @@ The testbench takes these readings where :doc:`interface` leaves room.
 * A thread reports parked within 64 cycles of holding nothing.
 * After reset in the small build thread t maps x1 to x7 to integer registers
   ``1+7t`` to ``7+7t`` and f0 to f7 to FP registers ``8t`` to ``8t+7``.
-* Two issues on one port may share a result cycle when the earlier one is killed
-  or cancelled by the cycle of the later issue.
 * A thread that takes no slot has a share that stops at its queue head, so a cap
   that this micro-op would exceed is the cause of that cycle.
 * The miss hold follows :doc:`units/gw_acct` (Caps in force), and the caps in
