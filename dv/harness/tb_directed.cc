@@ -54,7 +54,7 @@ int64_t Directed::append(int thread, ProgOp op, Mark mark) {
   if ((op.dec_exc || op.exec_exc) && op.cause == 0) op.cause = uint8_t(1 + op.index % 15);
   state_[thread].evaluate(thread, op);
   ops_[thread].push_back(op);
-  if (mark.mispredict || mark.miss || mark.conflict || mark.delay) marks_[thread][op.index] = mark;
+  if (mark.mispredict || mark.miss || mark.conflict || mark.delay || mark.report_delay) marks_[thread][op.index] = mark;
   return op.index;
 }
 
@@ -192,7 +192,7 @@ void Directed::follow_script(Uop &uop) {
   op.check_src = false;
   op.imm = uop.op.imm;
   uop.op = op;
-  if (m.miss || m.conflict || m.delay) uop_marks_[uop.id] = m;
+  if (m.miss || m.conflict || m.delay || m.report_delay) uop_marks_[uop.id] = m;
 }
 
 int Directed::present(int thread, int count) {
@@ -228,10 +228,11 @@ int Directed::load_status(const Uop &uop, int status) {
 }
 
 void Directed::scheduled(Exec &exec) {
+  const Mark *m = mark(*exec.uop);
+  if (exec.kind == EX_FIXED && m) exec.report_delay = m->report_delay;
   bool fill = exec.kind == EX_LOAD && exec.status == LSU_MISS && exec.slot >= 0;
   bool unit = exec.kind == EX_DIV || exec.kind == EX_FDIV;
   if (!fill && !unit) return;
-  const Mark *m = mark(*exec.uop);
   timing(exec, m ? *m : Mark());
 }
 

@@ -21,6 +21,8 @@ struct Mark {
   bool conflict = false;
   // fill or DIV/FDIV latency after the status or issue, HOLD until released, 0 for the model's own
   uint64_t delay = 0;
+  // completion report of an ALU, MUL or FPU micro-op this many cycles after its result
+  uint64_t report_delay = 0;
   // only the first correct-path instance that enters the rename queue
   bool once = false;
   bool used = false;

@@ -993,17 +993,9 @@ void Env::drive_results() {
   };
 
   // fixed-latency results on each port's completion bus
-  for (auto &exec_ptr : inflight_) {
-    Exec &exec = *exec_ptr;
-    if (exec.dropped || exec.kind == EX_DIV || exec.kind == EX_FDIV || exec.due != cycle_) continue;
+  auto report = [&](Exec &exec) {
     Uop &uop = *exec.uop;
     bool killed = uop.kill_cycle != NO_CYCLE;
-    exec.dropped = true;
-    if (killed && !(uop.kill_cycle == cycle_ && exec.stale_ok)) continue;
-    if ((cmp_valid >> exec.port) & 1) {
-      fail("two completions on P" + std::to_string(exec.port) + " in one cycle, the second for " + describe(uop));
-      continue;
-    }
     cmp_valid |= 1u << exec.port;
     if (cfg_.verbose) std::printf("  complete P%d %s%s\n", exec.port, describe(uop).c_str(), killed ? " killed" : "");
     Complete c;
@@ -1013,9 +1005,6 @@ void Env::drive_results() {
     c.exc = uop.op.exec_exc;
     c.cause = uop.op.exec_exc ? uop.op.cause : 0;
     pack_complete(cmp, exec.port, c);
-    if (has_dst(uop.op.dst) && !uop.op.exec_exc && !killed) {
-      write_preg(uop.dst_tag, exec.result, cycle_ + 1, &uop);
-    }
     if (exec.kind == EX_BRANCH && uop.op.ckpt) {
       Resolve r;
       r.thread = uop.thread;
@@ -1038,6 +1027,39 @@ void Env::drive_results() {
       }
     }
     complete(exec, killed);
+  };
+  for (auto &exec_ptr : inflight_) {
+    Exec &exec = *exec_ptr;
+    if (exec.dropped || exec.kind == EX_DIV || exec.kind == EX_FDIV || exec.report != NO_CYCLE || exec.due != cycle_) {
+      continue;
+    }
+    Uop &uop = *exec.uop;
+    bool killed = uop.kill_cycle != NO_CYCLE;
+    bool held = exec.report_delay && !killed;
+    exec.dropped = !held;
+    if (killed && !(uop.kill_cycle == cycle_ && exec.stale_ok)) continue;
+    if (!held && ((cmp_valid >> exec.port) & 1)) {
+      fail("two completions on P" + std::to_string(exec.port) + " in one cycle, the second for " + describe(uop));
+      continue;
+    }
+    if (has_dst(uop.op.dst) && !uop.op.exec_exc && !killed) {
+      write_preg(uop.dst_tag, exec.result, cycle_ + 1, &uop);
+    }
+    if (held) {
+      exec.report = cycle_ + exec.report_delay;
+    } else {
+      report(exec);
+    }
+  }
+
+  // a held-back report goes out once its bus is free of the reports due in the cycle
+  for (auto &exec_ptr : inflight_) {
+    Exec &exec = *exec_ptr;
+    if (exec.dropped || exec.report > cycle_ || ((cmp_valid >> exec.port) & 1)) continue;
+    Uop &uop = *exec.uop;
+    exec.dropped = true;
+    if (uop.kill_cycle != NO_CYCLE && !(uop.kill_cycle == cycle_ && exec.stale_ok)) continue;
+    report(exec);
   }
 
   // fills of missed loads on late bus 0

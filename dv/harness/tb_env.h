@@ -124,6 +124,9 @@ struct Exec {
   int ckpt = 0;
   uint64_t result = 0;
   uint64_t due = 0;
+  // completion report of a fixed-latency result held back this many cycles, and its cycle once the result is out
+  uint64_t report_delay = 0;
+  uint64_t report = NO_CYCLE;
   int status = LSU_HIT;
   int slot = -1;
   bool stale_ok = false;
