@@ -79,13 +79,13 @@ include dv/harness/runs.mk
 
 # the small build (two threads, 24 registers per file) runs the same reference model
 TOP_SMALL := idle:1 smoke:1 smoke:2 single:1 stress:1 park:1 park:2 reset:1 caps:1 caps-low:1 caps-low:2 \
-  stress@rand:12
+  stress@rand:12 head-div-wait:1 head-late-report:1
 
 # directed runs; a run listed in known_failing.txt is a known issue and does not fail the target
 TOP_DIRECTED := corner-meet:1 corner-ckpt-full:1 corner-cap-lower:1 corner-replay-flush:1 corner-park-release:1 \
   dr01-late-restore:1 dr05-trap-park:1 dr13-park-commit:1 r2-2-park-queue:1 r2-4-div-bound:1 branch4-1t:1 \
   corner-cap-lower-t1:1 corner-cap-lower-t2:1 corner-cap-lower-t3:1 \
-  dr05-trap-park-t1:1 dr05-trap-park-t2:1 dr05-trap-park-t3:1
+  dr05-trap-park-t1:1 dr05-trap-park-t2:1 dr05-trap-park-t3:1 head-div-wait:1 head-late-report:1
 
 .PHONY: top-build top-small-build test-top-smoke test-top-random test-top-measure test-top-iss test-top-small \
   test-top-directed

@@ -1879,6 +1879,129 @@ class DivBound : public Directed {
   uint64_t p5_busy_ = 0;
 };
 
+// the head-progress bound of the bound assertions, which counts only the cycles in which a head waits on the engine
+constexpr uint64_t HEAD_WAIT_BOUND = 4 + 32 * SCHED_ENTRIES;
+
+// a lone DIV of thread 0 becomes its thread's head behind the DIVs of every other thread, and the divider holds each
+// of them DIV_LATENCY cycles
+class HeadDivWait : public Directed {
+ public:
+  static constexpr int DIVS = 18;
+  static constexpr int DIV_LATENCY = 40;
+  static constexpr uint64_t OPEN = 30;
+
+  explicit HeadDivWait(const Config &cfg) : Directed(cfg) {
+    for (int t = 1; t < NUM_THREADS; t++) {
+      for (int i = 0; i < DIVS; i++) append(t, div(3 + i % 4, 1, 2));
+    }
+    append(0, div(5, 1, 2));
+    gate_[0] = 0;
+  }
+
+ protected:
+  void step() override {
+    if (since_reset() == OPEN) gate_[0] = 1;
+    const Uop *head = live_op(0, 0);
+    if (head && renamed(*head) && head->first_issue == NO_CYCLE) {
+      for (auto &entry : issues()) older_ += entry.second.cls == DIV && entry.second.thread != 0;
+    }
+    if (head && head->first_issue != NO_CYCLE && issue_ == NO_CYCLE) {
+      issue_ = head->first_issue;
+      wait_ = issue_ - r1_cycle(*head);
+    }
+
+    for (int t = 0; t < NUM_THREADS; t++) {
+      for (auto &uop : thread(t).live) {
+        if (uop->wrong || uop->op.cls != DIV || uop->complete_cycle != now() - 1) continue;
+        reported_++;
+        if (uop->complete_cycle - uop->first_issue != uint64_t(DIV_LATENCY)) {
+          fail(describe(*uop) + " reports " + std::to_string(uop->complete_cycle - uop->first_issue) +
+               " cycles after its issue, not " + std::to_string(DIV_LATENCY));
+        }
+      }
+    }
+    if (commits_of(0) > 0) committed_ = true;
+  }
+
+  void last_checks() override {
+    std::printf("head div wait: t0 DIV issued %llu cycles after R1 behind %d DIVs of other threads (bound %llu), "
+                "%d DIVs reported %d cycles after issue\n", static_cast<unsigned long long>(wait_), older_,
+                static_cast<unsigned long long>(HEAD_WAIT_BOUND), reported_, DIV_LATENCY);
+    need(committed_, "the DIV of t0 committed");
+    need(reported_ == (NUM_THREADS - 1) * DIVS + 1, "every DIV reported on late bus 1");
+    need(older_ > 0, "DIVs of other threads issued while the DIV of t0 waited");
+    need(issue_ != NO_CYCLE && wait_ > HEAD_WAIT_BOUND, "a wait at the head longer than the head-progress bound");
+  }
+
+ private:
+  uint64_t issue_ = NO_CYCLE;
+  uint64_t wait_ = 0;
+  int older_ = 0;
+  int reported_ = 0;
+  bool committed_ = false;
+};
+
+// thread 1's only micro-op issues at once and its unit reports the completion late, while the loads of thread 0 miss
+// and announce cancels that do not touch it
+class HeadLateReport : public Directed {
+ public:
+  static constexpr int ALUS = 30;
+  static constexpr uint64_t FILL = 30;
+  static constexpr uint64_t DELAY = HEAD_WAIT_BOUND + 600;
+
+  explicit HeadLateReport(const Config &cfg) : Directed(cfg) {
+    Mark late;
+    late.report_delay = DELAY;
+    late.once = true;
+    append(1, alu(5, 1, 2), late);
+    Mark miss;
+    miss.miss = true;
+    miss.delay = FILL;
+    for (int k = 0; k < 300; k++) {
+      append(0, load(3, 1), miss);
+      append(0, alu(4, 3, 1));
+      for (int i = 1; i < ALUS; i++) append(0, alu(5 + i % 2, 1, 2));
+    }
+  }
+
+ protected:
+  void step() override {
+    const Uop *head = live_op(1, 0);
+    if (head && head->first_issue != NO_CYCLE && head->complete_cycle == NO_CYCLE && spec_cancel()) {
+      if (first_cancel_ == NO_CYCLE) first_cancel_ = now();
+      cancels_++;
+    }
+    if (head) {
+      issue_ = head->first_issue;
+      issues_ = head->issues;
+      complete_ = head->complete_cycle;
+    }
+    if (commits_of(1) > 0 && !committed_) {
+      committed_ = true;
+      limit_[0] = thread(0).cursor;
+    }
+  }
+
+  void last_checks() override {
+    std::printf("head late report: t1 issued in cycle %llu, %d issues, reported in cycle %llu, %d cycles of "
+                "o_spec_cancel from cycle %llu\n", static_cast<unsigned long long>(issue_), issues_,
+                static_cast<unsigned long long>(complete_), cancels_, static_cast<unsigned long long>(first_cancel_));
+    need(committed_, "the micro-op of t1 committed");
+    need(issues_ == 1, "one issue of the micro-op of t1, never cancelled");
+    need(complete_ != NO_CYCLE && complete_ >= issue_ + DELAY, "a completion report held back after the result");
+    need(first_cancel_ != NO_CYCLE && complete_ > first_cancel_ + HEAD_WAIT_BOUND,
+         "cancels of another thread for longer than the head-progress bound while the head waited");
+  }
+
+ private:
+  uint64_t issue_ = NO_CYCLE;
+  uint64_t complete_ = NO_CYCLE;
+  uint64_t first_cancel_ = NO_CYCLE;
+  int issues_ = 0;
+  int cancels_ = 0;
+  bool committed_ = false;
+};
+
 // per-thread mode with LOW and HIGH one step either side of LEVEL_INIT and a THRESHOLD above any epoch's count,
 // so that every trial is refused and each thread is tried at HIGH and then at LOW
 class ThreadBounds : public Directed {
@@ -1992,7 +2115,7 @@ void directed_defaults(Config &cfg) {
 static const char *const directed_tests[] = {
     "corner-meet",    "corner-ckpt-full", "corner-cap-lower", "corner-replay-flush", "corner-park-release",
     "dr01-late-restore", "dr05-trap-park", "dr13-park-commit", "r2-2-park-queue",    "r2-4-div-bound",
-    "branch4-1t",     "caps-thread-bounds"};
+    "branch4-1t",     "caps-thread-bounds", "head-div-wait", "head-late-report"};
 
 // tests that also run on another thread, named with -t1 to -t3
 static const char *const moved_tests[] = {"corner-cap-lower", "dr05-trap-park"};
@@ -2030,6 +2153,7 @@ bool configure_directed(Config &cfg) {
     cfg.active_mask = 0x1;
     cfg.park_from_start = 0xE;
   }
+  if (cfg.test == "head-div-wait") cfg.div_min = cfg.div_max = HeadDivWait::DIV_LATENCY;
   return true;
 }
 
@@ -2048,6 +2172,8 @@ std::unique_ptr<Directed> make_directed(const Config &cfg) {
   if (test == "r2-2-park-queue") return std::make_unique<ParkCases>(cfg, ParkCases::QUEUE_ONLY);
   if (test == "r2-4-div-bound") return std::make_unique<DivBound>(cfg);
   if (test == "caps-thread-bounds") return std::make_unique<ThreadBounds>(cfg);
+  if (test == "head-div-wait") return std::make_unique<HeadDivWait>(cfg);
+  if (test == "head-late-report") return std::make_unique<HeadLateReport>(cfg);
   return nullptr;
 }
 

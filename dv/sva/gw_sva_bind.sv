@@ -39,6 +39,9 @@ bind gw_top gw_top_sva u_top_sva (
     .i_src_poison  (src_poison),
     .i_slot_live   (slot_live),
     .i_spec_cancel (o_spec_cancel),
+    .i_spec_clear  (o_spec_clear),
+    .i_div_busy    (i_div_busy),
+    .i_fdiv_busy   (i_fdiv_busy),
     .i_park        (i_park),
     .i_flush_valid (o_flush_valid),
     .i_flush_pend  (flush_pend),
@@ -46,8 +49,7 @@ bind gw_top gw_top_sva u_top_sva (
     .i_head_seq    (rob_head_seq),
     .i_rob_complete(u_rob.complete_r),
     .i_head_idx    (u_rob.oldest_idx),
-    .i_head_missed (head_missed),
-    .i_cancel      (cancel_mask)
+    .i_head_missed (head_missed)
 );
 
 bind gw_top gw_rename_sva u_rename_sva (

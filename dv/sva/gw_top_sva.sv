@@ -14,6 +14,9 @@ module gw_top_sva
     input poison_t  [RENAME_WIDTH-1:0][NUM_SRCS-1:0] i_src_poison,
     input poison_t                                   i_slot_live,
     input poison_t                                   i_spec_cancel,
+    input poison_t                                   i_spec_clear,
+    input logic                                      i_div_busy,
+    input logic                                      i_fdiv_busy,
 
     input logic     [NUM_THREADS-1:0] i_park,
     input logic     [NUM_THREADS-1:0] i_flush_valid,
@@ -22,8 +25,7 @@ module gw_top_sva
     input seq_t     [NUM_THREADS-1:0] i_head_seq,
     input logic     [ROB_ENTRIES-1:0] i_rob_complete,
     input rob_idx_t [NUM_THREADS-1:0] i_head_idx,
-    input logic     [NUM_THREADS-1:0] i_head_missed,
-    input poison_t                    i_cancel
+    input logic     [NUM_THREADS-1:0] i_head_missed
 );
 
   // Poison bits name live shadow slots. An issue reaches the port a cycle after its select, so one
@@ -47,44 +49,105 @@ module gw_top_sva
   a_poison_names_live_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !poison_dead);
 
-  // The head of an unparked thread issues within HEAD_BOUND cycles of becoming the head or of a
-  // cancel. An issued head waits on the execution units, and a missed load at the head on its fill,
-  // so neither is counted.
-  int                     waited_r    [NUM_THREADS];
-  seq_t                   seq_r       [NUM_THREADS];
-  logic [NUM_THREADS-1:0] armed_r;
-  logic [NUM_THREADS-1:0] eligible;
-  logic [NUM_THREADS-1:0] eligible_r;
-  logic [NUM_THREADS-1:0] head_issued;
-  logic [NUM_THREADS-1:0] stuck;
+  // The head of an unparked thread issues within HEAD_BOUND cycles of becoming the head or of its own
+  // cancel. Only cycles in which it waits on the engine are counted, so a head whose issue is out and
+  // not cancelled, a missed load at the head, and a DIV or FDIV kept off its port by the unit busy of
+  // two cycles before are not.
+  seq_t                         seq_r         [NUM_THREADS];
+  int                           waited_r      [NUM_THREADS];
+  logic       [            1:0] div_busy_r;
+  logic       [            1:0] fdiv_busy_r;
+  logic       [    PHASE_W-1:0] phase_r;
+  poison_t                      own_slot      [  NUM_PORTS];
+  logic       [NUM_THREADS-1:0] eligible;
+  logic       [NUM_THREADS-1:0] in_flight;
+  logic       [NUM_THREADS-1:0] kept_off;
+  logic       [NUM_THREADS-1:0] stuck;
+
+  // issue state of every reorder buffer entry
+  thread_t                      entry_thread_r[ROB_ENTRIES];
+  seq_t                         entry_seq_r   [ROB_ENTRIES];
+  uop_class_e                   entry_class_r [ROB_ENTRIES];
+  logic                         entry_issued_r[ROB_ENTRIES];
+  poison_t                      entry_poison_r[ROB_ENTRIES];
+
+  // A load's bundle does not carry its own slot, but a conflict cancels the load by it, so the slot is
+  // added to what the issue carries. phase_r is (c - 1) mod SHADOW_DEPTH in cycle c.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      own_slot[p] = '0;
+      if ((p == PORT_LOAD0 || p == PORT_LOAD1) && i_iss[p].uop_class == CLASS_LOAD) begin
+        own_slot[p][SHADOW_DEPTH*(p-PORT_LOAD0)+int'(phase_r)] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      head_issued[t] = 1'b0;
+      rob_idx_t entry;
+      logic     known;
+      entry = i_head_idx[t];
+      known = entry_thread_r[entry] == thread_t'(t) && entry_seq_r[entry] == i_head_seq[t];
+      in_flight[t] = known && entry_issued_r[entry] && (entry_poison_r[entry] & i_spec_cancel) == '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        head_issued[t] = head_issued[t] || (i_iss_valid[p] && i_iss[p].thread == thread_t'(t) &&
-            i_iss[p].seq == i_head_seq[t]);
+        if (i_iss_valid[p] && i_iss[p].thread == thread_t'(t) && i_iss[p].seq == i_head_seq[t]) begin
+          in_flight[t] = ((i_iss[p].poison | own_slot[p]) & i_spec_cancel) == '0;
+        end
       end
-      eligible[t] = i_head_valid[t] && !i_rob_complete[i_head_idx[t]] && !i_head_missed[t] && !i_park[t] &&
+      kept_off[t] = known && ((entry_class_r[entry] == CLASS_DIV && div_busy_r[1]) ||
+          (entry_class_r[entry] == CLASS_FDIV && fdiv_busy_r[1]));
+      eligible[t] = i_head_valid[t] && !i_rob_complete[entry] && !i_head_missed[t] && !i_park[t] &&
           !i_flush_valid[t] && !i_flush_pend[t];
-      stuck[t] = armed_r[t] && waited_r[t] > HEAD_BOUND;
+      stuck[t] = waited_r[t] > HEAD_BOUND;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      div_busy_r  <= '0;
+      fdiv_busy_r <= '0;
+      phase_r     <= PHASE_W'(SHADOW_DEPTH - 1);
+    end else begin
+      div_busy_r  <= {div_busy_r[0], i_div_busy};
+      fdiv_busy_r <= {fdiv_busy_r[0], i_fdiv_busy};
+      phase_r     <= (int'(phase_r) == SHADOW_DEPTH - 1) ? '0 : phase_r + 1'b1;
+    end
+  end
+
+  // masks, then issues, then DS writes
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ROB_ENTRIES; e++) begin
+      if (!i_rst_n || (entry_poison_r[e] & i_spec_cancel) != '0) begin
+        entry_issued_r[e] <= 1'b0;
+        entry_poison_r[e] <= '0;
+      end else begin
+        entry_poison_r[e] <= entry_poison_r[e] & ~i_spec_clear;
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_iss_valid[p] && entry_thread_r[i_iss[p].rob] == i_iss[p].thread &&
+          entry_seq_r[i_iss[p].rob] == i_iss[p].seq) begin
+        entry_issued_r[i_iss[p].rob] <= ((i_iss[p].poison | own_slot[p]) & i_spec_cancel) == '0;
+        entry_poison_r[i_iss[p].rob] <= (i_iss[p].poison | own_slot[p]) & ~i_spec_clear & ~i_spec_cancel;
+      end
+    end
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (i_ds[s].valid) begin
+        entry_thread_r[i_ds[s].rob] <= i_ds[s].thread;
+        entry_seq_r[i_ds[s].rob]    <= i_ds[s].seq;
+        entry_class_r[i_ds[s].rob]  <= i_ds[s].uop_class;
+        entry_issued_r[i_ds[s].rob] <= 1'b0;
+        entry_poison_r[i_ds[s].rob] <= '0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       seq_r[t] <= i_head_seq[t];
-      eligible_r[t] <= i_rst_n && eligible[t];
-      if (!i_rst_n || !eligible[t]) begin
-        armed_r[t]  <= 1'b0;
+      if (!i_rst_n || !eligible[t] || i_head_seq[t] != seq_r[t] || in_flight[t]) begin
         waited_r[t] <= 0;
-      end else if (!eligible_r[t] || i_head_seq[t] != seq_r[t] || (!armed_r[t] && i_cancel != '0)) begin
-        armed_r[t]  <= !head_issued[t];
-        waited_r[t] <= 0;
-      end else if (head_issued[t]) begin
-        armed_r[t]  <= 1'b0;
-        waited_r[t] <= 0;
-      end else begin
+      end else if (!kept_off[t]) begin
         waited_r[t] <= waited_r[t] + 1;
       end
     end
