@@ -117,7 +117,8 @@ Unit layouts passing every check     11 of 11 with the logic of the  ``make pnr-
 Reset from X on the small netlist    pass, 195 checks, 0 errors      ``make gate-reset``                     3ac65c9
 Generated cell models against the    192 cells, 53,899 vectors, 0    ``make gate-models-check``              eda62a3
 platform models                      mismatches
-Top-level runs on the small netlist  12 of 12 pass, 91,722 cycles    ``make gate-top``                       55c4956
+Top-level runs on the small netlist  12 pass and 2 not run, 91,722   ``make gate-top``                       55c4956
+                                     cycles
 ===================================  ==============================  ======================================  =========
 
 ``make synth`` was run in its steps (``synth-unit-UNIT`` for every unit and
@@ -224,10 +225,12 @@ of ``gw_top``. Synthesis ties ``o_int_mapped`` and ``o_fp_mapped`` to zero,
 because only assertions read them, so the register ownership check is turned off
 (``--skip-check ownership``). The RTL assertions are not part of the netlist,
 and Verilator runs it with two states. Every other check runs as on the RTL, and
-the known-failing list is not read. The twelve runs are those of ``make
-test-top-small``, and each ends with the same summary line (cycles, commits,
+the known-failing list is not read. The runs are those of ``make
+test-top-small``. Each of the twelve other than ``head-div-wait`` and
+``head-late-report`` ends with the same summary line (cycles, commits,
 transfers, issues, replays, cancels and events) on the netlist of 3ac65c9 as
-on the RTL in ``bash .ci/run`` of 8fe8ef7.
+on the RTL in ``bash .ci/run`` of 8fe8ef7, and those two have not been run on
+the netlist.
 
 ``make gate-models-check`` runs ahead of ``make gate-top`` and compares in
 Icarus every cell of the WC libraries that ``syn/gate_models.py`` can model with

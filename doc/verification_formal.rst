@@ -229,9 +229,22 @@ Entries are written only when free and request only while valid, and a granted
 entry does not request again until it is written anew.
 
 The bind modules are listed in ``dv/sva/gw_sva.f``. ``gw_owner_sva`` keeps the
-ownership window from the DS slots, the commit port and the flush, and
-``HEAD_BOUND`` is 260 cycles in the small build and 2,052 in the full build.
-``make test-top-small`` passed all 12 runs with these checks on commit 05d364f.
+ownership window from the DS slots, the commit port and the flush.
+
+``a_head_progress`` of ``gw_top_sva`` counts, for each thread that is unparked
+and has no recovery event, the cycles in which its head waits on the engine,
+and fails when the count exceeds ``HEAD_BOUND`` (``4 + 32 * SCHED_ENTRIES``,
+260 cycles in the small build and 2,052 in the full build). The count is held
+at zero while the head has issued and is not cancelled, and while it is complete
+or a missed load. It does not advance in a cycle in which the head is a DIV or
+FDIV kept off its port by the unit busy of two cycles before. Neither wait is
+counted, because :doc:`interface` bounds neither the busy time of a unit nor the
+delay of a completion. The count also starts from zero when the head changes.
+An issue is cancelled when ``o_spec_cancel`` names a bit of its poison or, for a
+load, its own shadow slot, and the module keeps the class, issue state and
+poison of every reorder buffer entry from the DS slots, the issue ports and the
+clear and cancel masks for this. ``make test-top-small`` passed all 14 runs
+with these checks on commit 5d5a757.
 
 Results
 -------

@@ -68,7 +68,11 @@ readable from I+L as :doc:`interface` (Issue and execution) requires. DIV and
 FDIV report on late bus 1 after 6 to 24 cycles and hold their busy input from
 issue to the cycle before the report, raising it at random besides
 (``p_unit_busy``, 0.05). A checkpointed branch resolves on the resolution port
-of its issue port in its completion cycle.
+of its issue port in its completion cycle. A directed test can set the DIV and
+FDIV latency, and can hold back the completion report of an ALU, MUL or FPU
+micro-op by a number of cycles. Its result is still readable from I+L, and the
+report goes out in the first cycle from then on in which no other report uses
+the port's completion bus.
 
 The units obey the clear and cancel masks. A report that falls due in the flush
 cycle for a killed micro-op is still sent with probability 0.5, because the
@@ -197,8 +201,8 @@ Make target                 Runs
 ``test-top-iss``            ``iss`` 1 and 2, after building the logs
 ``test-top-small``          the small build: ``idle`` 1, ``smoke`` 1 and 2, ``single`` 1, ``stress`` 1,
                             ``stress@rand`` 12, ``park`` 1 and 2 (a park every 250 cycles), ``reset`` 1, ``caps`` 1,
-                            and ``caps-low`` 1 and 2 (fixed level 8 with ``EPOCH`` 0, so both threads run against
-                            caps)
+                            ``caps-low`` 1 and 2 (fixed level 8 with ``EPOCH`` 0, so both threads run against
+                            caps), and the directed ``head-div-wait`` 1 and ``head-late-report`` 1
 ``test-top-measure``        rate and mispredict measurements on seeds 1 to 3, isolation on seed 1
 ``test-top-directed``       the directed tests on seed 1
 ``test-top-caps``           the cap runs of :doc:`verification_caps` on seed 1
@@ -262,6 +266,14 @@ Test                     Case and checks
                          and P2 and P5 issue in at least 95% of the cycles.
 ``branch4-1t``           4,000 checkpointed branches of one thread in aligned groups of four, half with a mispredict
                          on a random slot, at least 20 per slot.
+``head-div-wait``        A lone DIV of thread 0 enters 30 cycles after reset behind 18 DIVs of each other thread, and
+                         the divider holds each DIV 40 cycles. It waits at the head for longer than ``HEAD_BOUND`` of
+                         ``a_head_progress`` while DIVs of other threads issue, and commits. Every DIV reports on late
+                         bus 1 exactly 40 cycles after its issue.
+``head-late-report``     The only micro-op of thread 1, an ALU micro-op, issues at once and its completion report is
+                         held back ``HEAD_BOUND`` plus 600 cycles. Thread 0 runs loads that miss with 30-cycle fills,
+                         each followed by 30 ALU micro-ops. The micro-op of thread 1 issues once and commits after
+                         its report, which comes more than ``HEAD_BOUND`` cycles after the first ``o_spec_cancel``.
 =======================  =============================================================================================
 
 Measurements
@@ -349,9 +361,9 @@ Name                          Value                                       Result
 =======================  ====================================================  =====================  ================
 Run                      Result                                                Make target            Commit
 =======================  ====================================================  =====================  ================
-Random runs              22 of 22 pass, 1,055,584 cycles over 22 seeds         ``test-top-random``    8a5dd54
-Directed tests           17 of 17 pass                                         ``test-top-directed``  ce16fa1
-Small-build runs         12 of 12 pass                                         ``test-top-small``     not recorded
+Random runs              22 of 22 pass, 1,056,360 cycles over 22 seeds         ``test-top-random``    5d5a757
+Directed tests           19 of 19 pass                                         ``test-top-directed``  5d5a757
+Small-build runs         14 of 14 pass, 93,556 cycles                          ``test-top-small``     5d5a757
 Soak                     100 runs, 100,030,789 cycles, 0 failures, 5,986 s on  ``soak``               3ac65c9
                          five jobs
 =======================  ====================================================  =====================  ================
@@ -364,7 +376,10 @@ below the holdings and 6 (7) both (commit 9ed91b0), ``corner-replay-flush``
 killed 15 waiting dependents in 6 flushes with 19 replays in flight,
 ``dr05-trap-park-t1`` to ``-t3`` met 3 trap and park pairs and 3 idle parks
 each, and ``caps-thread-bounds`` put each thread on each bound twice in 4,227
-cycles.
+cycles. In ``head-div-wait`` the DIV of thread 0 issued 2,242 cycles after its
+R1 cycle behind 53 DIVs (335 cycles behind 7 in the small build), and in
+``head-late-report`` the report came 2,652 cycles after the issue, with
+``o_spec_cancel`` set in 114 cycles (commit 5d5a757).
 
 Each check below was shown to fail on a copy of the harness, outside the
 repository, with its expectation broken.

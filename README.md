@@ -115,18 +115,18 @@ check and top-level runs use the synthesized small-build netlist.
 | Register ownership, unbounded, at the proof sizes (2 threads, 24 registers per file, 2 checkpoints, a window of 6) | proved: base case of 2 steps passes all 472 assertions, the induction premise is sat, and 65 of 65 induction queries are unsat, 1,228 s with five jobs | `make formal-owner-prove` | abcf844, 7b33496 |
 | Ownership bound at the proof sizes | fails: steps 0 to 5 pass in 5 s with `abc bmc3`, step 6 undecided at the 20-minute limit (the unbounded proof covers these states) | `make formal-owner-deep` | 6f1b656 |
 | Top-level random runs | 22 runs over 22 seeds, 1,056,360 cycles, all pass | `make test-top-random` | 8fe8ef7 |
-| Directed top-level tests | 17 of 17 pass | `make test-top-directed` | 8fe8ef7 |
+| Directed top-level tests | 19 of 19 pass | `make test-top-directed` | 5d5a757 |
 | Cap controller and register block unit tests | test-capctl 22 of 22 on the full build, seeds 1 to 3, and on the small build, seed 7, 0 divergences from the reference package; test-csr 9 of 9 on seeds 1 to 3, register header 132 checks | `make test-capctl`, `make test-csr` | a107e7e, f622a71 |
 | Cap controller at the top | 10 of 10 pass with no level error (caps-trace, caps-hold, caps-uncapped, caps-floor, caps-park, caps-thread-bounds, caps-thread-low, caps-far-retry, caps-run-joint, caps-repeat-skip) | `make test-top-caps` | a107e7e, 8fe8ef7 |
 | Reorder buffer unit test | 17 of 17 cases on full-build seeds 1 to 3 and small-build seeds 4 and 5, 0 failed checks; the fault rows M02, M04, F1 and F2 each fail its checks | `make test-rob`, `make test-rob-faults` | a107e7e, ebd4d67 |
-| Top-level runs on the small build | 12 of 12 pass, 91,722 cycles, the same as on the small netlist | `make test-top-small` | 8fe8ef7 |
+| Top-level runs on the small build | 14 of 14 pass, 93,556 cycles | `make test-top-small` | 5d5a757 |
 | Mutants (deliberate test bugs) | 30 rows: 27 killed, M19 and M31 equivalent by eqy, M01 waived by reasoning | `make mutants-ci` | 8fe8ef7 |
 | Assertions on planted faults | baseline passes, 5 of 5 faults fire their assertion (reorder buffer chains, map and pre-selection ranges) | `make sva-faults` | 07b3beb |
 | Soak, 100 seeds of a million cycles, on the final RTL | 100 runs, 100,030,789 cycles, 0 failures | `make soak` | 3ac65c9 |
 | Full-build synthesis and timing before placement | 1,079,358 cells, 61,708 flops, setup +100.2 ps at WC and +1060.4 ps at BC, hold +73.8 and +36.7 ps | `make synth` (its steps) | b9957cc |
 | Small engine placed, placement parasitics, reset gated at the engine ports only | 126,168 cells, 9,158 flops, 15,407.7 um2, setup +61.8 ps at WC and +861.4 ps at BC, hold +73.9 and +36.7 ps | `make small-place` | 3ac65c9 |
 | Unit layouts to detailed route | 11 of 11 pass every check with the logic of the present RTL, every net routed, no router DRC violation, worst setup +32.0 ps at WC (gw_acct), worst hold +32.7 ps at BC (gw_rat) | `make pnr-units`, `make pnr-check` | 65d21ae to 3ac65c9, see `doc/implementation.rst` |
-| Top-level runs on the synthesized small netlist | 12 of 12 pass, 91,722 cycles | `make gate-top` | 55c4956 |
+| Top-level runs on the synthesized small netlist | 12 of 12 pass, 91,722 cycles, the same as on the RTL, with `head-div-wait` and `head-late-report` not run | `make gate-top` | 55c4956 |
 | Generated cell models against the platform models | 192 cells, 53,899 vectors, 0 mismatches | `make gate-models-check` | eda62a3 |
 | Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | 3ac65c9 |
 | CI wall time | 668 s (11 minutes), 20 of 20 parts passed, on a clean clone with an empty HOME, eight cores, four parts at once, nothing else running | `bash .ci/run` | aa6171c |
