@@ -2,27 +2,32 @@
 set clk_period 2604
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
 
+# Port delays are taken against the clock at one register of the block, so a
+# unit laid out alone sees its neighbors launch and capture behind the same
+# insertion delay as its own registers. With ideal clocks the reference is
+# the clock edge itself.
+set ref_pin [lindex [all_registers -clock_pins] 0]
+
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
 
 # Default neighbor budgets, a quarter of the cycle on each side. They hold
 # for the ports of the engine and for unit ports without a budget below.
-set_input_delay -max [expr {$clk_period * 0.25}] -clock core_clock $data_inputs
-set_output_delay -max [expr {$clk_period * 0.25}] -clock core_clock [all_outputs]
+set_input_delay -max [expr {$clk_period * 0.25}] -clock core_clock -reference_pin $ref_pin $data_inputs
+set_output_delay -max [expr {$clk_period * 0.25}] -clock core_clock -reference_pin $ref_pin [all_outputs]
 
 # Minimum delays are set for the fast corner, where hold binds. An input is
 # credited with the fastest BC clock-to-output of the library's flops (about
-# 30 ps for DFFHQNx1) and none of its driver's insertion delay, so each unit
-# pays for its own clock tree. An output must hold for a receiver on the same
-# tree, which needs its hold time (at most about 14 ps, at WC) and the skew
-# between the two leaves, taken as 30 ps.
-set min_input_delay 25
+# 30 ps for DFFHQNx1) less 30 ps of skew between the reference register and
+# the receiving one. An output must hold for a receiver on the same tree,
+# which needs its hold time (at most about 14 ps, at WC) and the same skew.
+set min_input_delay -5
 set min_output_delay -45
-set_input_delay -min $min_input_delay -clock core_clock [all_inputs -no_clocks]
-set_output_delay -min $min_output_delay -clock core_clock [all_outputs]
+set_input_delay -min $min_input_delay -clock core_clock -reference_pin $ref_pin [all_inputs -no_clocks]
+set_output_delay -min $min_output_delay -clock core_clock -reference_pin $ref_pin [all_outputs]
 
 # The synchronous reset is timed like any input once the flow has buffered
 # it. Timing of the netlist before placement leaves it out (syn/sta.tcl).
-set_input_delay -max [expr {$clk_period * 0.25}] -clock core_clock [get_ports i_rst_n]
+set_input_delay -max [expr {$clk_period * 0.25}] -clock core_clock -reference_pin $ref_pin [get_ports i_rst_n]
 
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs -no_clocks]
@@ -32,404 +37,404 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs -no_clocks]
 # its receivers still need, each plus 100 ps for the wire between the units.
 # A path through a unit is then charged that wire twice. The lines below are
 # written by make port-budgets (syn/port_budgets.tcl) from the engine of commit
-# c2c65c1 and copied here unchanged. The comment above each line names the
+# c2c65c1. The comment above each line names the
 # neighbor that sets the budget and its arrival or required time. Ports
 # without a timed neighbor keep the default.
 switch -- [current_design] {
   gw_flush {
     # engine ports need 651 ps
-    set_output_delay -max 752 -clock core_clock [get_ports {o_flush_valid[*]}]
+    set_output_delay -max 752 -clock core_clock -reference_pin $ref_pin [get_ports {o_flush_valid[*]}]
     # gw_acct, gw_freelist, gw_rat, gw_replay, gw_rob, gw_sched, gw_tsel need 1492 ps
-    set_output_delay -max 1592 -clock core_clock [get_ports {o_flush[*]}]
+    set_output_delay -max 1592 -clock core_clock -reference_pin $ref_pin [get_ports {o_flush[*]}]
     # engine ports need 651 ps
-    set_output_delay -max 752 -clock core_clock [get_ports {o_trap_valid[*]}]
+    set_output_delay -max 752 -clock core_clock -reference_pin $ref_pin [get_ports {o_trap_valid[*]}]
     # engine ports need 651 ps
-    set_output_delay -max 752 -clock core_clock [get_ports {o_trap[*]}]
+    set_output_delay -max 752 -clock core_clock -reference_pin $ref_pin [get_ports {o_trap[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_park[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_park[*]}]
     # engine ports need 651 ps
-    set_output_delay -max 752 -clock core_clock [get_ports {o_parked[*]}]
+    set_output_delay -max 752 -clock core_clock -reference_pin $ref_pin [get_ports {o_parked[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_resolve_valid[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_resolve_valid[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_resolve[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_resolve[*]}]
     # from gw_acct at 111 ps
-    set_input_delay -max 211 -clock core_clock [get_ports {i_ckpt_valid[*]}]
+    set_input_delay -max 211 -clock core_clock -reference_pin $ref_pin [get_ports {i_ckpt_valid[*]}]
     # from gw_acct at 123 ps
-    set_input_delay -max 223 -clock core_clock [get_ports {i_ckpt_owner[*]}]
+    set_input_delay -max 223 -clock core_clock -reference_pin $ref_pin [get_ports {i_ckpt_owner[*]}]
     # from gw_acct at 120 ps
-    set_input_delay -max 221 -clock core_clock [get_ports {i_seq_next[*]}]
+    set_input_delay -max 221 -clock core_clock -reference_pin $ref_pin [get_ports {i_seq_next[*]}]
     # from gw_rob at 718 ps
-    set_input_delay -max 818 -clock core_clock [get_ports {i_trap_req[*]}]
+    set_input_delay -max 818 -clock core_clock -reference_pin $ref_pin [get_ports {i_trap_req[*]}]
     # from gw_acct at 109 ps
-    set_input_delay -max 210 -clock core_clock [get_ports {i_ckpt_seq[*]}]
+    set_input_delay -max 210 -clock core_clock -reference_pin $ref_pin [get_ports {i_ckpt_seq[*]}]
     # from gw_acct at 102 ps
-    set_input_delay -max 203 -clock core_clock [get_ports {i_ckpt_ftag[*]}]
+    set_input_delay -max 203 -clock core_clock -reference_pin $ref_pin [get_ports {i_ckpt_ftag[*]}]
     # from gw_rob at 466 ps
-    set_input_delay -max 567 -clock core_clock [get_ports {i_rob_head_valid[*]}]
+    set_input_delay -max 567 -clock core_clock -reference_pin $ref_pin [get_ports {i_rob_head_valid[*]}]
     # from gw_rob at 137 ps
-    set_input_delay -max 238 -clock core_clock [get_ports {i_rob_head_seq[*]}]
+    set_input_delay -max 238 -clock core_clock -reference_pin $ref_pin [get_ports {i_rob_head_seq[*]}]
     # from gw_rob at 689 ps
-    set_input_delay -max 790 -clock core_clock [get_ports {i_rob_head_ftag[*]}]
+    set_input_delay -max 790 -clock core_clock -reference_pin $ref_pin [get_ports {i_rob_head_ftag[*]}]
     # from gw_tsel at 275 ps
-    set_input_delay -max 376 -clock core_clock [get_ports {i_rq_head_valid[*]}]
+    set_input_delay -max 376 -clock core_clock -reference_pin $ref_pin [get_ports {i_rq_head_valid[*]}]
     # from gw_tsel at 133 ps
-    set_input_delay -max 233 -clock core_clock [get_ports {i_rq_head_ftag[*]}]
+    set_input_delay -max 233 -clock core_clock -reference_pin $ref_pin [get_ports {i_rq_head_ftag[*]}]
     # from gw_acct at 373 ps
-    set_input_delay -max 474 -clock core_clock [get_ports {i_thread_empty[*]}]
+    set_input_delay -max 474 -clock core_clock -reference_pin $ref_pin [get_ports {i_thread_empty[*]}]
     # gw_rat needs 417 ps
-    set_output_delay -max 517 -clock core_clock [get_ports {o_restore[*]}]
+    set_output_delay -max 517 -clock core_clock -reference_pin $ref_pin [get_ports {o_restore[*]}]
     # gw_rob, gw_tsel need 1492 ps
-    set_output_delay -max 1592 -clock core_clock [get_ports {o_flush_pend[*]}]
+    set_output_delay -max 1592 -clock core_clock -reference_pin $ref_pin [get_ports {o_flush_pend[*]}]
     # gw_acct, gw_capctl, gw_tsel need 1515 ps
-    set_output_delay -max 1615 -clock core_clock [get_ports {o_park_active[*]}]
+    set_output_delay -max 1615 -clock core_clock -reference_pin $ref_pin [get_ports {o_park_active[*]}]
     # engine ports need 651 ps
-    set_output_delay -max 752 -clock core_clock [get_ports {o_flush_port[*]}]
+    set_output_delay -max 752 -clock core_clock -reference_pin $ref_pin [get_ports {o_flush_port[*]}]
   }
   gw_replay {
     # engine ports need 651 ps
-    set_output_delay -max 752 -clock core_clock [get_ports {o_spec_cancel[*]}]
+    set_output_delay -max 752 -clock core_clock -reference_pin $ref_pin [get_ports {o_spec_cancel[*]}]
     # engine ports need 651 ps
-    set_output_delay -max 752 -clock core_clock [get_ports {o_spec_clear[*]}]
+    set_output_delay -max 752 -clock core_clock -reference_pin $ref_pin [get_ports {o_spec_clear[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_lsu_valid[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_lsu_valid[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_lsu_status[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_lsu_status[*]}]
     # from gw_flush at 693 ps
-    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
+    set_input_delay -max 794 -clock core_clock -reference_pin $ref_pin [get_ports {i_flush[*]}]
     # gw_sched needs 385 ps
-    set_output_delay -max 486 -clock core_clock [get_ports {o_phase[*]}]
+    set_output_delay -max 486 -clock core_clock -reference_pin $ref_pin [get_ports {o_phase[*]}]
     # from gw_sched at 1188 ps
-    set_input_delay -max 1289 -clock core_clock [get_ports {i_load_sel_valid[*]}]
+    set_input_delay -max 1289 -clock core_clock -reference_pin $ref_pin [get_ports {i_load_sel_valid[*]}]
     # from gw_sched at 920 ps
-    set_input_delay -max 1020 -clock core_clock [get_ports {i_load_sel_entry[*]}]
+    set_input_delay -max 1020 -clock core_clock -reference_pin $ref_pin [get_ports {i_load_sel_entry[*]}]
     # from gw_sched at 1449 ps
-    set_input_delay -max 1549 -clock core_clock [get_ports {i_load_sel[*]}]
+    set_input_delay -max 1549 -clock core_clock -reference_pin $ref_pin [get_ports {i_load_sel[*]}]
     # gw_busy, gw_sched need 642 ps
-    set_output_delay -max 742 -clock core_clock [get_ports {o_clear_mask[*]}]
+    set_output_delay -max 742 -clock core_clock -reference_pin $ref_pin [get_ports {o_clear_mask[*]}]
     # gw_busy, gw_sched need 854 ps
-    set_output_delay -max 954 -clock core_clock [get_ports {o_cancel_mask[*]}]
+    set_output_delay -max 954 -clock core_clock -reference_pin $ref_pin [get_ports {o_cancel_mask[*]}]
     # gw_sched needs 265 ps
-    set_output_delay -max 365 -clock core_clock [get_ports {o_load_release_valid[*]}]
+    set_output_delay -max 365 -clock core_clock -reference_pin $ref_pin [get_ports {o_load_release_valid[*]}]
     # gw_sched needs 275 ps
-    set_output_delay -max 376 -clock core_clock [get_ports {o_load_release_entry[*]}]
+    set_output_delay -max 376 -clock core_clock -reference_pin $ref_pin [get_ports {o_load_release_entry[*]}]
     # gw_sched needs 236 ps
-    set_output_delay -max 337 -clock core_clock [get_ports {o_load_retry_valid[*]}]
+    set_output_delay -max 337 -clock core_clock -reference_pin $ref_pin [get_ports {o_load_retry_valid[*]}]
     # gw_sched needs 258 ps
-    set_output_delay -max 358 -clock core_clock [get_ports {o_load_retry_entry[*]}]
+    set_output_delay -max 358 -clock core_clock -reference_pin $ref_pin [get_ports {o_load_retry_entry[*]}]
     # gw_rob needs 611 ps
-    set_output_delay -max 711 -clock core_clock [get_ports {o_miss[*]}]
+    set_output_delay -max 711 -clock core_clock -reference_pin $ref_pin [get_ports {o_miss[*]}]
   }
   gw_csr {
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports i_psel]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports i_psel]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports i_penable]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports i_penable]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports i_pwrite]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports i_pwrite]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_paddr[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_paddr[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_pwdata[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_pwdata[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_pstrb[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_pstrb[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_pprot[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_pprot[*]}]
     # engine ports need 651 ps
-    set_output_delay -max 752 -clock core_clock [get_ports {o_prdata[*]}]
+    set_output_delay -max 752 -clock core_clock -reference_pin $ref_pin [get_ports {o_prdata[*]}]
     # engine ports need 651 ps
-    set_output_delay -max 751 -clock core_clock [get_ports o_pready]
+    set_output_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports o_pready]
     # engine ports need 651 ps
-    set_output_delay -max 751 -clock core_clock [get_ports o_pslverr]
+    set_output_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports o_pslverr]
     # from gw_rob at 137 ps
-    set_input_delay -max 237 -clock core_clock [get_ports {i_commit[*]}]
+    set_input_delay -max 237 -clock core_clock -reference_pin $ref_pin [get_ports {i_commit[*]}]
     # gw_acct, gw_capctl, gw_tsel need 1073 ps
-    set_output_delay -max 1173 -clock core_clock [get_ports {o_cfg[*]}]
+    set_output_delay -max 1173 -clock core_clock -reference_pin $ref_pin [get_ports {o_cfg[*]}]
     # from gw_capctl at 100 ps
-    set_input_delay -max 201 -clock core_clock [get_ports {i_level[*]}]
+    set_input_delay -max 201 -clock core_clock -reference_pin $ref_pin [get_ports {i_level[*]}]
     # from gw_acct at 119 ps
-    set_input_delay -max 219 -clock core_clock [get_ports {i_occ[*]}]
+    set_input_delay -max 219 -clock core_clock -reference_pin $ref_pin [get_ports {i_occ[*]}]
     # from gw_acct at 1259 ps
-    set_input_delay -max 1360 -clock core_clock [get_ports {i_stall[*]}]
+    set_input_delay -max 1360 -clock core_clock -reference_pin $ref_pin [get_ports {i_stall[*]}]
   }
   gw_capctl {
     # from gw_csr at 111 ps
-    set_input_delay -max 211 -clock core_clock [get_ports {i_cfg[*]}]
+    set_input_delay -max 211 -clock core_clock -reference_pin $ref_pin [get_ports {i_cfg[*]}]
     # from gw_flush at 111 ps
-    set_input_delay -max 212 -clock core_clock [get_ports {i_park_active[*]}]
+    set_input_delay -max 212 -clock core_clock -reference_pin $ref_pin [get_ports {i_park_active[*]}]
     # from gw_rob at 137 ps
-    set_input_delay -max 237 -clock core_clock [get_ports {i_commit[*]}]
+    set_input_delay -max 237 -clock core_clock -reference_pin $ref_pin [get_ports {i_commit[*]}]
     # gw_csr needs 901 ps
-    set_output_delay -max 1002 -clock core_clock [get_ports {o_level[*]}]
+    set_output_delay -max 1002 -clock core_clock -reference_pin $ref_pin [get_ports {o_level[*]}]
     # gw_acct needs 1732 ps
-    set_output_delay -max 1832 -clock core_clock [get_ports {o_cap[*]}]
+    set_output_delay -max 1832 -clock core_clock -reference_pin $ref_pin [get_ports {o_cap[*]}]
     # gw_acct needs 1763 ps
-    set_output_delay -max 1863 -clock core_clock [get_ports {o_miss_cap[*]}]
+    set_output_delay -max 1863 -clock core_clock -reference_pin $ref_pin [get_ports {o_miss_cap[*]}]
   }
   gw_freelist {
     # from gw_flush at 693 ps
-    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
+    set_input_delay -max 794 -clock core_clock -reference_pin $ref_pin [get_ports {i_flush[*]}]
     # from gw_rob at 137 ps
-    set_input_delay -max 237 -clock core_clock [get_ports {i_commit[*]}]
+    set_input_delay -max 237 -clock core_clock -reference_pin $ref_pin [get_ports {i_commit[*]}]
     # from gw_acct at 1266 ps
-    set_input_delay -max 1367 -clock core_clock [get_ports {i_r1[*]}]
+    set_input_delay -max 1367 -clock core_clock -reference_pin $ref_pin [get_ports {i_r1[*]}]
     # from gw_acct at 111 ps
-    set_input_delay -max 211 -clock core_clock [get_ports {i_ckpt_valid[*]}]
+    set_input_delay -max 211 -clock core_clock -reference_pin $ref_pin [get_ports {i_ckpt_valid[*]}]
     # from gw_acct at 123 ps
-    set_input_delay -max 223 -clock core_clock [get_ports {i_ckpt_owner[*]}]
+    set_input_delay -max 223 -clock core_clock -reference_pin $ref_pin [get_ports {i_ckpt_owner[*]}]
     # gw_acct needs 1554 ps
-    set_output_delay -max 1654 -clock core_clock [get_ports {o_int_pre_valid[*]}]
+    set_output_delay -max 1654 -clock core_clock -reference_pin $ref_pin [get_ports {o_int_pre_valid[*]}]
     # gw_acct needs 658 ps
-    set_output_delay -max 758 -clock core_clock [get_ports {o_int_pre[*]}]
+    set_output_delay -max 758 -clock core_clock -reference_pin $ref_pin [get_ports {o_int_pre[*]}]
     # gw_acct needs 1584 ps
-    set_output_delay -max 1684 -clock core_clock [get_ports {o_fp_pre_valid[*]}]
+    set_output_delay -max 1684 -clock core_clock -reference_pin $ref_pin [get_ports {o_fp_pre_valid[*]}]
     # gw_acct needs 653 ps
-    set_output_delay -max 754 -clock core_clock [get_ports {o_fp_pre[*]}]
+    set_output_delay -max 754 -clock core_clock -reference_pin $ref_pin [get_ports {o_fp_pre[*]}]
   }
   gw_acct {
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_resolve_valid[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_resolve_valid[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_resolve[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_resolve[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports i_st_release_valid]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports i_st_release_valid]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports i_st_release_thread]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports i_st_release_thread]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_st_release_count[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_st_release_count[*]}]
     # from gw_rob at 634 ps
-    set_input_delay -max 735 -clock core_clock [get_ports {i_head_missed[*]}]
+    set_input_delay -max 735 -clock core_clock -reference_pin $ref_pin [get_ports {i_head_missed[*]}]
     # from gw_csr at 111 ps
-    set_input_delay -max 211 -clock core_clock [get_ports {i_cfg[*]}]
+    set_input_delay -max 211 -clock core_clock -reference_pin $ref_pin [get_ports {i_cfg[*]}]
     # from gw_flush at 693 ps
-    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
+    set_input_delay -max 794 -clock core_clock -reference_pin $ref_pin [get_ports {i_flush[*]}]
     # from gw_flush at 111 ps
-    set_input_delay -max 212 -clock core_clock [get_ports {i_park_active[*]}]
+    set_input_delay -max 212 -clock core_clock -reference_pin $ref_pin [get_ports {i_park_active[*]}]
     # from gw_tsel at 275 ps
-    set_input_delay -max 376 -clock core_clock [get_ports {i_head_valid[*]}]
+    set_input_delay -max 376 -clock core_clock -reference_pin $ref_pin [get_ports {i_head_valid[*]}]
     # from gw_tsel at 142 ps
-    set_input_delay -max 243 -clock core_clock [get_ports {i_head_uop[*]}]
+    set_input_delay -max 243 -clock core_clock -reference_pin $ref_pin [get_ports {i_head_uop[*]}]
     # from gw_tsel at 304 ps
-    set_input_delay -max 404 -clock core_clock [get_ports {i_prio_order[*]}]
+    set_input_delay -max 404 -clock core_clock -reference_pin $ref_pin [get_ports {i_prio_order[*]}]
     # from gw_tsel at 543 ps
-    set_input_delay -max 643 -clock core_clock [get_ports {i_eligible[*]}]
+    set_input_delay -max 643 -clock core_clock -reference_pin $ref_pin [get_ports {i_eligible[*]}]
     # gw_tsel needs 605 ps
-    set_output_delay -max 706 -clock core_clock [get_ports {o_take[*]}]
+    set_output_delay -max 706 -clock core_clock -reference_pin $ref_pin [get_ports {o_take[*]}]
     # gw_busy, gw_freelist, gw_rat, gw_rob need 630 ps
-    set_output_delay -max 731 -clock core_clock [get_ports {o_r1[*]}]
+    set_output_delay -max 731 -clock core_clock -reference_pin $ref_pin [get_ports {o_r1[*]}]
     # from gw_freelist at 111 ps
-    set_input_delay -max 212 -clock core_clock [get_ports {i_int_pre_valid[*]}]
+    set_input_delay -max 212 -clock core_clock -reference_pin $ref_pin [get_ports {i_int_pre_valid[*]}]
     # from gw_freelist at 115 ps
-    set_input_delay -max 216 -clock core_clock [get_ports {i_int_pre[*]}]
+    set_input_delay -max 216 -clock core_clock -reference_pin $ref_pin [get_ports {i_int_pre[*]}]
     # from gw_freelist at 112 ps
-    set_input_delay -max 212 -clock core_clock [get_ports {i_fp_pre_valid[*]}]
+    set_input_delay -max 212 -clock core_clock -reference_pin $ref_pin [get_ports {i_fp_pre_valid[*]}]
     # from gw_freelist at 115 ps
-    set_input_delay -max 216 -clock core_clock [get_ports {i_fp_pre[*]}]
+    set_input_delay -max 216 -clock core_clock -reference_pin $ref_pin [get_ports {i_fp_pre[*]}]
     # from gw_rob at 113 ps
-    set_input_delay -max 213 -clock core_clock [get_ports {i_rob_pre_valid[*]}]
+    set_input_delay -max 213 -clock core_clock -reference_pin $ref_pin [get_ports {i_rob_pre_valid[*]}]
     # from gw_rob at 107 ps
-    set_input_delay -max 208 -clock core_clock [get_ports {i_rob_pre_row[*]}]
+    set_input_delay -max 208 -clock core_clock -reference_pin $ref_pin [get_ports {i_rob_pre_row[*]}]
     # from gw_capctl at 99 ps
-    set_input_delay -max 200 -clock core_clock [get_ports {i_cap[*]}]
+    set_input_delay -max 200 -clock core_clock -reference_pin $ref_pin [get_ports {i_cap[*]}]
     # from gw_capctl at 100 ps
-    set_input_delay -max 201 -clock core_clock [get_ports {i_miss_cap[*]}]
+    set_input_delay -max 201 -clock core_clock -reference_pin $ref_pin [get_ports {i_miss_cap[*]}]
     # from gw_rob at 137 ps
-    set_input_delay -max 237 -clock core_clock [get_ports {i_commit[*]}]
+    set_input_delay -max 237 -clock core_clock -reference_pin $ref_pin [get_ports {i_commit[*]}]
     # from gw_top at 434 ps
-    set_input_delay -max 535 -clock core_clock [get_ports {i_sched_release[*]}]
+    set_input_delay -max 535 -clock core_clock -reference_pin $ref_pin [get_ports {i_sched_release[*]}]
     # from gw_top at 449 ps
-    set_input_delay -max 550 -clock core_clock [get_ports {i_sched_kill[*]}]
+    set_input_delay -max 550 -clock core_clock -reference_pin $ref_pin [get_ports {i_sched_kill[*]}]
     # from gw_rat at 894 ps
-    set_input_delay -max 994 -clock core_clock [get_ports {i_ds_kill[*]}]
+    set_input_delay -max 994 -clock core_clock -reference_pin $ref_pin [get_ports {i_ds_kill[*]}]
     # gw_flush, gw_freelist need 1952 ps
-    set_output_delay -max 2053 -clock core_clock [get_ports {o_ckpt_valid[*]}]
+    set_output_delay -max 2053 -clock core_clock -reference_pin $ref_pin [get_ports {o_ckpt_valid[*]}]
     # gw_flush, gw_freelist need 395 ps
-    set_output_delay -max 496 -clock core_clock [get_ports {o_ckpt_owner[*]}]
+    set_output_delay -max 496 -clock core_clock -reference_pin $ref_pin [get_ports {o_ckpt_owner[*]}]
     # gw_flush needs 275 ps
-    set_output_delay -max 376 -clock core_clock [get_ports {o_ckpt_seq[*]}]
+    set_output_delay -max 376 -clock core_clock -reference_pin $ref_pin [get_ports {o_ckpt_seq[*]}]
     # gw_flush needs 814 ps
-    set_output_delay -max 915 -clock core_clock [get_ports {o_ckpt_ftag[*]}]
+    set_output_delay -max 915 -clock core_clock -reference_pin $ref_pin [get_ports {o_ckpt_ftag[*]}]
     # gw_flush, gw_rob need 1925 ps
-    set_output_delay -max 2025 -clock core_clock [get_ports {o_seq_next[*]}]
+    set_output_delay -max 2025 -clock core_clock -reference_pin $ref_pin [get_ports {o_seq_next[*]}]
     # gw_csr, gw_tsel need 950 ps
-    set_output_delay -max 1051 -clock core_clock [get_ports {o_occ[*]}]
+    set_output_delay -max 1051 -clock core_clock -reference_pin $ref_pin [get_ports {o_occ[*]}]
     # gw_flush needs 76 ps
-    set_output_delay -max 176 -clock core_clock [get_ports {o_thread_empty[*]}]
+    set_output_delay -max 176 -clock core_clock -reference_pin $ref_pin [get_ports {o_thread_empty[*]}]
     # gw_tsel needs 46 ps
-    set_output_delay -max 147 -clock core_clock [get_ports {o_cap_fail[*]}]
+    set_output_delay -max 147 -clock core_clock -reference_pin $ref_pin [get_ports {o_cap_fail[*]}]
     # gw_csr needs 455 ps
-    set_output_delay -max 556 -clock core_clock [get_ports {o_stall[*]}]
+    set_output_delay -max 556 -clock core_clock -reference_pin $ref_pin [get_ports {o_stall[*]}]
   }
   gw_tsel {
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_dec_valid[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_dec_valid[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_dec_uop[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_dec_uop[*]}]
     # engine ports need 651 ps
-    set_output_delay -max 752 -clock core_clock [get_ports {o_dec_ready[*]}]
+    set_output_delay -max 752 -clock core_clock -reference_pin $ref_pin [get_ports {o_dec_ready[*]}]
     # engine ports need 651 ps
-    set_output_delay -max 752 -clock core_clock [get_ports {o_fetch_gate[*]}]
+    set_output_delay -max 752 -clock core_clock -reference_pin $ref_pin [get_ports {o_fetch_gate[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_park[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_park[*]}]
     # gw_acct, gw_flush need 1463 ps
-    set_output_delay -max 1564 -clock core_clock [get_ports {o_head_valid[*]}]
+    set_output_delay -max 1564 -clock core_clock -reference_pin $ref_pin [get_ports {o_head_valid[*]}]
     # gw_acct, gw_flush need 1716 ps
-    set_output_delay -max 1816 -clock core_clock [get_ports {o_head_uop[*]}]
+    set_output_delay -max 1816 -clock core_clock -reference_pin $ref_pin [get_ports {o_head_uop[*]}]
     # gw_acct needs 1299 ps
-    set_output_delay -max 1400 -clock core_clock [get_ports {o_prio_order[*]}]
+    set_output_delay -max 1400 -clock core_clock -reference_pin $ref_pin [get_ports {o_prio_order[*]}]
     # gw_acct needs 1383 ps
-    set_output_delay -max 1484 -clock core_clock [get_ports {o_eligible[*]}]
+    set_output_delay -max 1484 -clock core_clock -reference_pin $ref_pin [get_ports {o_eligible[*]}]
     # from gw_acct at 1148 ps
-    set_input_delay -max 1249 -clock core_clock [get_ports {i_take[*]}]
+    set_input_delay -max 1249 -clock core_clock -reference_pin $ref_pin [get_ports {i_take[*]}]
     # from gw_acct at 1078 ps
-    set_input_delay -max 1178 -clock core_clock [get_ports {i_cap_fail[*]}]
+    set_input_delay -max 1178 -clock core_clock -reference_pin $ref_pin [get_ports {i_cap_fail[*]}]
     # from gw_acct at 119 ps
-    set_input_delay -max 219 -clock core_clock [get_ports {i_sched_occ[*]}]
+    set_input_delay -max 219 -clock core_clock -reference_pin $ref_pin [get_ports {i_sched_occ[*]}]
     # from gw_rob at 634 ps
-    set_input_delay -max 735 -clock core_clock [get_ports {i_head_missed[*]}]
+    set_input_delay -max 735 -clock core_clock -reference_pin $ref_pin [get_ports {i_head_missed[*]}]
     # from gw_csr at 111 ps
-    set_input_delay -max 211 -clock core_clock [get_ports {i_cfg[*]}]
+    set_input_delay -max 211 -clock core_clock -reference_pin $ref_pin [get_ports {i_cfg[*]}]
     # from gw_flush at 693 ps
-    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
+    set_input_delay -max 794 -clock core_clock -reference_pin $ref_pin [get_ports {i_flush[*]}]
     # from gw_flush at 398 ps
-    set_input_delay -max 499 -clock core_clock [get_ports {i_flush_pend[*]}]
+    set_input_delay -max 499 -clock core_clock -reference_pin $ref_pin [get_ports {i_flush_pend[*]}]
     # from gw_flush at 111 ps
-    set_input_delay -max 212 -clock core_clock [get_ports {i_park_active[*]}]
+    set_input_delay -max 212 -clock core_clock -reference_pin $ref_pin [get_ports {i_park_active[*]}]
   }
   gw_rat {
     # from gw_flush at 693 ps
-    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
+    set_input_delay -max 794 -clock core_clock -reference_pin $ref_pin [get_ports {i_flush[*]}]
     # from gw_rob at 137 ps
-    set_input_delay -max 237 -clock core_clock [get_ports {i_commit[*]}]
+    set_input_delay -max 237 -clock core_clock -reference_pin $ref_pin [get_ports {i_commit[*]}]
     # from gw_acct at 1266 ps
-    set_input_delay -max 1367 -clock core_clock [get_ports {i_r1[*]}]
+    set_input_delay -max 1367 -clock core_clock -reference_pin $ref_pin [get_ports {i_r1[*]}]
     # gw_busy, gw_rob, gw_sched need 949 ps
-    set_output_delay -max 1049 -clock core_clock [get_ports {o_ds[*]}]
+    set_output_delay -max 1049 -clock core_clock -reference_pin $ref_pin [get_ports {o_ds[*]}]
     # from gw_flush at 457 ps
-    set_input_delay -max 558 -clock core_clock [get_ports {i_restore[*]}]
+    set_input_delay -max 558 -clock core_clock -reference_pin $ref_pin [get_ports {i_restore[*]}]
     # gw_acct needs 657 ps
-    set_output_delay -max 757 -clock core_clock [get_ports {o_ds_kill[*]}]
+    set_output_delay -max 757 -clock core_clock -reference_pin $ref_pin [get_ports {o_ds_kill[*]}]
   }
   gw_busy {
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_late_valid[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_late_valid[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_late[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_late[*]}]
     # from gw_acct at 1266 ps
-    set_input_delay -max 1367 -clock core_clock [get_ports {i_r1[*]}]
+    set_input_delay -max 1367 -clock core_clock -reference_pin $ref_pin [get_ports {i_r1[*]}]
     # from gw_rat at 912 ps
-    set_input_delay -max 1013 -clock core_clock [get_ports {i_ds[*]}]
+    set_input_delay -max 1013 -clock core_clock -reference_pin $ref_pin [get_ports {i_ds[*]}]
     # gw_sched needs 384 ps
-    set_output_delay -max 485 -clock core_clock [get_ports {o_src_ready[*]}]
+    set_output_delay -max 485 -clock core_clock -reference_pin $ref_pin [get_ports {o_src_ready[*]}]
     # gw_sched needs 335 ps
-    set_output_delay -max 435 -clock core_clock [get_ports {o_src_poison[*]}]
+    set_output_delay -max 435 -clock core_clock -reference_pin $ref_pin [get_ports {o_src_poison[*]}]
     # from gw_sched at 662 ps
-    set_input_delay -max 762 -clock core_clock [get_ports {i_wake_valid[*]}]
+    set_input_delay -max 762 -clock core_clock -reference_pin $ref_pin [get_ports {i_wake_valid[*]}]
     # from gw_sched at 670 ps
-    set_input_delay -max 770 -clock core_clock [get_ports {i_wake_tag[*]}]
+    set_input_delay -max 770 -clock core_clock -reference_pin $ref_pin [get_ports {i_wake_tag[*]}]
     # from gw_sched at 698 ps
-    set_input_delay -max 799 -clock core_clock [get_ports {i_wake_poison[*]}]
+    set_input_delay -max 799 -clock core_clock -reference_pin $ref_pin [get_ports {i_wake_poison[*]}]
     # from gw_replay at 1318 ps
-    set_input_delay -max 1419 -clock core_clock [get_ports {i_clear_mask[*]}]
+    set_input_delay -max 1419 -clock core_clock -reference_pin $ref_pin [get_ports {i_clear_mask[*]}]
     # from gw_replay at 1311 ps
-    set_input_delay -max 1411 -clock core_clock [get_ports {i_cancel_mask[*]}]
+    set_input_delay -max 1411 -clock core_clock -reference_pin $ref_pin [get_ports {i_cancel_mask[*]}]
     # from gw_replay at 133 ps
-    set_input_delay -max 234 -clock core_clock [get_ports {i_slot_live[*]}]
+    set_input_delay -max 234 -clock core_clock -reference_pin $ref_pin [get_ports {i_slot_live[*]}]
     # from gw_freelist at 102 ps
-    set_input_delay -max 202 -clock core_clock [get_ports {i_int_free[*]}]
+    set_input_delay -max 202 -clock core_clock -reference_pin $ref_pin [get_ports {i_int_free[*]}]
     # from gw_freelist at 102 ps
-    set_input_delay -max 203 -clock core_clock [get_ports {i_fp_free[*]}]
+    set_input_delay -max 203 -clock core_clock -reference_pin $ref_pin [get_ports {i_fp_free[*]}]
   }
   gw_rob {
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_cmp_valid[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_cmp_valid[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_cmp[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_cmp[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_late_valid[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_late_valid[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_late[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_late[*]}]
     # gw_flush needs 1712 ps
-    set_output_delay -max 1812 -clock core_clock [get_ports {o_head_valid[*]}]
+    set_output_delay -max 1812 -clock core_clock -reference_pin $ref_pin [get_ports {o_head_valid[*]}]
     # from gw_flush at 693 ps
-    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
+    set_input_delay -max 794 -clock core_clock -reference_pin $ref_pin [get_ports {i_flush[*]}]
     # from gw_flush at 398 ps
-    set_input_delay -max 499 -clock core_clock [get_ports {i_flush_pend[*]}]
+    set_input_delay -max 499 -clock core_clock -reference_pin $ref_pin [get_ports {i_flush_pend[*]}]
     # from gw_acct at 1266 ps
-    set_input_delay -max 1367 -clock core_clock [get_ports {i_r1[*]}]
+    set_input_delay -max 1367 -clock core_clock -reference_pin $ref_pin [get_ports {i_r1[*]}]
     # gw_acct needs 1565 ps
-    set_output_delay -max 1665 -clock core_clock [get_ports {o_pre_valid[*]}]
+    set_output_delay -max 1665 -clock core_clock -reference_pin $ref_pin [get_ports {o_pre_valid[*]}]
     # gw_acct needs 765 ps
-    set_output_delay -max 866 -clock core_clock [get_ports {o_pre_row[*]}]
+    set_output_delay -max 866 -clock core_clock -reference_pin $ref_pin [get_ports {o_pre_row[*]}]
     # from gw_acct at 120 ps
-    set_input_delay -max 221 -clock core_clock [get_ports {i_seq_next[*]}]
+    set_input_delay -max 221 -clock core_clock -reference_pin $ref_pin [get_ports {i_seq_next[*]}]
     # from gw_rat at 912 ps
-    set_input_delay -max 1013 -clock core_clock [get_ports {i_ds[*]}]
+    set_input_delay -max 1013 -clock core_clock -reference_pin $ref_pin [get_ports {i_ds[*]}]
     # from gw_replay at 1348 ps
-    set_input_delay -max 1449 -clock core_clock [get_ports {i_miss[*]}]
+    set_input_delay -max 1449 -clock core_clock -reference_pin $ref_pin [get_ports {i_miss[*]}]
     # engine ports, gw_acct, gw_capctl, gw_csr, gw_freelist, gw_rat, gw_top need 1036 ps
-    set_output_delay -max 1136 -clock core_clock [get_ports {o_commit[*]}]
+    set_output_delay -max 1136 -clock core_clock -reference_pin $ref_pin [get_ports {o_commit[*]}]
     # gw_flush needs 49 ps
-    set_output_delay -max 150 -clock core_clock [get_ports {o_trap_req[*]}]
+    set_output_delay -max 150 -clock core_clock -reference_pin $ref_pin [get_ports {o_trap_req[*]}]
     # gw_acct, gw_tsel need 728 ps
-    set_output_delay -max 828 -clock core_clock [get_ports {o_head_missed[*]}]
+    set_output_delay -max 828 -clock core_clock -reference_pin $ref_pin [get_ports {o_head_missed[*]}]
     # gw_flush needs 1653 ps
-    set_output_delay -max 1754 -clock core_clock [get_ports {o_head_seq[*]}]
+    set_output_delay -max 1754 -clock core_clock -reference_pin $ref_pin [get_ports {o_head_seq[*]}]
     # gw_flush needs 850 ps
-    set_output_delay -max 950 -clock core_clock [get_ports {o_head_ftag[*]}]
+    set_output_delay -max 950 -clock core_clock -reference_pin $ref_pin [get_ports {o_head_ftag[*]}]
   }
   gw_sched {
     # from gw_flush at 693 ps
-    set_input_delay -max 794 -clock core_clock [get_ports {i_flush[*]}]
+    set_input_delay -max 794 -clock core_clock -reference_pin $ref_pin [get_ports {i_flush[*]}]
     # from gw_rat at 912 ps
-    set_input_delay -max 1013 -clock core_clock [get_ports {i_ds[*]}]
+    set_input_delay -max 1013 -clock core_clock -reference_pin $ref_pin [get_ports {i_ds[*]}]
     # from gw_busy at 1824 ps
-    set_input_delay -max 1924 -clock core_clock [get_ports {i_src_ready[*]}]
+    set_input_delay -max 1924 -clock core_clock -reference_pin $ref_pin [get_ports {i_src_ready[*]}]
     # from gw_busy at 1851 ps
-    set_input_delay -max 1952 -clock core_clock [get_ports {i_src_poison[*]}]
+    set_input_delay -max 1952 -clock core_clock -reference_pin $ref_pin [get_ports {i_src_poison[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports i_div_busy]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports i_div_busy]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports i_fdiv_busy]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports i_fdiv_busy]
     # from gw_replay at 1318 ps
-    set_input_delay -max 1419 -clock core_clock [get_ports {i_clear_mask[*]}]
+    set_input_delay -max 1419 -clock core_clock -reference_pin $ref_pin [get_ports {i_clear_mask[*]}]
     # from gw_replay at 1311 ps
-    set_input_delay -max 1411 -clock core_clock [get_ports {i_cancel_mask[*]}]
+    set_input_delay -max 1411 -clock core_clock -reference_pin $ref_pin [get_ports {i_cancel_mask[*]}]
     # from gw_replay at 133 ps
-    set_input_delay -max 234 -clock core_clock [get_ports {i_slot_live[*]}]
+    set_input_delay -max 234 -clock core_clock -reference_pin $ref_pin [get_ports {i_slot_live[*]}]
     # engine ports need 651 ps
-    set_output_delay -max 752 -clock core_clock [get_ports {o_iss_valid[*]}]
+    set_output_delay -max 752 -clock core_clock -reference_pin $ref_pin [get_ports {o_iss_valid[*]}]
     # engine ports need 651 ps
-    set_output_delay -max 751 -clock core_clock [get_ports {o_iss[*]}]
+    set_output_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {o_iss[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_late_valid[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_late_valid[*]}]
     # from engine ports at 651 ps
-    set_input_delay -max 751 -clock core_clock [get_ports {i_late[*]}]
+    set_input_delay -max 751 -clock core_clock -reference_pin $ref_pin [get_ports {i_late[*]}]
     # from gw_replay at 143 ps
-    set_input_delay -max 243 -clock core_clock [get_ports {i_phase[*]}]
+    set_input_delay -max 243 -clock core_clock -reference_pin $ref_pin [get_ports {i_phase[*]}]
     # gw_replay needs 314 ps
-    set_output_delay -max 414 -clock core_clock [get_ports {o_load_sel_valid[*]}]
+    set_output_delay -max 414 -clock core_clock -reference_pin $ref_pin [get_ports {o_load_sel_valid[*]}]
     # gw_replay needs 138 ps
-    set_output_delay -max 239 -clock core_clock [get_ports {o_load_sel_entry[*]}]
+    set_output_delay -max 239 -clock core_clock -reference_pin $ref_pin [get_ports {o_load_sel_entry[*]}]
     # gw_replay needs 593 ps
-    set_output_delay -max 693 -clock core_clock [get_ports {o_load_sel[*]}]
+    set_output_delay -max 693 -clock core_clock -reference_pin $ref_pin [get_ports {o_load_sel[*]}]
     # gw_busy needs 773 ps
-    set_output_delay -max 873 -clock core_clock [get_ports {o_wake_valid[*]}]
+    set_output_delay -max 873 -clock core_clock -reference_pin $ref_pin [get_ports {o_wake_valid[*]}]
     # gw_busy needs 828 ps
-    set_output_delay -max 929 -clock core_clock [get_ports {o_wake_tag[*]}]
+    set_output_delay -max 929 -clock core_clock -reference_pin $ref_pin [get_ports {o_wake_tag[*]}]
     # gw_busy needs 856 ps
-    set_output_delay -max 957 -clock core_clock [get_ports {o_wake_poison[*]}]
+    set_output_delay -max 957 -clock core_clock -reference_pin $ref_pin [get_ports {o_wake_poison[*]}]
     # from gw_replay at 1228 ps
-    set_input_delay -max 1328 -clock core_clock [get_ports {i_load_release_valid[*]}]
+    set_input_delay -max 1328 -clock core_clock -reference_pin $ref_pin [get_ports {i_load_release_valid[*]}]
     # from gw_replay at 1269 ps
-    set_input_delay -max 1370 -clock core_clock [get_ports {i_load_release_entry[*]}]
+    set_input_delay -max 1370 -clock core_clock -reference_pin $ref_pin [get_ports {i_load_release_entry[*]}]
     # from gw_replay at 1255 ps
-    set_input_delay -max 1356 -clock core_clock [get_ports {i_load_retry_valid[*]}]
+    set_input_delay -max 1356 -clock core_clock -reference_pin $ref_pin [get_ports {i_load_retry_valid[*]}]
     # from gw_replay at 1301 ps
-    set_input_delay -max 1401 -clock core_clock [get_ports {i_load_retry_entry[*]}]
+    set_input_delay -max 1401 -clock core_clock -reference_pin $ref_pin [get_ports {i_load_retry_entry[*]}]
     # gw_acct needs 746 ps
-    set_output_delay -max 846 -clock core_clock [get_ports {o_release[*]}]
+    set_output_delay -max 846 -clock core_clock -reference_pin $ref_pin [get_ports {o_release[*]}]
     # gw_acct needs 746 ps
-    set_output_delay -max 846 -clock core_clock [get_ports {o_kill[*]}]
+    set_output_delay -max 846 -clock core_clock -reference_pin $ref_pin [get_ports {o_kill[*]}]
   }
 }

@@ -222,10 +222,10 @@ foreach key $order {
   set ports [expr {$bits > 1 ? "\{$bus\[*\]\}" : $bus}]
   if {$direction eq "input"} {
     puts $sdc "    # from [join $others {, }] at [format %.0f $value] ps"
-    puts $sdc "    set_input_delay -max $budget -clock core_clock \[get_ports $ports\]"
+    puts $sdc "    set_input_delay -max $budget -clock core_clock -reference_pin \$ref_pin \[get_ports $ports\]"
   } else {
     puts $sdc "    # [join $others {, }] [expr {[llength $others] > 1 || $others eq {{engine ports}} ? {need} : {needs}}] [format %.0f $value] ps"
-    puts $sdc "    set_output_delay -max $budget -clock core_clock \[get_ports $ports\]"
+    puts $sdc "    set_output_delay -max $budget -clock core_clock -reference_pin \$ref_pin \[get_ports $ports\]"
   }
 }
 if {$current ne {}} {
