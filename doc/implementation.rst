@@ -38,14 +38,19 @@ Constraints
 netlists and by every layout run, and gives each port other than the clock its
 own minimum and maximum delay with its reason.
 
+Every port delay is taken against the clock at the clock pin of one register
+of the block (``-reference_pin``). A unit laid out alone with its clock tree
+then sees each neighbor launch and capture behind the same insertion delay as
+its own registers, so that delay is neither charged to its outputs nor credited
+to its inputs. With ideal clocks the reference is the clock edge itself.
 Minimum delays are set for the fast corner, where hold binds. Every input,
-reset included, has a minimum delay of 25 ps, the fastest BC clock-to-output of
-the library's flops (about 30 ps for ``DFFHQNx1``) with nothing for the
-driver's insertion delay, so the receiving block pays for its own clock tree
-and every path into a unit is checked for hold inside that unit. It lies below
-every maximum input delay. Every output has a minimum delay of -45 ps, so it
-must hold for a receiver on the same clock tree for its hold time (at most
-about 14 ps, at WC) and 30 ps of skew between the two leaves. Before placement the reset is a
+reset included, has a minimum delay of -5 ps: 25 ps, a little below the fastest
+BC clock-to-output of the library's flops (about 30 ps for ``DFFHQNx1``), less
+30 ps of skew between the reference register and the receiving one. This is
+below every maximum input delay. Every output has a minimum delay of -45 ps, so
+it must hold for a receiver on the same tree for its hold time (at most about
+14 ps, at WC) and the same skew. At WC the clock-to-output of 64 ps covers the
+larger skew of that corner. Before placement the reset is a
 single unbuffered net that loads each flop, so ``syn/sta.tcl`` disables timing
 through ``i_rst_n`` and only data paths are timed. The layout flow buffers the
 reset during placement, and from then on it is timed like any other input.

@@ -138,10 +138,10 @@ Implementation
 ==================================  ========================  ============================================================
 Item                                Make target               Reason
 ==================================  ========================  ============================================================
-Output and input budgets            ``make port-budgets``     Weakness. Output budgets are required against the ideal
-                                                              clock, so a unit's own insertion delay (185 ps in gw_rob) is
-                                                              charged to them, and input budgets leave out the driver's
-                                                              insertion delay.
+Output and input budgets            ``make port-budgets``     Weakness. Budgets and minimum delays refer to the clock pin
+                                                              of one register of the unit, so a register that the clock
+                                                              reaches earlier or later than that one gains or loses the
+                                                              difference, within the skew of the unit's tree.
 Full build not placed               ``make synth``            Its slack of +100.2 ps at WC leaves out wire load.
 Size of the full build              ``make synth``            1,079,358 cells and 61,708 flops, 3.6 times the
                                                               architecture's estimate of 300,000 cells and above its

@@ -16,10 +16,11 @@ set_input_delay -max [expr {$clk_period * 0.25}] -clock core_clock -reference_pi
 set_output_delay -max [expr {$clk_period * 0.25}] -clock core_clock -reference_pin $ref_pin [all_outputs]
 
 # Minimum delays are set for the fast corner, where hold binds. An input is
-# credited with the fastest BC clock-to-output of the library's flops (about
-# 30 ps for DFFHQNx1) less 30 ps of skew between the reference register and
-# the receiving one. An output must hold for a receiver on the same tree,
-# which needs its hold time (at most about 14 ps, at WC) and the same skew.
+# credited with 25 ps, a little below the fastest BC clock-to-output of the
+# library's flops (about 30 ps for DFFHQNx1), less 30 ps of skew between the
+# reference register and the receiving one. An output must hold for a
+# receiver on the same tree, which needs its hold time (at most about 14 ps,
+# at WC) and the same skew.
 set min_input_delay -5
 set min_output_delay -45
 set_input_delay -min $min_input_delay -clock core_clock -reference_pin $ref_pin [all_inputs -no_clocks]
@@ -37,9 +38,9 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [all_inputs -no_clocks]
 # its receivers still need, each plus 100 ps for the wire between the units.
 # A path through a unit is then charged that wire twice. The lines below are
 # written by make port-budgets (syn/port_budgets.tcl) from the engine of commit
-# c2c65c1. The comment above each line names the
-# neighbor that sets the budget and its arrival or required time. Ports
-# without a timed neighbor keep the default.
+# c2c65c1. The comment above each line names the neighbor that sets the
+# budget and its arrival or required time. Ports without a timed neighbor keep
+# the default.
 switch -- [current_design] {
   gw_flush {
     # engine ports need 651 ps

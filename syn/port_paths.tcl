@@ -15,7 +15,7 @@ source [file join [file dirname [info script]] sta_procs.tcl]
 
 # the input delay of the SDC is what the neighbor is allowed, left out here
 set from [get_ports $::env(PATH_FROM)]
-set_input_delay -max 0 -clock core_clock $from
+set_input_delay -max 0 -clock core_clock -reference_pin $ref_pin $from
 
 set groups [dict create]
 set order {}

@@ -6,17 +6,23 @@ module gw_top_sva
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic     [   NUM_PORTS-1:0]               i_iss_valid,
-    input issue_t   [   NUM_PORTS-1:0]               i_iss,
-    input logic     [   NUM_PORTS-1:0]               i_wake_valid,
-    input poison_t  [   NUM_PORTS-1:0]               i_wake_poison,
-    input ds_slot_t [RENAME_WIDTH-1:0]               i_ds,
-    input poison_t  [RENAME_WIDTH-1:0][NUM_SRCS-1:0] i_src_poison,
-    input poison_t                                   i_slot_live,
-    input poison_t                                   i_spec_cancel,
-    input poison_t                                   i_spec_clear,
-    input logic                                      i_div_busy,
-    input logic                                      i_fdiv_busy,
+    input logic      [   NUM_PORTS-1:0]               i_iss_valid,
+    input issue_t    [   NUM_PORTS-1:0]               i_iss,
+    input logic      [   NUM_PORTS-1:0]               i_wake_valid,
+    input poison_t   [   NUM_PORTS-1:0]               i_wake_poison,
+    input r1_slot_t  [RENAME_WIDTH-1:0]               i_r1,
+    input ds_slot_t  [RENAME_WIDTH-1:0]               i_ds,
+    input poison_t   [RENAME_WIDTH-1:0][NUM_SRCS-1:0] i_src_poison,
+    input poison_t                                    i_slot_live,
+    input poison_t                                    i_spec_cancel,
+    input poison_t                                    i_spec_clear,
+    input logic                                       i_div_busy,
+    input logic                                       i_fdiv_busy,
+    input logic      [     PHASE_W-1:0]               i_phase,
+    input logic      [   NUM_PORTS-1:0]               i_cmp_valid,
+    input complete_t [   NUM_PORTS-1:0]               i_cmp,
+    input logic      [    NUM_LATE-1:0]               i_late_valid,
+    input late_t     [    NUM_LATE-1:0]               i_late,
 
     input logic     [NUM_THREADS-1:0] i_park,
     input logic     [NUM_THREADS-1:0] i_flush_valid,
@@ -50,9 +56,10 @@ module gw_top_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !poison_dead);
 
   // The head of an unparked thread issues within HEAD_BOUND cycles of becoming the head or of its own
-  // cancel. Only cycles in which it waits on the engine are counted, so a head whose issue is out and
-  // not cancelled, a missed load at the head, and a DIV or FDIV kept off its port by the unit busy of
-  // two cycles before are not.
+  // cancel. Only cycles in which it waits on the engine are counted, so a head whose issue is out, not
+  // cancelled and not yet reported, a missed load at the head, and a DIV or FDIV kept off its port by
+  // the unit busy of two cycles before are not. Once its completion is reported the head waits on the
+  // engine again.
   seq_t                         seq_r         [NUM_THREADS];
   int                           waited_r      [NUM_THREADS];
   logic       [            1:0] div_busy_r;
@@ -72,7 +79,8 @@ module gw_top_sva
   poison_t                      entry_poison_r[ROB_ENTRIES];
 
   // A load's bundle does not carry its own slot, but a conflict cancels the load by it, so the slot is
-  // added to what the issue carries. phase_r is (c - 1) mod SHADOW_DEPTH in cycle c.
+  // added to what the issue carries. The issue leaves a cycle after its select, which took the slot of
+  // that cycle's phase.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       own_slot[p] = '0;
@@ -103,18 +111,17 @@ module gw_top_sva
   end
 
   always_ff @(posedge i_clk) begin
+    phase_r <= i_phase;
     if (!i_rst_n) begin
       div_busy_r  <= '0;
       fdiv_busy_r <= '0;
-      phase_r     <= PHASE_W'(SHADOW_DEPTH - 1);
     end else begin
       div_busy_r  <= {div_busy_r[0], i_div_busy};
       fdiv_busy_r <= {fdiv_busy_r[0], i_fdiv_busy};
-      phase_r     <= (int'(phase_r) == SHADOW_DEPTH - 1) ? '0 : phase_r + 1'b1;
     end
   end
 
-  // masks, then issues, then DS writes
+  // masks, issues, completion reports, then allocation in R1
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ROB_ENTRIES; e++) begin
       if (!i_rst_n || (entry_poison_r[e] & i_spec_cancel) != '0) begin
@@ -131,13 +138,27 @@ module gw_top_sva
         entry_poison_r[i_iss[p].rob] <= (i_iss[p].poison | own_slot[p]) & ~i_spec_clear & ~i_spec_cancel;
       end
     end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_cmp_valid[p] && entry_thread_r[i_cmp[p].rob] == i_cmp[p].thread &&
+          entry_seq_r[i_cmp[p].rob] == i_cmp[p].seq) begin
+        entry_issued_r[i_cmp[p].rob] <= 1'b0;
+        entry_poison_r[i_cmp[p].rob] <= '0;
+      end
+    end
+    for (int l = 0; l < NUM_LATE; l++) begin
+      if (i_late_valid[l] && entry_thread_r[i_late[l].rob] == i_late[l].thread &&
+          entry_seq_r[i_late[l].rob] == i_late[l].seq) begin
+        entry_issued_r[i_late[l].rob] <= 1'b0;
+        entry_poison_r[i_late[l].rob] <= '0;
+      end
+    end
     for (int s = 0; s < RENAME_WIDTH; s++) begin
-      if (i_ds[s].valid) begin
-        entry_thread_r[i_ds[s].rob] <= i_ds[s].thread;
-        entry_seq_r[i_ds[s].rob]    <= i_ds[s].seq;
-        entry_class_r[i_ds[s].rob]  <= i_ds[s].uop_class;
-        entry_issued_r[i_ds[s].rob] <= 1'b0;
-        entry_poison_r[i_ds[s].rob] <= '0;
+      if (i_r1[s].valid) begin
+        entry_thread_r[i_r1[s].rob] <= i_r1[s].thread;
+        entry_seq_r[i_r1[s].rob]    <= i_r1[s].seq;
+        entry_class_r[i_r1[s].rob]  <= i_r1[s].uop.uop_class;
+        entry_issued_r[i_r1[s].rob] <= 1'b0;
+        entry_poison_r[i_r1[s].rob] <= '0;
       end
     end
   end
