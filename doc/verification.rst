@@ -97,8 +97,9 @@ and ``_r`` registers. ``-b`` selects the build (``small`` by default).
 Planted faults
 --------------
 
-No test reaches the states that the reorder buffer chain checks and the range
-checks of ``dv/sva`` guard, so they are shown to fire on deliberate faults.
+No test reaches the states that the reorder buffer chain checks, the range
+checks and the head progress bound of ``dv/sva`` guard, so they are shown to
+fire on deliberate faults.
 ``make sva-faults``, outside CI, first runs ``smoke`` 1 on the unchanged small
 build, where it must pass. It then applies each row of ``dv/faults/faults.tsv``
 to its own copy of the tree under ``build/sva-faults`` with
@@ -121,10 +122,13 @@ F4   ``a_spec_range``          ``gw_rat.sv`` 354, ``spec_r[t]`` reset to     ``a
                                ``'1`` instead of ``reset_maps(t)``
 F5   ``a_pre_range``           ``gw_freelist_file.sv`` 356, ``pre_r`` reset  ``a_pre_prefix``
                                to ``'1`` instead of ``PRE_RESET``
+F6   ``a_head_progress``       ``gw_rob.sv`` 438, completion reports of      none
+                               report 0 are dropped, so a reported head is
+                               never marked complete
 ===  ========================  ============================================  =====================================
 
-On the small build at commit 07b3beb the baseline passes and all five rows fire
-(``make sva-faults``).
+On the small build at commit 07b3beb the baseline passes and rows F1 to F5
+fire, and F6 fires at commit 7b5d153 (``make sva-faults``).
 
 Coverage
 --------

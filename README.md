@@ -121,7 +121,7 @@ check and top-level runs use the synthesized small-build netlist.
 | Reorder buffer unit test | 17 of 17 cases on full-build seeds 1 to 3 and small-build seeds 4 and 5, 0 failed checks; the fault rows M02, M04, F1 and F2 each fail its checks | `make test-rob`, `make test-rob-faults` | a107e7e, ebd4d67 |
 | Top-level runs on the small build | 14 of 14 pass, 93,556 cycles | `make test-top-small` | 5d5a757 |
 | Mutants (deliberate test bugs) | 30 rows: 27 killed, M19 and M31 equivalent by eqy, M01 waived by reasoning | `make mutants-ci` | 8fe8ef7 |
-| Assertions on planted faults | baseline passes, 5 of 5 faults fire their assertion (reorder buffer chains, map and pre-selection ranges) | `make sva-faults` | 07b3beb |
+| Assertions on planted faults | baseline passes, 6 of 6 faults fire their assertion (reorder buffer chains, map and pre-selection ranges, head progress) | `make sva-faults` | 07b3beb, 7b5d153 |
 | Soak, 100 seeds of a million cycles, on the final RTL | 100 runs, 100,030,789 cycles, 0 failures | `make soak` | 3ac65c9 |
 | Full-build synthesis and timing before placement | 1,079,358 cells, 61,708 flops, setup +100.2 ps at WC and +1060.4 ps at BC, hold +73.8 and +36.7 ps | `make synth` (its steps) | b9957cc |
 | Small engine placed, placement parasitics, reset gated at the engine ports only | 126,168 cells, 9,158 flops, 15,407.7 um2, setup +61.8 ps at WC and +861.4 ps at BC, hold +73.9 and +36.7 ps | `make small-place` | 3ac65c9 |
