@@ -235,16 +235,17 @@ ownership window from the DS slots, the commit port and the flush.
 and has no recovery event, the cycles in which its head waits on the engine,
 and fails when the count exceeds ``HEAD_BOUND`` (``4 + 32 * SCHED_ENTRIES``,
 260 cycles in the small build and 2,052 in the full build). The count is held
-at zero while the head has issued and is not cancelled, and while it is complete
-or a missed load. It does not advance in a cycle in which the head is a DIV or
-FDIV kept off its port by the unit busy of two cycles before. Neither wait is
-counted, because :doc:`interface` bounds neither the busy time of a unit nor the
-delay of a completion. The count also starts from zero when the head changes.
-An issue is cancelled when ``o_spec_cancel`` names a bit of its poison or, for a
-load, its own shadow slot, and the module keeps the class, issue state and
-poison of every reorder buffer entry from the DS slots, the issue ports and the
-clear and cancel masks for this. ``make test-top-small`` passed all 14 runs
-with these checks on commit 5d5a757.
+at zero while the head has issued, is not cancelled and has no completion
+report yet, and while it is complete or a missed load. It does not advance in a
+cycle in which the head is a DIV or FDIV kept off its port by the unit busy of
+two cycles before. Neither wait is counted, because :doc:`interface` bounds
+neither the busy time of a unit nor the delay of a completion. The count also
+starts from zero when the head changes. An issue is cancelled when
+``o_spec_cancel`` names a bit of its poison or, for a load, its own shadow slot.
+For this the module keeps the class, issue state and poison of every reorder
+buffer entry from the R1 group, the issue ports, the completion ports, the late
+buses and the clear and cancel masks. ``make test-top-directed`` (19 runs) and
+``make test-top-small`` (14 runs) passed with these checks on commit 7b5d153.
 
 Results
 -------
