@@ -69,6 +69,12 @@ Reorder buffer chains, live poison  ``make formal``           Bounded to 5 and 6
                                                               simulation.
 Head progress                       ``make formal``           Proved for the age picker alone. The bound on a thread's
                                                               head is checked only in simulation (``a_head_progress``).
+Head progress tests                 ``make                    Weakness. ``head-div-wait`` and ``head-late-report`` hold
+                                    test-top-directed``       their waits against their own copy of ``HEAD_BOUND``, so a
+                                                              larger bound in the bind would leave them passing. No test
+                                                              restarts the count by a cancel of the head itself, and
+                                                              ``HEAD_BOUND`` (32 cycles for each scheduler entry) is not
+                                                              derived from the design.
 Split ``gw_sched``                  ``make sched-eqy``        Not proved. eqy against the single module of commit 7f12961
                                                               does not finish.
 Mutant M01                          ``make mutant-eqy``       Waived by reasoning. No eqy check with ``gw_acct`` in
