@@ -118,16 +118,16 @@ Item                                 Result                          Make target
 Full build, cells, flops, area       1,079,358, 61,708, 123,553 um2  ``make synth``                          b9957cc
 Full build, worst setup, WC / BC     +100.2 / +1060.4 ps, no         ``make synth``                          b9957cc
                                      failing endpoint
-Full build, worst hold, WC / BC      +73.8 / +36.7 ps                ``make synth``                          b9957cc
-Small build placed, cells, flops,    126,168, 9,158, 15,407.7 um2    ``make small-place``                    3ac65c9
+Full build, worst hold, WC / BC      +73.8 / +36.7 ps, against the   ``make synth``                          b9957cc
+                                     earlier minimum delays
+Small build placed, cells, flops,    126,168, 9,158, 15,407.7 um2    ``make small-place``                    682e971
 area
-Small build placed, worst setup, WC  +61.8 / +861.4 ps, 0 failing    ``make small-place``                    3ac65c9
+Small build placed, worst setup, WC  +61.8 / +861.4 ps, 0 failing    ``make small-place``                    682e971
 / BC                                 endpoints
-Small build placed, worst hold, WC   +73.9 / +36.7 ps                ``make small-place``                    3ac65c9
+Small build placed, worst hold, WC   +35.6 / +13.6 ps                ``make small-place``                    682e971
 / BC
-Unit layouts passing every check     11 of 11 with the logic of the  ``make pnr-units``, ``make pnr-check``  see below
-                                     present RTL
-Reset from X on the small netlist    pass, 195 checks, 0 errors      ``make gate-reset``                     3ac65c9
+Unit layouts passing every check     11 of 11                        ``make pnr-units``, ``make pnr-check``  682e971
+Reset from X on the small netlist    pass, 195 checks, 0 errors      ``make gate-reset``                     682e971
 Generated cell models against the    192 cells, 53,899 vectors, 0    ``make gate-models-check``              eda62a3
 platform models                      mismatches
 Top-level runs on the small netlist  12 pass and 2 not run, 91,722   ``make gate-top``                       55c4956

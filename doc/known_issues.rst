@@ -149,6 +149,9 @@ Output and input budgets            ``make port-budgets``     Weakness. Budgets 
                                                               reaches earlier or later than that one gains or loses the
                                                               difference, within the skew of the unit's tree.
 Full build not placed               ``make synth``            Its slack of +100.2 ps at WC leaves out wire load.
+Full build hold                     ``make synth``            Not timed against the present minimum port delays. The
+                                                              netlists of commit b9957cc were timed against a minimum
+                                                              input delay of 260 ps and a minimum output delay of +52 ps.
 Size of the full build              ``make synth``            1,079,358 cells and 61,708 flops, 3.6 times the
                                                               architecture's estimate of 300,000 cells and above its
                                                               55,000 flops, mostly in the read and write ports of the
