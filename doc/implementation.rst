@@ -174,37 +174,36 @@ between units meets setup and hold at both corners after placement.
 
 Each unit of the small build is the top of its own layout run, with its ports as
 pins and the budgets of the SDC. A unit is laid out with ``make pnr-unit-UNIT``
-and checked with ``make -o pnr-unit-UNIT pnr-check PNR_UNITS=UNIT``, the rows of
-commit f3e2d82 against the SDC of that commit and the others against the SDC of
-commit 2dfd967. Slacks are taken after extraction from the routed wires
-with propagated clocks, and cells include clock, hold and tap cells.
+and checked with ``make -o pnr-unit-UNIT pnr-check PNR_UNITS=UNIT``. Every row
+below is a layout of commit 682e971, RTL and SDC. Slacks are taken after
+extraction from the routed wires with propagated clocks, and cells include
+clock, hold and tap cells.
 
-===============  ======  ==========  =============  ============  =======
-Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC  RTL
-===============  ======  ==========  =============  ============  =======
-``gw_tsel``      16,289  1,988.1     437.4 / 560.7  104.0 / 48.9  f3e2d82
-``gw_rat``       14,265  1,964.5     554.0 / 669.7  56.8 / 32.7   866dcec
-``gw_freelist``  4,979   642.0       568.4 / 767.3  110.0 / 53.8  65d21ae
-``gw_acct``      14,601  1,719.2     32.0 / 397.2   126.1 / 61.0  65d21ae
-``gw_capctl``    15,709  2,008.2     419.9 / 571.2  101.1 / 50.2  2372566
-``gw_flush``     2,075   253.4       89.3 / 280.6   97.9 / 48.6   f3e2d82
-``gw_replay``    2,479   323.3       119.9 / 490.6  104.1 / 51.5  86c31cd
-``gw_csr``       4,607   622.7       294.0 / 735.3  107.3 / 53.5  2372566
-``gw_busy``      15,503  1,778.9     35.4 / 394.7   130.8 / 63.4  de1ccf4
-``gw_rob``       18,572  2,180.1     129.8 / 373.2  103.2 / 50.9  3ac65c9
-``gw_sched``     18,983  2,532.4     212.6 / 367.1  86.3 / 38.1   3ac65c9
-===============  ======  ==========  =============  ============  =======
+===============  ======  ==========  =============  ============
+Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC
+===============  ======  ==========  =============  ============
+``gw_tsel``      16,280  1,986.0     259.5 / 547.9  28.0 / 10.6
+``gw_rat``       15,462  2,051.8     456.7 / 668.5  36.9 / 6.9
+``gw_freelist``  4,976   641.5       415.9 / 841.8  59.0 / 18.8
+``gw_acct``      14,620  1,719.6     123.4 / 483.6  45.2 / 3.6
+``gw_capctl``    15,849  2,018.4     588.2 / 668.6  29.6 / 9.6
+``gw_flush``     2,287   268.9       92.4 / 282.0   20.8 / 7.3
+``gw_replay``    2,485   324.0       151.4 / 536.8  31.2 / 7.4
+``gw_csr``       4,607   622.7       294.0 / 735.3  34.8 / 14.4
+``gw_busy``      15,513  1,779.7     37.0 / 394.5   63.3 / 7.9
+``gw_rob``       18,574  2,180.2     134.0 / 372.3  60.6 / 14.2
+``gw_sched``     19,006  2,533.5     213.6 / 365.7  30.1 / 5.2
+===============  ======  ==========  =============  ============
 
 Each unit of the table has every net routed, no router DRC violation and passes
-``make pnr-check``. The logic of ``gw_freelist``, ``gw_acct`` and ``gw_replay``
-is the same in the present RTL (``gw_pkg`` only gains configuration fields that
-they do not read). The layouts of ``gw_freelist`` and ``gw_acct`` used the budgets of an
-earlier SDC, tighter than the present lines by at most 31 ps and 116 ps. ``gw_tsel`` took 65 minutes
-to lay out with two threads, ``gw_rat`` 66 minutes, ``gw_busy`` 83
-minutes, ``gw_rob`` 53 minutes (6.5 GB peak) and ``gw_sched`` 66 minutes
-(7.1 GB peak). ``gw_busy`` applies the cancel mask of its dispatch lookup after the
-table read and the tag compares, so the late mask passes through the last few
-cells only (:doc:`units/gw_busy`).
+``make pnr-check``, which reads the same reference register as the flow. Hold
+repair in the clock tree step placed 1,619 hold buffers in all, 1,197 of them in
+``gw_rat``, whose inputs load registers directly. Layout took ``gw_sched`` 95,
+``gw_rob`` 53, ``gw_busy`` 61, ``gw_acct`` 43, ``gw_tsel`` 42, ``gw_rat`` 40
+minutes of wall time, with up to four units at once and detailed routes paused
+for memory, and at most 7.6 GB per unit. ``gw_busy`` applies the cancel mask of
+its dispatch lookup after the table read and the tag compares, so the late mask
+passes through the last few cells only (:doc:`units/gw_busy`).
 
 Gate-level checks
 -----------------

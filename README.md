@@ -125,7 +125,7 @@ check and top-level runs use the synthesized small-build netlist.
 | Soak, 100 seeds of a million cycles, on the final RTL | 100 runs, 100,030,789 cycles, 0 failures | `make soak` | 3ac65c9 |
 | Full-build synthesis and timing before placement | 1,079,358 cells, 61,708 flops, setup +100.2 ps at WC and +1060.4 ps at BC, hold +73.8 and +36.7 ps against the earlier minimum delays, not timed against the present ones | `make synth` (its steps) | b9957cc |
 | Small engine placed, placement parasitics, reset gated at the engine ports only | 126,168 cells, 9,158 flops, 15,407.7 um2, setup +61.8 ps at WC and +861.4 ps at BC, hold +35.6 and +13.6 ps | `make small-place` | 682e971 |
-| Unit layouts to detailed route | 11 of 11 pass every check with the logic of the present RTL, every net routed, no router DRC violation, worst setup +32.0 ps at WC (gw_acct), worst hold +32.7 ps at BC (gw_rat) | `make pnr-units`, `make pnr-check` | 65d21ae to 3ac65c9, see `doc/implementation.rst` |
+| Unit layouts to detailed route | 11 of 11 pass every check, every net routed, no router DRC violation, worst setup +37.0 ps at WC (gw_busy), worst hold +3.6 ps at BC (gw_acct), with minimum port delays of -5 ps in and -45 ps out against one register of the unit | `make pnr-units`, `make pnr-check` | 682e971 |
 | Top-level runs on the synthesized small netlist | 12 of 12 pass, 91,722 cycles, the same as on the RTL, with `head-div-wait` and `head-late-report` not run | `make gate-top` | 55c4956 |
 | Generated cell models against the platform models | 192 cells, 53,899 vectors, 0 mismatches | `make gate-models-check` | eda62a3 |
 | Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | 682e971 |
