@@ -114,12 +114,12 @@ check and top-level runs use the synthesized small-build netlist.
 | Formal proofs, small build | pass in 104 s with one job: ownership bounded to 6 steps, picker progress and checkpoint holding unbounded (k-induction, k = 1), reorder buffer chains to 5 steps, live poison to 6 | `make formal` | acbc6de |
 | Register ownership, unbounded, at the proof sizes (2 threads, 24 registers per file, 2 checkpoints, a window of 6) | proved: base case of 2 steps passes all 472 assertions, the induction premise is sat, and 65 of 65 induction queries are unsat, 1,228 s with five jobs | `make formal-owner-prove` | abcf844, 7b33496 |
 | Ownership bound at the proof sizes | fails: steps 0 to 5 pass in 5 s with `abc bmc3`, step 6 undecided at the 20-minute limit (the unbounded proof covers these states) | `make formal-owner-deep` | 6f1b656 |
-| Top-level random runs | 22 runs over 22 seeds, 1,056,360 cycles, all pass | `make test-top-random` | 8fe8ef7 |
-| Directed top-level tests | 19 of 19 pass | `make test-top-directed` | 5d5a757 |
+| Top-level random runs | 22 runs over 22 seeds, 1,056,360 cycles, all pass | `make test-top-random` | 8b275d1 |
+| Directed top-level tests | 19 of 19 pass | `make test-top-directed` | 8b275d1 |
 | Cap controller and register block unit tests | test-capctl 22 of 22 on the full build, seeds 1 to 3, and on the small build, seed 7, 0 divergences from the reference package; test-csr 9 of 9 on seeds 1 to 3, register header 132 checks | `make test-capctl`, `make test-csr` | a107e7e, f622a71 |
 | Cap controller at the top | 10 of 10 pass with no level error (caps-trace, caps-hold, caps-uncapped, caps-floor, caps-park, caps-thread-bounds, caps-thread-low, caps-far-retry, caps-run-joint, caps-repeat-skip) | `make test-top-caps` | a107e7e, 8fe8ef7 |
 | Reorder buffer unit test | 17 of 17 cases on full-build seeds 1 to 3 and small-build seeds 4 and 5, 0 failed checks; the fault rows M02, M04, F1 and F2 each fail its checks | `make test-rob`, `make test-rob-faults` | a107e7e, ebd4d67 |
-| Top-level runs on the small build | 14 of 14 pass, 93,556 cycles | `make test-top-small` | 5d5a757 |
+| Top-level runs on the small build | 14 of 14 pass, 93,556 cycles | `make test-top-small` | 8b275d1 |
 | Mutants (deliberate test bugs) | 30 rows: 27 killed, M19 and M31 equivalent by eqy, M01 waived by reasoning | `make mutants-ci` | 8fe8ef7 |
 | Assertions on planted faults | baseline passes, 6 of 6 faults fire their assertion (reorder buffer chains, map and pre-selection ranges, head progress) | `make sva-faults` | 07b3beb, 7b5d153 |
 | Soak, 100 seeds of a million cycles, on the final RTL | 100 runs, 100,030,789 cycles, 0 failures | `make soak` | 3ac65c9 |
@@ -129,7 +129,7 @@ check and top-level runs use the synthesized small-build netlist.
 | Top-level runs on the synthesized small netlist | 12 of 12 pass, 91,722 cycles, the same as on the RTL, with `head-div-wait` and `head-late-report` not run | `make gate-top` | 55c4956 |
 | Generated cell models against the platform models | 192 cells, 53,899 vectors, 0 mismatches | `make gate-models-check` | eda62a3 |
 | Reset from X on the synthesized small netlist | pass, 195 checks, 0 errors | `make gate-reset` | 682e971 |
-| CI wall time | 668 s (11 minutes), 20 of 20 parts passed, on a clean clone with an empty HOME, eight cores, four parts at once, nothing else running | `bash .ci/run` | aa6171c |
+| CI wall time | 580 s (10 minutes), 20 of 20 parts passed, on a clean clone with an empty HOME, eight cores, four parts at once, nothing else running | `bash .ci/run` | 8b275d1 |
 
 Missed targets, unfinished checks and their reasons are listed in
 `doc/known_issues.rst`. Details of every figure are in `doc/`.
