@@ -78,6 +78,10 @@ module gw_top_sva
   logic                         entry_issued_r[ROB_ENTRIES];
   poison_t                      entry_poison_r[ROB_ENTRIES];
 
+  function automatic logic entry_holds(rob_idx_t entry, thread_t thread, seq_t seq);
+    return entry_thread_r[entry] == thread && entry_seq_r[entry] == seq;
+  endfunction
+
   // A load's bundle does not carry its own slot, but a conflict cancels the load by it, so the slot is
   // added to what the issue carries. The issue leaves a cycle after its select, which took the slot of
   // that cycle's phase.
@@ -95,7 +99,7 @@ module gw_top_sva
       rob_idx_t entry;
       logic     known;
       entry = i_head_idx[t];
-      known = entry_thread_r[entry] == thread_t'(t) && entry_seq_r[entry] == i_head_seq[t];
+      known = entry_holds(entry, thread_t'(t), i_head_seq[t]);
       in_flight[t] = known && entry_issued_r[entry] && (entry_poison_r[entry] & i_spec_cancel) == '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (i_iss_valid[p] && i_iss[p].thread == thread_t'(t) && i_iss[p].seq == i_head_seq[t]) begin
@@ -132,22 +136,19 @@ module gw_top_sva
       end
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (i_iss_valid[p] && entry_thread_r[i_iss[p].rob] == i_iss[p].thread &&
-          entry_seq_r[i_iss[p].rob] == i_iss[p].seq) begin
+      if (i_iss_valid[p] && entry_holds(i_iss[p].rob, i_iss[p].thread, i_iss[p].seq)) begin
         entry_issued_r[i_iss[p].rob] <= ((i_iss[p].poison | own_slot[p]) & i_spec_cancel) == '0;
         entry_poison_r[i_iss[p].rob] <= (i_iss[p].poison | own_slot[p]) & ~i_spec_clear & ~i_spec_cancel;
       end
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (i_cmp_valid[p] && entry_thread_r[i_cmp[p].rob] == i_cmp[p].thread &&
-          entry_seq_r[i_cmp[p].rob] == i_cmp[p].seq) begin
+      if (i_cmp_valid[p] && entry_holds(i_cmp[p].rob, i_cmp[p].thread, i_cmp[p].seq)) begin
         entry_issued_r[i_cmp[p].rob] <= 1'b0;
         entry_poison_r[i_cmp[p].rob] <= '0;
       end
     end
     for (int l = 0; l < NUM_LATE; l++) begin
-      if (i_late_valid[l] && entry_thread_r[i_late[l].rob] == i_late[l].thread &&
-          entry_seq_r[i_late[l].rob] == i_late[l].seq) begin
+      if (i_late_valid[l] && entry_holds(i_late[l].rob, i_late[l].thread, i_late[l].seq)) begin
         entry_issued_r[i_late[l].rob] <= 1'b0;
         entry_poison_r[i_late[l].rob] <= '0;
       end
