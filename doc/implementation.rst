@@ -80,10 +80,17 @@ The targets are in ``syn/rules.mk`` and run from the repository root, with run
 directories under ``build/syn`` (``SYN_OUT``). Every flow step runs under
 ``nice`` with ``SYN_CORES`` (2) threads and an address-space limit of
 ``SYN_MEM_KB``. A target fails when a report, a unit row or a slack is missing
-or cannot be read, or when a checked slack is negative. The flow is called with
-``-j1``, because its copy rules for the floorplan and global-route SDCs name
-files that have no rule of their own and stop a parallel make in a fresh run
-directory. Units are laid out in parallel, one serial flow call each.
+or cannot be read, when a checked slack is negative, or when the constraints
+fail their own checks. The clock ``core_clock`` must be on ``i_clk`` with the
+period of ``CLOCK_PERIOD_PS`` in ``syn/rules.mk``, which is kept apart from the
+SDC under check. Every input other than the clock and every output must have a
+minimum and a maximum delay against that clock for both edges, as read back
+with ``write_sdc``, and no endpoint may be unconstrained
+(``check_setup -unconstrained_endpoints``). A check that cannot run or cannot
+read its input fails as well. The flow is called with ``-j1``, because its copy
+rules for the floorplan and global-route SDCs name files that have no rule of
+their own and stop a parallel make in a fresh run directory. Units are laid out
+in parallel, one serial flow call each.
 
 ============================================  =======================================================================
 Target                                        Work
@@ -100,14 +107,20 @@ Target                                        Work
 ``pnr``                                       ``pnr-units``, ``pnr-check``, ``gate-reset`` and ``gate-top``
 ``pnr-units``, ``pnr-unit-UNIT``              units of ``PNR_UNITS`` of the small build through detailed route
 ``pnr-check``                                 extraction and timing of every routed unit, failing on an unrouted net,
-                                              a router DRC violation or a negative setup or hold slack
+                                              a router DRC violation, a negative setup or hold slack, a clock other
+                                              than the stated one, a port without a minimum or maximum delay, or an
+                                              unconstrained endpoint
 ``gate-reset``, ``gate-top``                  gate-level checks below
 ============================================  =======================================================================
 
 Each timing run writes ``summary.txt`` (cells, flops, area, worst slack and
-failing endpoints per check and corner), ``units.txt`` (the same per unit, a
-unit's slack being that of its worst capturing endpoint), the worst path groups
-by start and end register, and the worst full paths.
+failing endpoints per check and corner, the clock period, and the numbers of
+port delay problems and unconstrained endpoints), ``units.txt`` (cells, flops,
+area and worst slacks per unit, a unit's slack being that of its worst
+capturing endpoint), the worst path groups by start and end register, and the
+worst full paths. ``make pnr-check`` writes ``pnr_check.txt`` for each unit.
+Both list every port delay problem and unconstrained endpoint in
+``constraints.txt``.
 
 Results
 -------

@@ -88,6 +88,39 @@ if {![file readable $::env(ODB)]} {
   write_spef $report_dir/route.spef
   read_spef $report_dir/route.spef
 
+  # clock, port delays and endpoints, listed in constraints.txt
+  source [file join [file dirname [info script]] constraint_checks.tcl]
+  if {[catch clock_period period]} {
+    fail "clock cannot be checked: $period"
+    set period none
+  }
+  note "clock period $period ps"
+  if {![info exists ::env(CLOCK_PERIOD_PS)] || ![string is double -strict $::env(CLOCK_PERIOD_PS)]} {
+    fail "no required clock period in CLOCK_PERIOD_PS"
+  } elseif {$period eq "none"} {
+    fail "no clock $check_clock on $check_clock_port alone"
+  } elseif {$period != $::env(CLOCK_PERIOD_PS)} {
+    fail "clock period is $period ps, not $::env(CLOCK_PERIOD_PS) ps"
+  }
+  set listing [open $report_dir/constraints.txt w]
+  foreach {check command} {
+    "port delay problems" {port_delay_problems $report_dir/constraints.sdc}
+    "unconstrained endpoints" unconstrained_endpoints
+  } {
+    if {[catch $command found]} {
+      fail "$check cannot be checked: $found"
+      continue
+    }
+    note "$check [llength $found]"
+    foreach item $found {
+      puts $listing "$check: $item"
+    }
+    if {[llength $found] != 0} {
+      fail "[llength $found] $check in constraints.txt, first [lindex $found 0]"
+    }
+  }
+  close $listing
+
   # timing at both corners
   foreach corner $corners {
     foreach {check min_max} {setup max hold min} {

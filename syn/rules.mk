@@ -9,6 +9,10 @@ OPENROAD   ?= openroad
 IVERILOG   ?= iverilog
 VVP        ?= vvp
 
+# The timing checks hold syn/constraint.sdc to the stated clock of 384 MHz,
+# so its period is given here as well and not read from the SDC under check.
+CLOCK_PERIOD_PS = 2604
+
 # The small build is past the size that routes in an hour, so layout runs
 # unit by unit, smallest first, from the same config and SDC.
 PNR_UNITS ?= gw_flush gw_replay gw_csr gw_capctl gw_freelist gw_acct gw_tsel \
@@ -42,7 +46,7 @@ define netlist_sta
 	  SDC=$(GW_ROOT)/syn/constraint.sdc REPORT_DIR=$(1)/sta \
 	  $(TIME) -a -o $(1)/runtime.txt nice -n 10 $(STA) -no_splash -exit $(GW_ROOT)/syn/sta.tcl \
 	  > $(1)/sta/sta.log 2>&1 || (tail -20 $(1)/sta/sta.log; exit 1)
-	sh $(GW_ROOT)/syn/summary.sh $(1)/sta $(4) > $(1)/sta/summary.log; \
+	CLOCK_PERIOD_PS=$(CLOCK_PERIOD_PS) sh $(GW_ROOT)/syn/summary.sh $(1)/sta $(4) > $(1)/sta/summary.log; \
 	  status=$$?; cat $(1)/sta/summary.log; exit $$status
 endef
 
@@ -124,7 +128,7 @@ small-place-sta:
 	  $(TIME) -a -o $(SMALL_DIR)/gw_top/place/runtime.txt nice -n 10 $(OPENROAD) -no_init -no_splash \
 	  -threads $(SYN_CORES) -exit $(GW_ROOT)/syn/sta.tcl > $(SMALL_DIR)/gw_top/place/sta/sta.log 2>&1 \
 	  || (tail -20 $(SMALL_DIR)/gw_top/place/sta/sta.log; exit 1)
-	sh $(GW_ROOT)/syn/summary.sh $(SMALL_DIR)/gw_top/place/sta $(ENGINE_UNITS) \
+	CLOCK_PERIOD_PS=$(CLOCK_PERIOD_PS) sh $(GW_ROOT)/syn/summary.sh $(SMALL_DIR)/gw_top/place/sta $(ENGINE_UNITS) \
 	  > $(SMALL_DIR)/gw_top/place/sta/summary.log; status=$$?; cat $(SMALL_DIR)/gw_top/place/sta/summary.log; exit $$status
 
 # small build, layout per unit
@@ -140,6 +144,7 @@ pnr-check: pnr-units
 	@status=0; for unit in $(PNR_UNITS); do \
 	  dir=$(SMALL_DIR)/$$unit; res=$$dir/results/asap7/gw_small/base; rm -f $$dir/pnr_check.txt; \
 	  $(CORNER_LIBS) UNIT=$$unit ODB=$$res/5_route.odb SDC=$(GW_ROOT)/syn/constraint.sdc \
+	    CLOCK_PERIOD_PS=$(CLOCK_PERIOD_PS) \
 	    DRC_REPORT=$$dir/reports/asap7/gw_small/base/5_route_drc.rpt \
 	    ROUTE_METRICS=$$dir/logs/asap7/gw_small/base/5_2_route.json \
 	    RCX_RULES=$(FLOW_HOME)/platforms/asap7/rcx_patterns.rules \

@@ -30,6 +30,32 @@ if {$placed} {
   set_disable_timing [get_ports i_rst_n]
 }
 
+# clock, port delays and endpoints, listed in constraints.txt
+source [file join [file dirname [info script]] constraint_checks.tcl]
+set listing [open $report_dir/constraints.txt w]
+if {[catch clock_period period]} {
+  puts $listing "clock cannot be checked: $period"
+  set period none
+} elseif {$period eq "none"} {
+  puts $listing "clock $check_clock is not on $check_clock_port alone"
+}
+set constraint_figures [list clock_period_ps $period]
+foreach {key command} {
+  port_delay_problems {port_delay_problems $report_dir/constraints.sdc}
+  unconstrained_endpoints unconstrained_endpoints
+} {
+  if {[catch $command found]} {
+    puts $listing "$key cannot be checked: $found"
+    lappend constraint_figures $key none
+    continue
+  }
+  foreach item $found {
+    puts $listing "$key $item"
+  }
+  lappend constraint_figures $key [llength $found]
+}
+close $listing
+
 source [file join [file dirname [info script]] sta_procs.tcl]
 
 proc picoseconds {seconds} {
@@ -173,6 +199,9 @@ dict for {unit pins} $endpoints {
 }
 
 set summary [open $report_dir/summary.txt w]
+foreach {key value} $constraint_figures {
+  puts $summary "$key $value"
+}
 foreach corner $corners {
   foreach {check min_max} {setup max hold min} {
     set slack [sta::worst_slack -$min_max -corner $corner]

@@ -25,7 +25,7 @@ for key in cells flops area_um2; do
   echo "$key $number"
 done
 
-status=0
+negative=0
 for key in setup_WC setup_BC hold_WC hold_BC; do
   slack=$(value ${key}_worst) || fail "no $key slack in $sta/summary.txt"
   failing=$(value ${key}_failing_endpoints) || fail "no $key endpoint count in $sta/summary.txt"
@@ -35,9 +35,32 @@ for key in setup_WC setup_BC hold_WC hold_BC; do
   echo "${key}_worst_ps $slack"
   echo "${key}_failing_endpoints $failing"
   case $slack in
-    -*) status=1 ;;
+    -*) negative=1 ;;
   esac
 done
+
+# constraints, the clock against the period of syn/rules.mk
+case $CLOCK_PERIOD_PS in
+  '' | *[!0-9.]*) fail "no required clock period in CLOCK_PERIOD_PS" ;;
+esac
+period=$(value clock_period_ps) || fail "no clock period in $sta/summary.txt"
+echo "clock_period_ps $period"
+status=$negative
+constraints=0
+awk -v period="$period" -v required="$CLOCK_PERIOD_PS" \
+  'BEGIN { exit !(period ~ /^[0-9]+(\.[0-9]+)?$/ && period + 0 == required + 0) }' || constraints=1
+for key in port_delay_problems unconstrained_endpoints; do
+  count=$(value $key) || fail "no $key in $sta/summary.txt"
+  echo "$key $count"
+  case $count in
+    '' | *[!0-9]*) fail "$key cannot be read, see $sta/constraints.txt" ;;
+  esac
+  test "$count" -eq 0 || constraints=1
+done
+if [ $constraints -ne 0 ]; then
+  echo "the clock, a port delay or an endpoint fails its check, see $sta/constraints.txt"
+  status=1
+fi
 
 # every unit has its row, with a number in every column
 for unit in "$@"; do
@@ -53,7 +76,7 @@ cat "$sta/units.txt"
 
 echo "worst setup groups at WC ($sta/setup_WC.txt):"
 head -11 "$sta/setup_WC.txt"
-if [ $status -ne 0 ]; then
+if [ $negative -ne 0 ]; then
   echo "negative slack, every failing group is in $sta/setup_*.txt and $sta/hold_*.txt"
 fi
 exit $status
