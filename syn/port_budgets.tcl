@@ -25,6 +25,22 @@ proc number {value} {
   return [expr {[string is double -strict $value] && abs($value) < 1e20}]
 }
 
+# Budgets already in the SDC are never lowered, so that a new derivation
+# cannot relax a unit that was laid out against them.
+set committed [dict create]
+set file [open $::env(SDC)]
+set block {}
+while {[gets $file line] >= 0} {
+  if {[regexp {^  (gw_[a-z_]+) \{$} $line -> block]} {
+    continue
+  }
+  if {[regexp {^    set_(input|output)_delay -max ([0-9]+) .*\[get_ports \{?([A-Za-z0-9_]+)(?:\[\*\])?\}?\]$} \
+      $line -> direction value bus]} {
+    dict set committed [list $block $bus] $value
+  }
+}
+close $file
+
 # gw_freelist is dissolved by synthesis, its two register files remain
 set instances [dict create]
 set nets [dict create]
@@ -187,9 +203,10 @@ foreach unit $::env(UNITS) {
 
 # table, and the SDC lines of every unit
 set table [open $::env(REPORT) w]
-puts $table [format "%-12s %-24s %-6s %5s %9s %9s  %s" unit port dir bits ps max_ps neighbors]
+puts $table [format "%-12s %-24s %-6s %5s %9s %9s %9s  %s" unit port dir bits ps max_ps sdc_ps neighbors]
 set sdc [open $::env(SDC_OUT) w]
 set current {}
+set below {}
 foreach key $order {
   lassign $key unit bus
   set group [dict get $groups $key]
@@ -199,16 +216,28 @@ foreach key $order {
     expr {$other eq "port" ? "engine ports" :
       $other eq "top" ? "gw_top" : [string map {u_ gw_} $other]}
   }]]
+  set earlier none
+  if {[dict exists $committed [list $unit $bus]]} {
+    set earlier [dict get $committed [list $unit $bus]]
+  }
+  set kept 0
   if {[dict get $group timed]} {
     set value [dict get $group value]
     set budget [expr {int(ceil($value + $wire))}]
     set shown [format %.1f $value]
+    if {$earlier eq "none" || $earlier < $budget} {
+      lappend below "$unit $bus"
+    } elseif {$earlier > $budget} {
+      set budget $earlier
+      set kept 1
+    }
   } else {
-    set budget none
+    set budget $earlier
     set shown none
+    set kept [expr {$earlier ne "none"}]
   }
-  puts $table [format "%-12s %-24s %-6s %5d %9s %9s  %s" $unit $bus $direction $bits $shown \
-    $budget [string map {{engine ports} port} [join $others ,]]]
+  puts $table [format "%-12s %-24s %-6s %5d %9s %9s %9s  %s" $unit $bus $direction $bits $shown \
+    $budget $earlier [string map {{engine ports} port} [join $others ,]]]
   if {$budget eq "none"} {
     continue
   }
@@ -220,16 +249,27 @@ foreach key $order {
     set current $unit
   }
   set ports [expr {$bits > 1 ? "\{$bus\[*\]\}" : $bus}]
-  if {$direction eq "input"} {
-    puts $sdc "    # from [join $others {, }] at [format %.0f $value] ps"
-    puts $sdc "    set_input_delay -max $budget -clock core_clock -reference_pin \$ref_pin \[get_ports $ports\]"
+  if {$shown eq "none"} {
+    set reason "no timed neighbor"
+  } elseif {$direction eq "input"} {
+    set reason "from [join $others {, }] at [format %.0f $value] ps"
   } else {
-    puts $sdc "    # [join $others {, }] [expr {[llength $others] > 1 || $others eq {{engine ports}} ? {need} : {needs}}] [format %.0f $value] ps"
-    puts $sdc "    set_output_delay -max $budget -clock core_clock -reference_pin \$ref_pin \[get_ports $ports\]"
+    set reason "[join $others {, }] [expr {[llength $others] > 1 || $others eq {{engine ports}} ? {need} : {needs}}] [format %.0f $value] ps"
   }
+  if {$kept} {
+    append reason ", earlier budget kept"
+  }
+  puts $sdc "    # $reason"
+  puts $sdc "    set_${direction}_delay -max $budget -clock core_clock -reference_pin \$ref_pin \[get_ports $ports\]"
 }
 if {$current ne {}} {
   puts $sdc "  \}"
 }
 close $sdc
+
+# ports whose SDC budget is missing or below the present engine's
+puts $table "budgets below the engine: [llength $below]"
+foreach port $below {
+  puts $table "below: $port"
+}
 close $table
