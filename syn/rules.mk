@@ -37,7 +37,7 @@ SMALL_TOP = $(SMALL_DIR)/gw_top/results/asap7/gw_small/base
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: synth synth-netlist synth-sta small-sta small-place small-place-sta port-budgets pnr pnr-units pnr-check unit-sizes unit-table gate-netlist gate-reset gate-top gate-models-check
+.PHONY: synth synth-netlist synth-sta small-sta small-place small-place-sta port-budgets budget-check pnr pnr-units pnr-check unit-sizes unit-table gate-netlist gate-reset gate-top gate-models-check
 
 # netlist timing, $(1) run directory, $(2) netlist files, $(3) top, $(4) units to report
 define netlist_sta
@@ -81,9 +81,29 @@ $(TOP_STA_NETLIST): $(call unit_netlist,gw_top)
 	awk '/^  gw_[a-z_]+ #\($$/ { cell = $$1; skip = 1; next } \
 	  skip && /^  \) u_[a-z_]+ \($$/ { print "  " cell " " $$2 " ("; skip = 0; next } !skip' $< > $@
 
+# Synthesis leaves the engine's ports without hold repair, so an assembled
+# netlist gets its hold buffers before it is timed, with the margin and cells
+# of the layout flow. $(1) run directory, $(2) netlist files
+define hold_repair
+	@mkdir -p $(1)
+	$(CORNER_LIBS) TECH_LEF="$(call orfs_var,TECH_LEF)" SC_LEF="$(call orfs_var,SC_LEF)" \
+	  DONT_USE_CELLS="$(call orfs_var,DONT_USE_CELLS)" HOLD_MARGIN="$(call orfs_var,HOLD_SLACK_MARGIN)" \
+	  NETLIST="$(2)" TOP=gw_top SDC=$(GW_ROOT)/syn/constraint.sdc \
+	  REPORT=$(1)/hold_repair.txt NETLIST_OUT=$@.partial \
+	  $(TIME) -a -o $(1)/runtime.txt nice -n 10 $(OPENROAD) -no_init -no_splash -threads $(SYN_CORES) \
+	  -exit $(GW_ROOT)/syn/hold_repair.tcl > $(1)/hold_repair.log 2>&1 \
+	  || (tail -20 $(1)/hold_repair.log; exit 1)
+	cat $(1)/hold_repair.txt
+	mv $@.partial $@
+endef
+
+HOLD_NETLIST = $(FULL_DIR)/gw_top/gw_top_hold.v
+$(HOLD_NETLIST): $(FULL_NETLISTS) $(GW_ROOT)/syn/hold_repair.tcl $(GW_ROOT)/syn/constraint.sdc
+	$(call hold_repair,$(FULL_DIR)/gw_top,$(FULL_NETLISTS))
+
 # timing of existing netlists
-synth-sta: $(TOP_STA_NETLIST)
-	$(call netlist_sta,$(FULL_DIR),$(FULL_NETLISTS),gw_top,$(ENGINE_UNITS))
+synth-sta: $(HOLD_NETLIST)
+	$(call netlist_sta,$(FULL_DIR),$(HOLD_NETLIST),gw_top,$(ENGINE_UNITS))
 
 # one unit of the full build as its own top, its ports under the SDC budgets
 synth-unit-sta-%:
@@ -99,8 +119,13 @@ synth-unit-paths-%:
 	  || (tail -20 $(FULL_DIR)/$*/sta/paths.log; exit 1)
 	@head -n 12 $(FULL_DIR)/$*/sta/paths.txt
 
-small-sta:
-	$(call netlist_sta,$(SMALL_DIR)/gw_top,$(SMALL_TOP)/1_2_yosys.v,gw_top,$(ENGINE_UNITS))
+SMALL_HOLD_DIR = $(SMALL_DIR)/gw_top/hold
+SMALL_HOLD_NETLIST = $(SMALL_HOLD_DIR)/gw_top_hold.v
+$(SMALL_HOLD_NETLIST): $(SMALL_TOP)/1_2_yosys.v $(GW_ROOT)/syn/hold_repair.tcl $(GW_ROOT)/syn/constraint.sdc
+	$(call hold_repair,$(SMALL_HOLD_DIR),$<)
+
+small-sta: $(SMALL_HOLD_NETLIST)
+	$(call netlist_sta,$(SMALL_HOLD_DIR),$(SMALL_HOLD_NETLIST),gw_top,$(ENGINE_UNITS))
 
 # port budgets of every unit from the whole small engine, WIRE_PS between units
 WIRE_PS ?= 100
@@ -113,6 +138,16 @@ port-budgets:
 	  nice -n 10 $(STA) -no_splash -exit $(GW_ROOT)/syn/port_budgets.tcl > $(BUDGET_DIR)/sta.log 2>&1 \
 	  || (tail -20 $(BUDGET_DIR)/sta.log; exit 1)
 	@cat $(BUDGET_DIR)/budgets.txt
+
+# Each unit is laid out against the budgets of the SDC, so they must still
+# hold for the present engine.
+budget-check: gate-netlist
+	$(MAKE) --no-print-directory port-budgets
+	@count=$$(sed -n 's/^budgets below the engine: \([0-9][0-9]*\)$$/\1/p' $(BUDGET_DIR)/budgets.txt); \
+	  test -n "$$count" || { echo "budget-check: no count in $(BUDGET_DIR)/budgets.txt"; exit 1; }; \
+	  test "$$count" -eq 0 || { echo "budget-check: $$count unit budgets of syn/constraint.sdc are below" \
+	    "the present engine, see $(BUDGET_DIR)/budgets.txt and budgets.sdc"; exit 1; }; \
+	  echo "budget-check: every unit budget holds for the present engine"
 
 # whole small engine through the placement step, timed with placement
 # parasitics
@@ -131,8 +166,8 @@ small-place-sta:
 	CLOCK_PERIOD_PS=$(CLOCK_PERIOD_PS) sh $(GW_ROOT)/syn/summary.sh $(SMALL_DIR)/gw_top/place/sta $(ENGINE_UNITS) \
 	  > $(SMALL_DIR)/gw_top/place/sta/summary.log; status=$$?; cat $(SMALL_DIR)/gw_top/place/sta/summary.log; exit $$status
 
-# small build, layout per unit
-pnr: pnr-units pnr-check gate-reset gate-top
+# small build, budgets and the placed engine, then layout per unit
+pnr: budget-check small-place pnr-units pnr-check gate-reset gate-top
 
 pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
 
