@@ -19,16 +19,28 @@ the flow's memory size limit is lifted. The full build is synthesized unit by
 unit, because one flat run hands over a million gates to a single ABC process.
 Each of the eleven units is its own flat top with the ABC area script
 (``ABC_AREA = 1``), ``gw_top`` is synthesized with each unit as an empty box
-(``SYNTH_BLACKBOXES``), and the twelve netlists are read together and timed as
-one engine. The small build keeps its units as modules
+(``SYNTH_BLACKBOXES``), and the twelve netlists are read together as one
+engine. The small build keeps its units as modules
 (``SYNTH_HIERARCHICAL = 1``), so it is reported per unit, and unit layout runs
 are flat.
+
+Nothing buffers the engine's ports before placement, so a registered output
+(``o_iss``, ``o_cmt``) holds for only the clock-to-output of its flop and the
+APB response follows ``i_psel`` through two gates. Against the minimum port
+delays below these paths fail hold at BC by up to 21.5 ps. The assembled
+netlist is therefore given hold buffers by OpenROAD (``repair_timing -hold``,
+``syn/hold_repair.tcl``) with the hold margin (``HOLD_SLACK_MARGIN``, 10 ps),
+the buffer and the excluded cells of the layout flow, and without parasitics.
+No buffer may cost a setup violation. The repaired netlist is the one that
+``make synth`` and ``make small-sta`` time, and ``hold_repair.txt`` gives the
+slacks before and after and the number of buffers. The gate-level checks use
+the netlist as synthesized, without these buffers.
 
 ======  =============  =======  ===========  =======================
 Corner  Libraries      Voltage  Temperature  Used for
 ======  =============  =======  ===========  =======================
 WC      RVT, SS, NLDM  0.63 V   100 C        mapping, setup and hold
-BC      RVT, FF, NLDM  0.77 V   25 C         setup and hold
+BC      RVT, FF, NLDM  0.77 V   0 C          setup and hold
 ======  =============  =======  ===========  =======================
 
 Constraints
@@ -71,15 +83,22 @@ with 100 ps less slack than it has in the engine, and a path through a unit with
 ports of its parts are followed instead. The script writes the SDC lines of each
 unit, selected by ``current_design``, so the engine and the full build keep the
 quarter-cycle defaults. A port with no timed neighbor keeps the default.
-The present budgets are derived from the small build of commit c2c65c1.
+
+A new derivation never lowers a budget. ``syn/port_budgets.tcl`` reads the
+budgets already in the SDC and writes the larger of that value and the present
+one, marking a kept value in its comment, so a unit laid out against the old
+budget is never relaxed by the new one. It also lists each port whose SDC
+budget is below the present engine's, and ``make budget-check`` fails when there
+is one. The present budgets are derived from the small build of commit 7208d5d
+over those of c2c65c1. 54 of the 187 budgets rose, and 24 were kept.
 
 Make targets
 ------------
 
 The targets are in ``syn/rules.mk`` and run from the repository root, with run
 directories under ``build/syn`` (``SYN_OUT``). Every flow step runs under
-``nice`` with ``SYN_CORES`` (2) threads and an address-space limit of
-``SYN_MEM_KB``. A target fails when a report, a unit row or a slack is missing
+``nice`` with ``SYN_CORES`` (2) threads, and the flow calls have an
+address-space limit of ``SYN_MEM_KB``. A target fails when a report, a unit row or a slack is missing
 or cannot be read, when a checked slack is negative, or when the constraints
 fail their own checks. The clock ``core_clock`` must be on ``i_clk`` with the
 period of ``CLOCK_PERIOD_PS`` in ``syn/rules.mk``, which is kept apart from the
@@ -89,22 +108,29 @@ with ``write_sdc``, and no endpoint may be unconstrained
 (``check_setup -unconstrained_endpoints``). A check that cannot run or cannot
 read its input fails as well. The flow is called with ``-j1``, because its copy
 rules for the floorplan and global-route SDCs name files that have no rule of
-their own and stop a parallel make in a fresh run directory. Units are laid out
-in parallel, one serial flow call each.
+their own and stop a parallel make in a fresh run directory. Plain ``make pnr``
+lays the units out one after another, and ``make -j3 pnr`` runs three serial
+flow calls at once. The address-space limit applies to the flow calls, not to
+OpenSTA, ``pnr-check``, the hold repair or the gate-level simulations.
 
 ============================================  =======================================================================
 Target                                        Work
 ============================================  =======================================================================
 ``synth``                                     each unit of ``SYNTH_UNITS`` and ``gw_top`` (``synth-netlist``,
-                                              ``SYNTH_JOBS`` at a time), then OpenSTA on the assembled full build at
-                                              WC and BC
+                                              ``SYNTH_JOBS`` at a time), then hold repair of the assembled full build
+                                              and OpenSTA on it at WC and BC (``synth-sta``)
 ``synth-unit-UNIT``, ``synth-unit-sta-UNIT``  one unit of the full build through synthesis, and timed as its own top
+``small-sta``                                 the small build before placement, hold repair and timing as in
+                                              ``synth``
 ``port-budgets``                              unit port budgets from the small netlist (``budgets.txt``,
                                               ``budgets.sdc``)
+``budget-check``                              ``port-budgets``, failing when a budget of the SDC is missing or below
+                                              the present engine's
 ``small-place``                               the small build through global placement, resizing and detailed
                                               placement, then OpenROAD timing with placement parasitics and ideal
                                               clocks (``small-place-sta``)
-``pnr``                                       ``pnr-units``, ``pnr-check``, ``gate-reset`` and ``gate-top``
+``pnr``                                       ``budget-check``, ``small-place``, ``pnr-units``, ``pnr-check``,
+                                              ``gate-reset`` and ``gate-top``
 ``pnr-units``, ``pnr-unit-UNIT``              units of ``PNR_UNITS`` of the small build through detailed route
 ``pnr-check``                                 extraction and timing of every routed unit, failing on an unrouted net,
                                               a router DRC violation, a negative setup or hold slack, a clock other

@@ -150,8 +150,9 @@ budget-check: gate-netlist
 	  echo "budget-check: every unit budget holds for the present engine"
 
 # whole small engine through the placement step, timed with placement
-# parasitics
-small-place:
+# parasitics. It shares its run directory with gate-netlist, which goes first
+# so that a parallel make never runs the two at once.
+small-place: gate-netlist
 	@mkdir -p $(SMALL_DIR)/gw_top
 	$(TIME) -a -o $(SMALL_DIR)/gw_top/runtime.txt sh -c '$(ORFS) GW_BUILD=small WORK_HOME=$(SMALL_DIR)/gw_top place'
 	$(MAKE) --no-print-directory small-place-sta

@@ -82,10 +82,20 @@ commit logs are written at test time by the Unicorn emulator (Debian package
 format, with the deviations listed in `dv/iss/README.rst`. Its F and D results
 are checked against an independent model by `make iss-check`.
 
-`make pnr` lays out the small build unit by unit, each unit a layout top from
-one config and SDC, because the small build maps to about 130,000 cells. The
-full build is synthesized and timed whole (`make synth`). The gate-level reset
-check and top-level runs use the synthesized small-build netlist.
+`make synth` synthesizes the full build unit by unit, gives the assembled
+netlist its hold buffers at the engine ports and times it as one engine at
+the slow and fast corners. `make pnr` works on the small build (two threads, 24
+registers per file), which still maps to about 130,000 cells, so it is laid out
+unit by unit from one config and SDC. It first checks that the unit port
+budgets of the SDC hold for the present engine (`budget-check`) and places and
+times the whole small engine (`small-place`), then takes each of the eleven
+units through detailed route and checks routing, router DRC, the clock, the
+port delays and setup and hold at both corners (`pnr-check`). It ends with the
+gate-level reset check and the small top-level runs on the synthesized small
+netlist. `gw_top` itself holds only wiring and the reset gate of the four
+commit valids, which are placed in `small-place` but in no unit layout. Plain
+`make pnr` takes about eight hours, and `make -j3 pnr` lays out three units at
+once in about 8 GB each.
 
 ## Targets
 
