@@ -80,12 +80,17 @@ The targets are in ``syn/rules.mk`` and run from the repository root, with run
 directories under ``build/syn`` (``SYN_OUT``). Every flow step runs under
 ``nice`` with ``SYN_CORES`` (2) threads and an address-space limit of
 ``SYN_MEM_KB``. A target fails when a report, a unit row or a slack is missing
-or cannot be read, when a checked slack is negative, or when the constraints
-fail their own checks. The clock ``core_clock`` must be on ``i_clk`` with the
-period of ``CLOCK_PERIOD_PS`` in ``syn/rules.mk``, which is kept apart from the
-SDC under check. Every input other than the clock and every output must have a
-minimum and a maximum delay against that clock for both edges, as read back
-with ``write_sdc``, and no endpoint may be unconstrained
+or cannot be read, when a checked slack is negative or larger than 1e6 ps in
+magnitude, or when the constraints fail their own checks. OpenSTA gives a check
+without a timed path its infinity as the worst slack, and ``summary.txt``
+records such a slack as ``none``. The clock ``core_clock`` must be on ``i_clk``
+with the period of ``CLOCK_PERIOD_PS`` in ``syn/rules.mk``, which is kept apart
+from the SDC under check. Every input other than the clock and every output
+must have a minimum and a maximum delay for both edges against the rising edge
+of that clock, with the minimum below the maximum, as read back with
+``write_sdc``. A delay against the falling clock edge fails, and so does a port
+whose minimum equals its maximum, which ``write_sdc`` writes as one line
+without ``-min`` or ``-max``. No endpoint may be unconstrained
 (``check_setup -unconstrained_endpoints``). A check that cannot run or cannot
 read its input fails as well. The flow is called with ``-j1``, because its copy
 rules for the floorplan and global-route SDCs name files that have no rule of
@@ -107,9 +112,9 @@ Target                                        Work
 ``pnr``                                       ``pnr-units``, ``pnr-check``, ``gate-reset`` and ``gate-top``
 ``pnr-units``, ``pnr-unit-UNIT``              units of ``PNR_UNITS`` of the small build through detailed route
 ``pnr-check``                                 extraction and timing of every routed unit, failing on an unrouted net,
-                                              a router DRC violation, a negative setup or hold slack, a clock other
-                                              than the stated one, a port without a minimum or maximum delay, or an
-                                              unconstrained endpoint
+                                              a router DRC violation, a negative or unbounded setup or hold slack, a
+                                              clock other than the stated one, a port delay that fails the checks
+                                              above, or an unconstrained endpoint
 ``gate-reset``, ``gate-top``                  gate-level checks below
 ============================================  =======================================================================
 

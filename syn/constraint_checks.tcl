@@ -21,13 +21,16 @@ proc clock_period {} {
 # OpenSTA has no command that lists port delays, so they are read back from
 # the constraints as write_sdc gives them, one port per line. Every input other
 # than the clock port needs a minimum and a maximum delay on both edges against
-# the clock, and so does every output. A line that cannot be read is a problem
-# as well.
+# the rising clock edge, with the minimum below the maximum, and so does every
+# output. Note that write_sdc gives a port whose minimum equals its maximum on
+# both edges as one line without -min or -max. Such a line sets both bounds and
+# so fails. A delay against the falling clock edge and a line that cannot be
+# read are problems as well.
 proc port_delay_problems {sdc_file} {
   global check_clock check_clock_port
   write_sdc -no_timestamp $sdc_file
   set clock_option " -clock \[get_clocks {$check_clock}\]"
-  set found [dict create]
+  set delays [dict create]
   set problems {}
   set file [open $sdc_file]
   set number 0
@@ -46,6 +49,7 @@ proc port_delay_problems {sdc_file} {
     }
     set edges {rise fall}
     set bounds {min max}
+    set clock_fall 0
     foreach flag $flags {
       switch -- $flag {
         -rise - -fall {
@@ -54,16 +58,23 @@ proc port_delay_problems {sdc_file} {
         -min - -max {
           set bounds [list [string range $flag 1 end]]
         }
-        -add_delay - -clock_fall - -network_latency_included - -source_latency_included {
+        -clock_fall {
+          set clock_fall 1
+        }
+        -add_delay - -network_latency_included - -source_latency_included {
         }
         default {
           lappend problems "line $number of $sdc_file has the unknown option $flag"
         }
       }
     }
+    if {$clock_fall} {
+      lappend problems "line $number of $sdc_file times $direction $port against the falling edge of $check_clock"
+      continue
+    }
     foreach edge $edges {
       foreach bound $bounds {
-        dict set found $direction $port "$edge $bound" 1
+        dict set delays $direction $port "$edge $bound" $value
       }
     }
   }
@@ -79,10 +90,17 @@ proc port_delay_problems {sdc_file} {
       incr ports
       set missing {}
       foreach edge {rise fall} {
+        set values {}
         foreach bound {min max} {
-          if {![dict exists $found $direction $name "$edge $bound"]} {
+          if {[dict exists $delays $direction $name "$edge $bound"]} {
+            lappend values [dict get $delays $direction $name "$edge $bound"]
+          } else {
             lappend missing "$edge $bound"
           }
+        }
+        lassign $values min max
+        if {[llength $values] == 2 && $min >= $max} {
+          lappend problems "$direction $name has a $edge minimum delay of $min, not below its maximum of $max"
         }
       }
       if {[llength $missing] != 0} {

@@ -198,6 +198,8 @@ dict for {unit pins} $endpoints {
   incr endpoint_count [llength $pins]
 }
 
+# A check without a timed path gets the infinity of OpenSTA (1e30 s) as its
+# worst slack, so anything past 1e6 ps is written as none and fails.
 set summary [open $report_dir/summary.txt w]
 foreach {key value} $constraint_figures {
   puts $summary "$key $value"
@@ -205,7 +207,12 @@ foreach {key value} $constraint_figures {
 foreach corner $corners {
   foreach {check min_max} {setup max hold min} {
     set slack [sta::worst_slack -$min_max -corner $corner]
-    puts $summary [format "%s_%s_worst %.1f" $check $corner $slack]
+    if {[string is double -strict $slack] && abs($slack) <= 1e6} {
+      set slack [format %.1f $slack]
+    } else {
+      set slack none
+    }
+    puts $summary "${check}_${corner}_worst $slack"
     set failing [path_table $corner $min_max $report_dir/${check}_$corner.txt]
     puts $summary [format "%s_%s_failing_endpoints %d" $check $corner $failing]
   }

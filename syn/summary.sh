@@ -30,8 +30,14 @@ for key in setup_WC setup_BC hold_WC hold_BC; do
   slack=$(value ${key}_worst) || fail "no $key slack in $sta/summary.txt"
   failing=$(value ${key}_failing_endpoints) || fail "no $key endpoint count in $sta/summary.txt"
   case $slack in
+    none) fail "no timed path for $key in $sta/summary.txt" ;;
     '' | *[!0-9.-]*) fail "cannot read $key slack in $sta/summary.txt" ;;
   esac
+
+  # past 1e6 ps is the infinity that OpenSTA gives a check without paths
+  awk -v slack="$slack" 'BEGIN { exit !(slack ~ /^-?[0-9]+(\.[0-9]+)?$/ && slack + 0 >= -1e6 && slack + 0 <= 1e6) }' \
+    || fail "$key slack is not a number ($slack)"
+
   echo "${key}_worst_ps $slack"
   echo "${key}_failing_endpoints $failing"
   case $slack in
