@@ -159,11 +159,13 @@ Results
 ===================================  ==============================  ======================================  =========
 Item                                 Result                          Make target                             Commit
 ===================================  ==============================  ======================================  =========
-Full build, cells, flops, area       1,079,358, 61,708, 123,553 um2  ``make synth``                          b9957cc
-Full build, worst setup, WC / BC     +100.2 / +1060.4 ps, no         ``make synth``                          b9957cc
+Full build, cells, flops, area       1,080,510, 61,708, 123,637 um2  ``make synth``                          d09655b
+Full build hold buffers              1,152, worst hold before repair ``make synth``                          d09655b
+                                     -0.0 / -21.5 ps
+Full build, worst setup, WC / BC     +100.2 / +1060.4 ps, no         ``make synth``                          d09655b
                                      failing endpoint
-Full build, worst hold, WC / BC      +73.8 / +36.7 ps, against the   ``make synth``                          b9957cc
-                                     earlier minimum delays
+Full build, worst hold, WC / BC      +21.5 / +10.0 ps, no failing    ``make synth``                          d09655b
+                                     endpoint
 Small build placed, cells, flops,    126,168, 9,158, 15,407.7 um2    ``make small-place``                    682e971
 area
 Small build placed, worst setup, WC  +61.8 / +861.4 ps, 0 failing    ``make small-place``                    682e971
@@ -178,31 +180,35 @@ Top-level runs on the small netlist  12 pass and 2 not run, 91,722   ``make gate
                                      cycles
 ===================================  ==============================  ======================================  =========
 
-``make synth`` was run in its steps (``synth-unit-UNIT`` for every unit and
-``gw_top``, then ``synth-sta``). The netlists of ``gw_rob``, ``gw_sched``,
-``gw_rat``, ``gw_freelist``, ``gw_replay`` and ``gw_flush`` come from commit
-8010344, whose files of those units are the same as in b9957cc. The worst path
+The full build netlists come from ``make synth`` in a clean checkout of
+commit dda8251, whose RTL is that of d09655b, and were then repaired and timed
+with ``make synth-sta`` of d09655b. Before repair, hold failed on six endpoints, all at engine ports:
+``i_psel`` to ``o_pready`` and ``o_pslverr`` (-21.5 and -4.2 ps at BC) and
+``i_park`` into the ready flops of ``gw_tsel`` (-2.3 ps). The worst path
 runs from the flush restore of ``gw_flush`` (``o_restore``) through
 ``gw_replay`` into the miss marks of ``gw_rob``, 61 logic levels and 2,483 ps,
 and the ALU wakeup and select loop of ``gw_sched`` closes in one cycle. Wire
 load is not counted before placement, and the full build is not placed. Each
-row below is a unit timed inside the whole engine. Slacks are in ps.
-``synth-unit-gw_sched`` and ``synth-unit-gw_rob`` need about 4.7 GB and 5.5 GB.
+row below is a unit timed inside the whole engine after the hold repair, and
+its cells include the hold buffers placed in it. Slacks are in ps.
+``synth-unit-gw_sched`` and ``synth-unit-gw_rob`` need about 4.7 GB and 5.5 GB,
+the hold repair 6.2 GB, and ``make synth`` takes about an hour with three units
+at once.
 
 ===============  =======  ======  ==========  ===============  ============
 Unit             Cells    Flops   Area (um2)  Setup WC / BC    Hold WC / BC
 ===============  =======  ======  ==========  ===============  ============
-``gw_rob``       252,439  14,058  28,450      100.2 / 1264.3   99.8 / 49.4
-``gw_sched``     222,445  11,903  26,063      271.9 / 1326.7   96.0 / 47.7
+``gw_rob``       252,439  14,058  28,450      100.2 / 1264.3   76.8 / 35.6
+``gw_sched``     222,447  11,903  26,063      271.9 / 1326.7   33.0 / 12.4
 ``gw_rat``       210,674  13,432  23,893      461.6 / 1571.2   73.8 / 36.7
 ``gw_busy``      156,470  4,917   17,361      573.0 / 1465.5   111.9 / 55.3
 ``gw_freelist``  102,170  9,480   12,392      266.9 / 1472.1   103.5 / 51.5
-``gw_acct``      47,507   1,827   5,235       525.4 / 1380.6   105.0 / 53.0
-``gw_tsel``      41,194   2,874   4,691       624.5 / 1642.2   96.2 / 47.7
+``gw_acct``      47,507   1,827   5,235       525.4 / 1380.5   82.9 / 38.5
+``gw_tsel``      41,407   2,874   4,706       624.5 / 1642.2   21.5 / 10.0
 ``gw_capctl``    29,837   1,559   3,440       1412.1 / 2037.8  78.7 / 38.7
-``gw_csr``       6,734    955     919         658.3 / 1664.5   98.9 / 49.0
-``gw_flush``     5,329    312     575         1479.4 / 1727.0  110.1 / 54.5
-``gw_replay``    4,555    391     534         545.9 / 1462.9   103.2 / 50.9
+``gw_csr``       6,746    955     920         658.3 / 1664.5   39.6 / 16.4
+``gw_flush``     5,483    312     586         1479.4 / 1727.0  31.6 / 12.4
+``gw_replay``    4,555    391     534         545.9 / 1462.9   62.0 / 29.7
 ===============  =======  ======  ==========  ===============  ============
 
 ``make small-place`` places and resizes the whole small engine and times it with

@@ -148,10 +148,25 @@ Output and input budgets            ``make port-budgets``     Weakness. Budgets 
                                                               of one register of the unit, so a register that the clock
                                                               reaches earlier or later than that one gains or loses the
                                                               difference, within the skew of the unit's tree.
-Full build not placed               ``make synth``            Its slack of +100.2 ps at WC leaves out wire load.
-Full build hold                     ``make synth``            Not timed against the present minimum port delays. The
-                                                              netlists of commit b9957cc were timed against a minimum
-                                                              input delay of 260 ps and a minimum output delay of +52 ps.
+Full build not placed               ``make synth``            Its setup slack of +100.2 ps at WC leaves out wire load,
+                                                              and its hold slack is that of the repair, which inserts
+                                                              buffers up to a 10 ps margin without parasitics or a clock
+                                                              tree.
+Paths between laid-out units        ``make pnr``              Weakness. Units are routed alone against budgets from the
+                                                              unplaced small engine with 100 ps for each wire between
+                                                              units. No routed path between units is timed, and the
+                                                              whole engine is timed only after placement, with ideal
+                                                              clocks (``small-place``).
+Wiring of ``gw_top``                ``make pnr``              Weakness. The reset gate of the four commit valids and the
+                                                              nets between units are placed in ``small-place`` but are
+                                                              in no unit layout.
+Netlist of the gate-level checks    ``make gate-top``,        Weakness. The runs use the hierarchical synthesis of the
+                                    ``make gate-reset``       small build. The routed unit netlists, with their clock
+                                                              trees, hold buffers and resized cells, are not simulated.
+Flow dependencies                   ``make synth``,           Weakness. ``syn/config.mk`` and the ``gw_cfg.svh`` headers
+                                    ``make pnr``              are not prerequisites of the flow runs, so after a change
+                                                              to them the run directories under ``build/syn`` must be
+                                                              removed by hand.
 Size of the full build              ``make synth``            1,079,358 cells and 61,708 flops, 3.6 times the
                                                               architecture's estimate of 300,000 cells and above its
                                                               55,000 flops, mostly in the read and write ports of the
