@@ -223,21 +223,34 @@ Gate-level checks
 
 ``make gate-reset`` drives the synthesized small build in Icarus with the
 platform's ``*RVT*.v`` and ``empty.v`` cell models. Each flop starts unknown,
-and every input other than clock, reset, park and APB is held at zero. The
-expected values are those of :doc:`interface`.
+and every input other than clock, reset, park and APB is held at zero, so no
+micro-op enters the engine. The expected values are those of :doc:`interface`.
+The first check is made after the first rising edge, because the reset is
+synchronous.
 
-================  ==================================================================================================
-Phase             Check
-================  ==================================================================================================
-Reset, 4 cycles   every control output (``o_dec_ready``, ``o_iss_valid``, ``o_cmt_valid``, ``o_flush_valid``,
-                  ``o_trap_valid``, ``o_pready``, ``o_parked``) is known and low
-Idle, 20 cycles   every control output is known, ``o_dec_ready`` is high on each slot, the valid outputs and
-                  ``o_parked`` are low
-APB reads         ``ID`` reads 0x47570100 and ``LEVEL_LOW`` 8 with ``o_pready`` high and ``o_pslverr`` low, offset
-                  0x080 completes with ``o_pslverr`` high and reads zero
-Park of thread 0  a flush on thread 0 only, ``o_parked[0]`` high within 16 cycles with its decode ready low, and low
-                  within two cycles of the release
-================  ==================================================================================================
+In every checked cycle each control output (``o_dec_ready``, ``o_fetch_gate``,
+``o_flush_valid``, ``o_trap_valid``, ``o_parked``, ``o_iss_valid``,
+``o_spec_cancel``, ``o_spec_clear``, ``o_cmt_valid``, ``o_pready`` and
+``o_pslverr``) must be known, and ``o_trap_valid``, ``o_iss_valid``,
+``o_spec_cancel``, ``o_spec_clear`` and ``o_cmt_valid`` must be zero.
+:doc:`interface` gives ``o_pready`` only in reset and in access phases, and
+``o_pslverr`` only in access phases, so in other cycles the two are only
+checked to be known. The phases add these checks.
+
+==================  ================================================================================================
+Phase               Check
+==================  ================================================================================================
+Reset, 4 cycles     ``o_dec_ready``, ``o_fetch_gate``, ``o_flush_valid``, ``o_parked`` and ``o_pready`` low
+Idle, 20 cycles     ``o_dec_ready`` high on every slot, ``o_fetch_gate``, ``o_flush_valid`` and ``o_parked`` low
+APB reads           as idle in the setup phase, the access phase and the cycle after it. ``ID`` reads 0x47570100
+                    and ``LEVEL_LOW`` 8 with ``o_pready`` high and ``o_pslverr`` low. Offset 0x080 completes with
+                    ``o_pready`` and ``o_pslverr`` high and reads zero.
+Park of thread 0    every cycle from the one after ``i_park[0]`` rises until ``o_parked[0]`` rises, at most 16.
+                    Thread 0 has ``o_dec_ready`` low and ``o_fetch_gate`` high, and ``o_flush_valid[0]`` is high
+                    in the first of these cycles only. Thread 1 is as idle, with ``o_parked[1]`` low.
+                    ``o_parked[0]`` must have risen by the last cycle.
+Release, 2 cycles   as idle, from the cycle after ``i_park[0]`` falls
+==================  ================================================================================================
 
 ``make gate-top`` runs the top-level harness of :doc:`verification_top` on the
 same netlist. The platform models are built from UDPs and specify blocks, which

@@ -7,9 +7,11 @@ module gw_gate_reset_tb;
   localparam int RENAME_WIDTH = 4;
   localparam int COMMIT_WIDTH = 4;
   localparam int NUM_PORTS = 6;
+  localparam int NUM_SLOTS = 10;
   localparam int RESET_CYCLES = 4;
   localparam int IDLE_CYCLES = 20;
   localparam int PARK_TIMEOUT = 16;
+  localparam int RELEASE_CYCLES = 2;
   localparam real CLOCK_PERIOD = 2.604;
 
   localparam logic [11:0] ADDR_LEVEL_LOW = 12'h004;
@@ -26,11 +28,14 @@ module gw_gate_reset_tb;
   logic [                        11:0] paddr;
 
   logic [NUM_THREADS*RENAME_WIDTH-1:0] dec_ready;
-  logic [               NUM_PORTS-1:0] iss_valid;
-  logic [            COMMIT_WIDTH-1:0] cmt_valid;
+  logic [             NUM_THREADS-1:0] fetch_gate;
   logic [             NUM_THREADS-1:0] flush_valid;
   logic [             NUM_THREADS-1:0] trap_valid;
   logic [             NUM_THREADS-1:0] parked;
+  logic [               NUM_PORTS-1:0] iss_valid;
+  logic [               NUM_SLOTS-1:0] spec_cancel;
+  logic [               NUM_SLOTS-1:0] spec_clear;
+  logic [            COMMIT_WIDTH-1:0] cmt_valid;
   logic                                pready;
   logic                                pslverr;
   logic [                        31:0] prdata;
@@ -45,7 +50,7 @@ module gw_gate_reset_tb;
       .i_dec_valid        ('0),
       .i_dec_uop          ('0),
       .o_dec_ready        (dec_ready),
-      .o_fetch_gate       (),
+      .o_fetch_gate       (fetch_gate),
       .o_flush_valid      (flush_valid),
       .o_flush            (),
       .o_trap_valid       (trap_valid),
@@ -56,8 +61,8 @@ module gw_gate_reset_tb;
       .o_iss              (),
       .i_div_busy         (1'b0),
       .i_fdiv_busy        (1'b0),
-      .o_spec_cancel      (),
-      .o_spec_clear       (),
+      .o_spec_cancel      (spec_cancel),
+      .o_spec_clear       (spec_clear),
       .i_cmp_valid        ('0),
       .i_cmp              ('0),
       .i_resolve_valid    ('0),
@@ -91,29 +96,66 @@ module gw_gate_reset_tb;
     if (!condition) begin
       errors++;
       $display("ERROR at %0t: %s", $time, message);
-      $display("  o_dec_ready %b o_iss_valid %b o_cmt_valid %b o_flush_valid %b", dec_ready,
-               iss_valid, cmt_valid, flush_valid);
-      $display("  o_trap_valid %b o_parked %b o_pready %b", trap_valid, parked, pready);
+      $display("  o_dec_ready %b o_fetch_gate %b o_flush_valid %b o_trap_valid %b o_parked %b",
+               dec_ready, fetch_gate, flush_valid, trap_valid, parked);
+      $display("  o_iss_valid %b o_spec_cancel %b o_spec_clear %b o_cmt_valid %b", iss_valid,
+               spec_cancel, spec_clear, cmt_valid);
+      $display("  o_pready %b o_pslverr %b", pready, pslverr);
     end
   endtask
 
   logic controls_known;
   assign controls_known = !$isunknown(
-      {dec_ready, iss_valid, cmt_valid, flush_valid, trap_valid, parked, pready}
+      {
+        dec_ready,
+        fetch_gate,
+        flush_valid,
+        trap_valid,
+        parked,
+        iss_valid,
+        spec_cancel,
+        spec_clear,
+        cmt_valid,
+        pready,
+        pslverr
+      }
   );
 
-  task automatic check_idle(input string phase, input bit in_reset);
+  // No micro-op enters the engine, so only reset and park move its outputs.
+  // Outside access phases o_pslverr, and o_pready after reset, have no defined
+  // value and are only checked to be known.
+  task automatic check_engine(input string phase, input bit in_reset,
+                              input logic [NUM_THREADS-1:0] parking,
+                              input logic [NUM_THREADS-1:0] flushing);
+    logic [NUM_THREADS-1:0] parked_allowed;
+
     check(controls_known, {phase, ": a control output is unknown"});
-    check(iss_valid == '0, {phase, ": o_iss_valid asserted"});
-    check(cmt_valid == '0, {phase, ": o_cmt_valid asserted"});
-    check(flush_valid == '0, {phase, ": o_flush_valid asserted"});
-    check(trap_valid == '0, {phase, ": o_trap_valid asserted"});
-    check(parked == '0, {phase, ": o_parked asserted"});
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [RENAME_WIDTH-1:0] ready_seen;
+      logic [RENAME_WIDTH-1:0] ready_expected;
+      ready_seen     = dec_ready[t*RENAME_WIDTH+:RENAME_WIDTH];
+      ready_expected = (in_reset || parking[t]) ? '0 : '1;
+      check(ready_seen === ready_expected, $sformatf(
+            "%s: o_dec_ready[%0d] %b, expected %b", phase, t, ready_seen, ready_expected));
+    end
+    check(fetch_gate === parking, $sformatf(
+          "%s: o_fetch_gate %b, expected %b", phase, fetch_gate, parking));
+    check(flush_valid === flushing, $sformatf(
+          "%s: o_flush_valid %b, expected %b", phase, flush_valid, flushing));
+    check(trap_valid === '0, {phase, ": o_trap_valid asserted"});
+
+    // o_parked of a parking thread may rise in any cycle once it holds nothing
+    parked_allowed = in_reset ? '0 : parking;
+    check((parked & ~parked_allowed) === '0, $sformatf(
+          "%s: o_parked %b, allowed %b", phase, parked, parked_allowed));
+
+    check(iss_valid === '0, {phase, ": o_iss_valid asserted"});
+    check(spec_cancel === '0, {phase, ": o_spec_cancel not zero"});
+    check(spec_clear === '0, {phase, ": o_spec_clear not zero"});
+    check(cmt_valid === '0, {phase, ": o_cmt_valid asserted"});
     if (in_reset) begin
-      check(dec_ready == '0, {phase, ": o_dec_ready asserted"});
-      check(pready == 1'b0, {phase, ": o_pready asserted"});
-    end else begin
-      check(dec_ready == '1, {phase, ": o_dec_ready not asserted on every slot"});
+      check(pready === 1'b0, {phase, ": o_pready asserted"});
     end
   endtask
 
@@ -122,22 +164,28 @@ module gw_gate_reset_tb;
     @(negedge clk);
     psel  = 1'b1;
     paddr = address;
+    #0.1;
+    check_engine("APB setup", 1'b0, '0, '0);
+
     @(negedge clk);
     penable = 1'b1;
     #0.1;
-    check(controls_known, "APB access: a control output is unknown");
+    check_engine("APB access", 1'b0, '0, '0);
     check(pready === 1'b1, $sformatf("APB read of 0x%03h: o_pready not high", address));
-    check(pslverr === error, $sformatf("APB read of 0x%03h: o_pslverr is %b", address, pslverr));
+    check(pslverr === error, $sformatf(
+          "APB read of 0x%03h: o_pslverr %b, expected %b", address, pslverr, error));
     check(prdata === expected, $sformatf(
           "APB read of 0x%03h: 0x%08h, expected 0x%08h", address, prdata, expected));
+
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
+    #0.1;
+    check_engine("APB end", 1'b0, '0, '0);
   endtask
 
   initial begin
-    bit flushed;
-    int wait_cycles;
+    int park_cycles;
 
     rst_n   = 1'b0;
     park    = '0;
@@ -149,14 +197,14 @@ module gw_gate_reset_tb;
     @(posedge clk);
     repeat (RESET_CYCLES) begin
       @(negedge clk);
-      check_idle("reset", 1'b1);
+      check_engine("reset", 1'b1, '0, '0);
     end
     rst_n = 1'b1;
 
     // idle after reset
     repeat (IDLE_CYCLES) begin
       @(negedge clk);
-      check_idle("idle", 1'b0);
+      check_engine("idle", 1'b0, '0, '0);
     end
 
     // register block
@@ -164,24 +212,22 @@ module gw_gate_reset_tb;
     apb_read(ADDR_LEVEL_LOW, LEVEL_LOW_RESET, 1'b0);
     apb_read(ADDR_UNMAPPED, 32'h0, 1'b1);
 
-    // park of an idle thread
+    // park of an idle thread, flushed in the first cycle after the request
     park[0] = 1'b1;
-    flushed = 1'b0;
-    wait_cycles = 0;
+    park_cycles = 0;
     do begin
       @(negedge clk);
-      wait_cycles++;
-      check(controls_known, "park: a control output is unknown");
-      check(flush_valid[NUM_THREADS-1:1] == '0, "park: flush on another thread");
-      flushed |= flush_valid[0];
-    end while (!parked[0] && wait_cycles < PARK_TIMEOUT);
-    check(flushed, "park: no flush reported for thread 0");
-    check(parked == 1, "park: thread 0 not parked");
-    check(dec_ready[RENAME_WIDTH-1:0] == '0, "park: decode ready of thread 0 still high");
+      park_cycles++;
+      check_engine("park", 1'b0, park, (park_cycles == 1) ? park : '0);
+    end while (parked[0] !== 1'b1 && park_cycles < PARK_TIMEOUT);
+    check(parked[0] === 1'b1, "park: thread 0 not parked");
+
+    // release
     park[0] = 1'b0;
-    repeat (2) @(negedge clk);
-    check(parked == '0, "unpark: o_parked still high");
-    check(controls_known, "unpark: a control output is unknown");
+    repeat (RELEASE_CYCLES) begin
+      @(negedge clk);
+      check_engine("release", 1'b0, '0, '0);
+    end
 
     $display("gate reset: %0d checks, %0d errors", checks, errors);
     if (errors == 0) begin
