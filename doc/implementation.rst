@@ -124,7 +124,8 @@ Target                                        Work
 ``synth``                                     each unit of ``SYNTH_UNITS`` and ``gw_top`` (``synth-netlist``,
                                               ``SYNTH_JOBS`` at a time), then hold repair of the assembled full build
                                               and OpenSTA on it at WC and BC (``synth-sta``)
-``synth-unit-UNIT``, ``synth-unit-sta-UNIT``  one unit of the full build through synthesis, and timed as its own top
+``synth-unit-UNIT``, ``synth-unit-sta-UNIT``  one unit of the full build through synthesis, and hold-repaired and
+                                              timed as its own top
 ``small-sta``                                 the small build before placement, hold repair and timing as in
                                               ``synth``
 ``port-budgets``                              unit port budgets from the small netlist (``budgets.txt``,

@@ -83,12 +83,12 @@ $(TOP_STA_NETLIST): $(call unit_netlist,gw_top)
 
 # Synthesis leaves the engine's ports without hold repair, so an assembled
 # netlist gets its hold buffers before it is timed, with the margin and cells
-# of the layout flow. $(1) run directory, $(2) netlist files
+# of the layout flow. $(1) run directory, $(2) netlist files, $(3) top
 define hold_repair
 	@mkdir -p $(1)
 	$(CORNER_LIBS) TECH_LEF="$(call orfs_var,TECH_LEF)" SC_LEF="$(call orfs_var,SC_LEF)" \
 	  DONT_USE_CELLS="$(call orfs_var,DONT_USE_CELLS)" HOLD_MARGIN="$(call orfs_var,HOLD_SLACK_MARGIN)" \
-	  NETLIST="$(2)" TOP=gw_top SDC=$(GW_ROOT)/syn/constraint.sdc \
+	  NETLIST="$(2)" TOP=$(3) SDC=$(GW_ROOT)/syn/constraint.sdc \
 	  REPORT=$(1)/hold_repair.txt NETLIST_OUT=$@.partial \
 	  $(TIME) -a -o $(1)/runtime.txt nice -n 10 $(OPENROAD) -no_init -no_splash -threads $(SYN_CORES) \
 	  -exit $(GW_ROOT)/syn/hold_repair.tcl > $(1)/hold_repair.log 2>&1 \
@@ -99,15 +99,20 @@ endef
 
 HOLD_NETLIST = $(FULL_DIR)/gw_top/gw_top_hold.v
 $(HOLD_NETLIST): $(FULL_NETLISTS) $(GW_ROOT)/syn/hold_repair.tcl $(GW_ROOT)/syn/constraint.sdc
-	$(call hold_repair,$(FULL_DIR)/gw_top,$(FULL_NETLISTS))
+	$(call hold_repair,$(FULL_DIR)/gw_top,$(FULL_NETLISTS),gw_top)
 
 # timing of existing netlists
 synth-sta: $(HOLD_NETLIST)
 	$(call netlist_sta,$(FULL_DIR),$(HOLD_NETLIST),gw_top,$(ENGINE_UNITS))
 
 # one unit of the full build as its own top, its ports under the SDC budgets
-synth-unit-sta-%:
-	$(call netlist_sta,$(FULL_DIR)/$*,$(call unit_netlist,$*),$*,)
+UNIT_HOLD_NETLISTS = $(foreach unit,$(SYNTH_UNITS),$(FULL_DIR)/$(unit)/hold/unit_hold.v)
+$(UNIT_HOLD_NETLISTS): $(FULL_DIR)/%/hold/unit_hold.v: $(FULL_DIR)/%/results/asap7/gw_full/base/1_2_yosys.v \
+    $(GW_ROOT)/syn/hold_repair.tcl $(GW_ROOT)/syn/constraint.sdc
+	$(call hold_repair,$(FULL_DIR)/$*/hold,$<,$*)
+
+synth-unit-sta-%: $(FULL_DIR)/%/hold/unit_hold.v
+	$(call netlist_sta,$(FULL_DIR)/$*,$<,$*,)
 
 # arrival behind a group of input ports of a unit top, e.g. PATH_FROM=i_head_uop*
 PATH_FROM ?= *
@@ -122,7 +127,7 @@ synth-unit-paths-%:
 SMALL_HOLD_DIR = $(SMALL_DIR)/gw_top/hold
 SMALL_HOLD_NETLIST = $(SMALL_HOLD_DIR)/gw_top_hold.v
 $(SMALL_HOLD_NETLIST): $(SMALL_TOP)/1_2_yosys.v $(GW_ROOT)/syn/hold_repair.tcl $(GW_ROOT)/syn/constraint.sdc
-	$(call hold_repair,$(SMALL_HOLD_DIR),$<)
+	$(call hold_repair,$(SMALL_HOLD_DIR),$<,gw_top)
 
 small-sta: $(SMALL_HOLD_NETLIST)
 	$(call netlist_sta,$(SMALL_HOLD_DIR),$(SMALL_HOLD_NETLIST),gw_top,$(ENGINE_UNITS))
