@@ -160,12 +160,12 @@ Results
 ===================================  ==============================  ======================================  =========
 Item                                 Result                          Make target                             Commit
 ===================================  ==============================  ======================================  =========
-Full build, cells, flops, area       1,080,510, 61,708, 123,637 um2  ``make synth``                          d09655b
-Full build hold buffers              1,152, worst hold before repair ``make synth``                          d09655b
+Full build, cells, flops, area       1,080,510, 61,708, 123,637 um2  ``make synth``                          6d78068
+Full build hold buffers              1,152, worst hold before repair ``make synth``                          6d78068
                                      -0.0 / -21.5 ps
-Full build, worst setup, WC / BC     +100.2 / +1060.4 ps, no         ``make synth``                          d09655b
+Full build, worst setup, WC / BC     +100.2 / +1060.4 ps, no         ``make synth``                          6d78068
                                      failing endpoint
-Full build, worst hold, WC / BC      +21.5 / +10.0 ps, no failing    ``make synth``                          d09655b
+Full build, worst hold, WC / BC      +21.5 / +10.0 ps, no failing    ``make synth``                          6d78068
                                      endpoint
 Small build placed, cells, flops,    126,168, 9,158, 15,407.7 um2    ``make small-place``                    682e971
 area
@@ -181,9 +181,9 @@ Top-level runs on the small netlist  12 pass and 2 not run, 91,722   ``make gate
                                      cycles
 ===================================  ==============================  ======================================  =========
 
-The full build netlists come from ``make synth`` in a clean checkout of
-commit dda8251, whose RTL is that of d09655b, and were then repaired and timed
-with ``make synth-sta`` of d09655b. Before repair, hold failed on six endpoints, all at engine ports:
+The full build figures come from one ``make synth`` (with ``SYNTH_JOBS=2``) in
+a clean checkout of commit 6d78068, which passed in 61 minutes beside unit
+layouts. Before repair, hold failed on six endpoints, all at engine ports:
 ``i_psel`` to ``o_pready`` and ``o_pslverr`` (-21.5 and -4.2 ps at BC) and
 ``i_park`` into the ready flops of ``gw_tsel`` (-2.3 ps). The worst path
 runs from the flush restore of ``gw_flush`` (``o_restore``) through
@@ -193,8 +193,7 @@ load is not counted before placement, and the full build is not placed. Each
 row below is a unit timed inside the whole engine after the hold repair, and
 its cells include the hold buffers placed in it. Slacks are in ps.
 ``synth-unit-gw_sched`` and ``synth-unit-gw_rob`` need about 4.7 GB and 5.5 GB,
-the hold repair 6.2 GB, and ``make synth`` takes about an hour with three units
-at once.
+and the hold repair 6.2 GB.
 
 ===============  =======  ======  ==========  ===============  ============
 Unit             Cells    Flops   Area (um2)  Setup WC / BC    Hold WC / BC

@@ -94,8 +94,8 @@ port delays and setup and hold at both corners (`pnr-check`). It ends with the
 gate-level reset check and the small top-level runs on the synthesized small
 netlist. `gw_top` itself holds only wiring and the reset gate of the four
 commit valids, which are placed in `small-place` but in no unit layout. Plain
-`make pnr` takes about eight hours, and `make -j3 pnr` lays out three units at
-once in about 8 GB each.
+`make pnr` takes about nine hours. `make -j3 pnr` lays out three units at once
+and needs their memory peaks together, up to 12.6 GB for `gw_busy`.
 
 ## Targets
 
@@ -133,7 +133,7 @@ once in about 8 GB each.
 | Mutants (deliberate test bugs) | 30 rows: 27 killed, M19 and M31 equivalent by eqy, M01 waived by reasoning | `make mutants-ci` | 8fe8ef7 |
 | Assertions on planted faults | baseline passes, 6 of 6 faults fire their assertion (reorder buffer chains, map and pre-selection ranges, head progress) | `make sva-faults` | 07b3beb, 7b5d153 |
 | Soak, 100 seeds of a million cycles, on the final RTL | 100 runs, 100,030,789 cycles, 0 failures | `make soak` | 3ac65c9 |
-| Full-build synthesis and timing before placement, hold buffers at the engine ports | 1,080,510 cells (1,152 hold buffers), 61,708 flops, setup +100.2 ps at WC and +1060.4 ps at BC, hold +21.5 and +10.0 ps, no failing endpoint | `make synth` | d09655b |
+| Full-build synthesis and timing before placement, hold buffers at the engine ports | 1,080,510 cells (1,152 hold buffers), 61,708 flops, setup +100.2 ps at WC and +1060.4 ps at BC, hold +21.5 and +10.0 ps, no failing endpoint | `make synth` | 6d78068 |
 | Small engine placed, placement parasitics, reset gated at the engine ports only | 126,168 cells, 9,158 flops, 15,407.7 um2, setup +61.8 ps at WC and +861.4 ps at BC, hold +35.6 and +13.6 ps | `make small-place` | 682e971 |
 | Unit layouts to detailed route | 11 of 11 pass every check, every net routed, no router DRC violation, worst setup +37.0 ps at WC (gw_busy), worst hold +3.6 ps at BC (gw_acct), with minimum port delays of -5 ps in and -45 ps out against one register of the unit | `make pnr-units`, `make pnr-check` | 682e971 |
 | Top-level runs on the synthesized small netlist | 12 of 12 pass, 91,722 cycles, the same as on the RTL, with `head-div-wait` and `head-late-report` not run | `make gate-top` | 55c4956 |
