@@ -167,18 +167,17 @@ Full build, worst setup, WC / BC     +100.2 / +1060.4 ps, no         ``make synt
                                      failing endpoint
 Full build, worst hold, WC / BC      +21.5 / +10.0 ps, no failing    ``make synth``                          6d78068
                                      endpoint
-Small build placed, cells, flops,    126,168, 9,158, 15,407.7 um2    ``make small-place``                    682e971
+Small build placed, cells, flops,    126,168, 9,158, 15,407.7 um2    ``make small-place``                    e982026
 area
-Small build placed, worst setup, WC  +61.8 / +861.4 ps, 0 failing    ``make small-place``                    682e971
+Small build placed, worst setup, WC  +61.8 / +861.4 ps, 0 failing    ``make small-place``                    e982026
 / BC                                 endpoints
-Small build placed, worst hold, WC   +35.6 / +13.6 ps                ``make small-place``                    682e971
+Small build placed, worst hold, WC   +35.6 / +13.6 ps                ``make small-place``                    e982026
 / BC
 Unit layouts passing every check     11 of 11                        ``make pnr-units``, ``make pnr-check``  682e971
-Reset from X on the small netlist    pass, 195 checks, 0 errors      ``make gate-reset``                     682e971
-Generated cell models against the    192 cells, 53,899 vectors, 0    ``make gate-models-check``              eda62a3
+Reset from X on the small netlist    pass, 432 checks, 0 errors      ``make gate-reset``                     6d78068
+Generated cell models against the    192 cells, 53,899 vectors, 0    ``make gate-models-check``              6d78068
 platform models                      mismatches
-Top-level runs on the small netlist  12 pass and 2 not run, 91,722   ``make gate-top``                       55c4956
-                                     cycles
+Top-level runs on the small netlist  14 of 14 pass, 93,556 cycles     ``make gate-top``                       6d78068
 ===================================  ==============================  ======================================  =========
 
 The full build figures come from one ``make synth`` (with ``SYNTH_JOBS=2``) in
@@ -301,11 +300,10 @@ because only assertions read them, so the register ownership check is turned off
 (``--skip-check ownership``). The RTL assertions are not part of the netlist,
 and Verilator runs it with two states. Every other check runs as on the RTL, and
 the known-failing list is not read. The runs are those of ``make
-test-top-small``. Each of the twelve other than ``head-div-wait`` and
-``head-late-report`` ends with the same summary line (cycles, commits,
-transfers, issues, replays, cancels and events) on the netlist of 3ac65c9 as
-on the RTL in ``bash .ci/run`` of 8fe8ef7, and those two have not been run on
-the netlist.
+test-top-small``. Each of the fourteen ends with the same summary line
+(cycles, commits, transfers, issues, replays, cancels and events) on the
+netlist of 6d78068 as ``make test-top-small`` gives on the RTL of 2ab0f83,
+whose RTL and testbench are the same.
 
 ``make gate-models-check`` runs ahead of ``make gate-top`` and compares in
 Icarus every cell of the WC libraries that ``syn/gate_models.py`` can model with
