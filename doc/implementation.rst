@@ -167,13 +167,13 @@ Full build, worst setup, WC / BC     +100.2 / +1060.4 ps, no         ``make synt
                                      failing endpoint
 Full build, worst hold, WC / BC      +21.5 / +10.0 ps, no failing    ``make synth``                          6d78068
                                      endpoint
-Small build placed, cells, flops,    126,168, 9,158, 15,407.7 um2    ``make small-place``                    e982026
+Small build placed, cells, flops,    126,168, 9,158, 15,407.7 um2    ``make pnr`` (small-place)              4c21278
 area
-Small build placed, worst setup, WC  +61.8 / +861.4 ps, 0 failing    ``make small-place``                    e982026
+Small build placed, worst setup, WC  +61.8 / +861.4 ps, 0 failing    ``make pnr`` (small-place)              4c21278
 / BC                                 endpoints
-Small build placed, worst hold, WC   +35.6 / +13.6 ps                ``make small-place``                    e982026
+Small build placed, worst hold, WC   +35.6 / +13.6 ps                ``make pnr`` (small-place)              4c21278
 / BC
-Unit layouts passing every check     11 of 11                        ``make pnr-units``, ``make pnr-check``  682e971
+Unit layouts passing every check     11 of 11                        ``make pnr``                            4c21278
 Reset from X on the small netlist    pass, 432 checks, 0 errors      ``make gate-reset``                     6d78068
 Generated cell models against the    192 cells, 53,899 vectors, 0    ``make gate-models-check``              6d78068
 platform models                      mismatches
@@ -224,35 +224,41 @@ between units meets setup and hold at both corners after placement.
 Each unit of the small build is the top of its own layout run, with its ports as
 pins and the budgets of the SDC. A unit is laid out with ``make pnr-unit-UNIT``
 and checked with ``make -o pnr-unit-UNIT pnr-check PNR_UNITS=UNIT``. Every row
-below is a layout of commit 682e971, RTL and SDC. Slacks are taken after
+below comes from one plain ``make pnr`` in a checkout of commit 4c21278, which
+found in place the eleven layouts made from commits d09655b to 6d78068, whose
+RTL, SDC and flow configuration are the same, and passed ``budget-check``, ``small-place``,
+``pnr-check``, ``gate-reset`` and ``gate-top``. Slacks are taken after
 extraction from the routed wires with propagated clocks, and cells include
 clock, hold and tap cells.
 
 ===============  ======  ==========  =============  ============
 Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC
 ===============  ======  ==========  =============  ============
-``gw_tsel``      16,280  1,986.0     259.5 / 547.9  28.0 / 10.6
-``gw_rat``       15,462  2,051.8     456.7 / 668.5  36.9 / 6.9
+``gw_tsel``      16,306  1,988.8     270.5 / 522.1  25.5 / 10.0
+``gw_rat``       15,373  2,044.9     509.6 / 663.7  34.5 / 11.7
 ``gw_freelist``  4,976   641.5       415.9 / 841.8  59.0 / 18.8
-``gw_acct``      14,620  1,719.6     123.4 / 483.6  45.2 / 3.6
-``gw_capctl``    15,849  2,018.4     588.2 / 668.6  29.6 / 9.6
-``gw_flush``     2,287   268.9       92.4 / 282.0   20.8 / 7.3
-``gw_replay``    2,485   324.0       151.4 / 536.8  31.2 / 7.4
-``gw_csr``       4,607   622.7       294.0 / 735.3  34.8 / 14.4
-``gw_busy``      15,513  1,779.7     37.0 / 394.5   63.3 / 7.9
-``gw_rob``       18,574  2,180.2     134.0 / 372.3  60.6 / 14.2
-``gw_sched``     19,006  2,533.5     213.6 / 365.7  30.1 / 5.2
+``gw_acct``      14,619  1,717.8     101.1 / 419.3  44.5 / 2.6
+``gw_capctl``    15,840  2,015.9     588.2 / 666.9  33.0 / 8.8
+``gw_flush``     2,209   262.8       98.8 / 266.7   20.6 / 6.7
+``gw_replay``    2,484   324.5       118.7 / 504.0  33.9 / 8.1
+``gw_csr``       4,606   621.6       299.4 / 720.8  35.0 / 15.3
+``gw_busy``      15,500  1,776.5     13.2 / 363.6   60.8 / 8.8
+``gw_rob``       18,581  2,179.3     106.8 / 319.2  72.7 / 14.7
+``gw_sched``     19,019  2,539.3     199.3 / 351.7  37.2 / 6.2
 ===============  ======  ==========  =============  ============
 
-Each unit of the table has every net routed, no router DRC violation and passes
-``make pnr-check``, which reads the same reference register as the flow. Hold
-repair in the clock tree step placed 1,619 hold buffers in all, 1,197 of them in
-``gw_rat``, whose inputs load registers directly. Layout took ``gw_sched`` 95,
-``gw_rob`` 53, ``gw_busy`` 61, ``gw_acct`` 43, ``gw_tsel`` 42, ``gw_rat`` 40
-minutes of wall time, with up to four units at once and detailed routes paused
-for memory, and at most 7.6 GB per unit. ``gw_busy`` applies the cancel mask of
-its dispatch lookup after the table read and the tag compares, so the late mask
-passes through the last few cells only (:doc:`units/gw_busy`).
+Each unit of the table has every net routed, no router DRC violation, the
+stated clock, no port delay problem and no unconstrained endpoint.
+``pnr-check`` takes its reference register as the SDC does, the first of
+``all_registers``. Hold repair in the clock tree step placed 1,458 hold buffers
+in all, 1,108 of them in ``gw_rat``, whose inputs load registers directly.
+Layout took ``gw_sched`` 124, ``gw_busy`` 111, ``gw_rob`` 106, ``gw_tsel``
+100, ``gw_acct`` 76 and ``gw_capctl`` 41 minutes of wall time, with up to
+three units and a full synthesis at once and detailed routes paused for
+memory. The largest peak was 12.6 GB (``gw_busy``), the others at most 7.2 GB.
+``gw_busy`` applies the cancel mask of its dispatch lookup after the table read
+and the tag compares, so the late mask passes through the last few cells only
+(:doc:`units/gw_busy`).
 
 Gate-level checks
 -----------------

@@ -134,8 +134,8 @@ and needs their memory peaks together, up to 12.6 GB for `gw_busy`.
 | Assertions on planted faults | baseline passes, 6 of 6 faults fire their assertion (reorder buffer chains, map and pre-selection ranges, head progress) | `make sva-faults` | 07b3beb, 7b5d153 |
 | Soak, 100 seeds of a million cycles, on the final RTL | 100 runs, 100,030,789 cycles, 0 failures | `make soak` | 3ac65c9 |
 | Full-build synthesis and timing before placement, hold buffers at the engine ports | 1,080,510 cells (1,152 hold buffers), 61,708 flops, setup +100.2 ps at WC and +1060.4 ps at BC, hold +21.5 and +10.0 ps, no failing endpoint | `make synth` | 6d78068 |
-| Small engine placed, placement parasitics, reset gated at the engine ports only | 126,168 cells, 9,158 flops, 15,407.7 um2, setup +61.8 ps at WC and +861.4 ps at BC, hold +35.6 and +13.6 ps, no port delay problem or unconstrained endpoint | `make small-place` | e982026 |
-| Unit layouts to detailed route | 11 of 11 pass every check, every net routed, no router DRC violation, worst setup +37.0 ps at WC (gw_busy), worst hold +3.6 ps at BC (gw_acct), with minimum port delays of -5 ps in and -45 ps out against one register of the unit | `make pnr-units`, `make pnr-check` | 682e971 |
+| Small engine placed, placement parasitics, reset gated at the engine ports only | 126,168 cells, 9,158 flops, 15,407.7 um2, setup +61.8 ps at WC and +861.4 ps at BC, hold +35.6 and +13.6 ps, no port delay problem or unconstrained endpoint | `make small-place` (in `make pnr`) | 4c21278 |
+| Unit layouts to detailed route | 11 of 11 pass every check, every net routed, no router DRC violation, worst setup +13.2 ps at WC (gw_busy), worst hold +2.6 ps at BC (gw_acct), with minimum port delays of -5 ps in and -45 ps out against one register of the unit and the unit budgets of the present engine | `make pnr` | 4c21278 |
 | Top-level runs on the synthesized small netlist | 14 of 14 pass, 93,556 cycles, the same as on the RTL | `make gate-top` | 6d78068 |
 | Generated cell models against the platform models | 192 cells, 53,899 vectors, 0 mismatches | `make gate-models-check` | 6d78068 |
 | Reset from X on the synthesized small netlist, every control output | pass, 432 checks, 0 errors | `make gate-reset` | 6d78068 |
