@@ -161,8 +161,8 @@ Results
 Item                                 Result                          Make target                             Commit
 ===================================  ==============================  ======================================  =========
 Full build, cells, flops, area       1,080,510, 61,708, 123,637 um2  ``make synth``                          6d78068
-Full build hold buffers              1,152, worst hold before repair ``make synth``                          6d78068
-                                     -0.0 / -21.5 ps
+Full build hold buffers              1,152, worst hold before        ``make synth``                          6d78068
+                                     repair -0.0 / -21.5 ps
 Full build, worst setup, WC / BC     +100.2 / +1060.4 ps, no         ``make synth``                          6d78068
                                      failing endpoint
 Full build, worst hold, WC / BC      +21.5 / +10.0 ps, no failing    ``make synth``                          6d78068
