@@ -139,7 +139,7 @@ and needs their memory peaks together, up to 12.6 GB for `gw_busy`.
 | Top-level runs on the synthesized small netlist | 14 of 14 pass, 93,556 cycles, the same as on the RTL | `make gate-top` | 6d78068 |
 | Generated cell models against the platform models | 192 cells, 53,899 vectors, 0 mismatches | `make gate-models-check` | 6d78068 |
 | Reset from X on the synthesized small netlist, every control output | pass, 432 checks, 0 errors | `make gate-reset` | 6d78068 |
-| CI wall time | 580 s (10 minutes), 20 of 20 parts passed, on a clean clone with an empty HOME, eight cores, four parts at once, nothing else running | `bash .ci/run` | 8b275d1 |
+| CI wall time | 977 s (16 minutes), 20 of 20 parts passed, on a clean clone with an empty HOME, eight cores, four parts at once | `bash .ci/run` | 4c21278 |
 
 Missed targets, unfinished checks and their reasons are listed in
 `doc/known_issues.rst`. Details of every figure are in `doc/`.
