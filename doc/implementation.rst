@@ -181,7 +181,7 @@ Top-level runs on the small netlist  14 of 14 pass, 93,556 cycles     ``make gat
 ===================================  ==============================  ======================================  =========
 
 The full build figures come from one ``make synth`` (with ``SYNTH_JOBS=2``) in
-a clean checkout of commit 6d78068, which passed in 61 minutes beside unit
+a clean checkout of commit 6d78068, which passed in about an hour beside unit
 layouts. Before repair, hold failed on six endpoints, all at engine ports:
 ``i_psel`` to ``o_pready`` and ``o_pslverr`` (-21.5 and -4.2 ps at BC) and
 ``i_park`` into the ready flops of ``gw_tsel`` (-2.3 ps). The worst path
@@ -226,8 +226,8 @@ pins and the budgets of the SDC. A unit is laid out with ``make pnr-unit-UNIT``
 and checked with ``make -o pnr-unit-UNIT pnr-check PNR_UNITS=UNIT``. Every row
 below comes from one plain ``make pnr`` in a checkout of commit 4c21278, which
 found in place the eleven layouts made from commits d09655b to 6d78068, whose
-RTL, SDC and flow configuration are the same, and passed ``budget-check``, ``small-place``,
-``pnr-check``, ``gate-reset`` and ``gate-top``. Slacks are taken after
+RTL, SDC and flow configuration are the same, and passed ``budget-check``,
+``small-place``, ``pnr-check``, ``gate-reset`` and ``gate-top``. Slacks are taken after
 extraction from the routed wires with propagated clocks, and cells include
 clock, hold and tap cells.
 
@@ -249,8 +249,8 @@ Unit             Cells   Area (um2)  Setup WC / BC  Hold WC / BC
 
 Each unit of the table has every net routed, no router DRC violation, the
 stated clock, no port delay problem and no unconstrained endpoint.
-``pnr-check`` takes its reference register as the SDC does, the first of
-``all_registers``. Hold repair in the clock tree step placed 1,458 hold buffers
+``pnr-check`` reads the same SDC, so its reference register is the first of
+``all_registers`` in the routed database. Hold repair in the clock tree step placed 1,458 hold buffers
 in all, 1,108 of them in ``gw_rat``, whose inputs load registers directly.
 Layout took ``gw_sched`` 124, ``gw_busy`` 111, ``gw_rob`` 106, ``gw_tsel``
 100, ``gw_acct`` 76 and ``gw_capctl`` 41 minutes of wall time, with up to
